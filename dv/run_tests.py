@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+"""Build and run the simulation tests listed in dv/tb/tests.txt and dv/unit/*/tests.txt."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TEST_TIMEOUT_S = 900
+
+
+def read_tests():
+    tests = []
+    lists = sorted(ROOT.glob("dv/unit/*/tests.txt"))
+    lists += sorted(ROOT.glob("dv/tb/tests.txt"))
+    for path in lists:
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            if len(fields) < 2:
+                sys.exit(f"{path.relative_to(ROOT)}:{number}: expected '<test> <build> [plusargs]'")
+            tests.append((fields[0], fields[1], fields[2:]))
+    names = [name for name, _, _ in tests]
+    duplicates = {name for name in names if names.count(name) > 1}
+    if duplicates:
+        sys.exit(f"duplicate test names: {' '.join(sorted(duplicates))}")
+    return tests
+
+
+def read_known_issues():
+    """Test names listed in README's known-issues section, as `- ``name``: reason`."""
+    known = {}
+    text = (ROOT / "README.md").read_text()
+    section = re.search(r"^## Known issues\n(.*?)(?=^## |\Z)", text, re.S | re.M)
+    if not section:
+        sys.exit("README.md has no '## Known issues' section")
+    for match in re.finditer(r"^- `([\w.-]+)`: (.+)$", section.group(1), re.M):
+        known[match.group(1)] = match.group(2)
+    return known
+
+
+def build(builds, build_dir, jobs):
+    targets = [f"sim-{b}" for b in sorted(builds)]
+    failed = set()
+    result = subprocess.run(["make", "-k", f"-j{max(1, jobs // 2)}", f"BUILD={build_dir}"] + targets,
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        for b in builds:
+            if not (ROOT / build_dir / "sim" / b / "sim").exists():
+                failed.add(b)
+        print(result.stdout[-4000:], result.stderr[-4000:], sep="\n")
+    return failed
+
+
+def run_one(name, build_name, plusargs, build_dir):
+    log_dir = ROOT / build_dir / "tests"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    log = log_dir / f"{name}.log"
+    seed = "1"
+    for arg in plusargs:
+        if arg.startswith("+verilator+seed+"):
+            seed = None
+    cmd = [str(ROOT / build_dir / "sim" / build_name / "sim"), "+verilator+rand+reset+2"]
+    if seed:
+        cmd.append(f"+verilator+seed+{seed}")
+    cmd += plusargs
+    start = time.monotonic()
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=TEST_TIMEOUT_S)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as err:
+        output = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
+        output += f"\nwall-clock limit of {TEST_TIMEOUT_S} s reached\n"
+        code = None
+    elapsed = time.monotonic() - start
+    log.write_text(" ".join(cmd) + "\n" + output)
+    passed = code == 0 and re.search(r"^TEST PASSED", output, re.M) is not None
+    if re.search(r"^TEST FAILED", output, re.M) or re.search(r"%Error|Assertion failed", output):
+        passed = False
+    reason = ""
+    if not passed:
+        failed_line = re.search(r"^(TEST FAILED.*|%Error.*|.*Assertion failed.*)$", output, re.M)
+        if code is None:
+            reason = "time-out"
+        elif failed_line:
+            reason = failed_line.group(1)[:160]
+        else:
+            reason = f"exit code {code}, no TEST PASSED line"
+    return name, passed, reason, elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--tests", default="*")
+    args = parser.parse_args()
+
+    tests = [t for t in read_tests() if fnmatch.fnmatch(t[0], args.tests)]
+    known = read_known_issues()
+    if not tests:
+        print(f"no test matches '{args.tests}'")
+        return 1
+
+    broken = build({b for _, b, _ in tests}, args.build, args.jobs)
+    results = []
+    runnable = []
+    for name, build_name, plusargs in tests:
+        if build_name in broken:
+            results.append((name, False, f"build {build_name} failed", 0.0))
+        else:
+            runnable.append((name, build_name, plusargs))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, n, b, p, args.build) for n, b, p in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            results.append(future.result())
+
+    passed = failed = known_failed = 0
+    for name, ok, reason, elapsed in sorted(results):
+        if ok:
+            passed += 1
+            note = " (listed as a known issue, now passes)" if name in known else ""
+            print(f"PASS        {name:40s} {elapsed:7.1f} s{note}")
+        elif name in known:
+            known_failed += 1
+            print(f"KNOWN-FAIL  {name:40s} {elapsed:7.1f} s  {reason}")
+        else:
+            failed += 1
+            print(f"FAIL        {name:40s} {elapsed:7.1f} s  {reason}")
+    print(f"known failures (README, Known issues): {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

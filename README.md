@@ -1,0 +1,3 @@
+# Bensheim-IOCU
+
+## Known issues
