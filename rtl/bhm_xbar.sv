@@ -70,4 +70,265 @@ module bhm_xbar
   output seq_t     [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_slice_heads
 );
 
+  localparam int WLINE_W = $bits(wline_t);
+  localparam int RLINE_W = $bits(rline_t);
+
+  // request queues
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] wq_empty;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] wq_full;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] rq_empty;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] rq_full;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] wline_credit_r;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] rline_credit_r;
+
+  // sideband registers
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] ord_evt_valid_r;
+  own_evt_t [NUM_SLICES-1:0]                 evt_r;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] ord_rel_valid_r;
+  rel_req_t [NUM_SLICES-1:0]                 rel_r;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slice_rel_rsp_valid_r;
+  rel_rsp_t [ NUM_PORTS-1:0][NUM_SLICES-1:0] rel_rsp_r;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slice_commit_valid_r;
+  commit_t  [ NUM_PORTS-1:0]                 commit_r;
+  seq_t     [ NUM_PORTS-1:0]                 heads_r;
+
+  // response routing
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0] wcpl_dest;
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0] rrdy_dest;
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0] pdata_dest;
+  logic     [ NUM_PORTS-1:0][   SLICE_W-1:0] pull_dest;
+
+  // per (slice, port) request queues
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      logic wq_push;
+      logic rq_push;
+
+      assign wq_push = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(s));
+      assign rq_push = i_rline_valid[p] && (i_rline_slice[p] == SLICE_W'(s));
+
+      // the queue count is not needed, the port keeps its own credits
+      /* verilator lint_off PINCONNECTEMPTY */
+      bhm_fifo #(
+          .WIDTH(WLINE_W),
+          .DEPTH(XQ_DEPTH)
+      ) u_wq (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (wq_push),
+        .i_data (i_wline[p]),
+        .o_full (wq_full[s][p]),
+        .i_pop  (i_wq_pop[s][p]),
+        .o_data (o_wq[s][p]),
+        .o_empty(wq_empty[s][p]),
+        .o_count()
+      );
+
+      bhm_fifo #(
+          .WIDTH(RLINE_W),
+          .DEPTH(XQ_DEPTH)
+      ) u_rq (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (rq_push),
+        .i_data (i_rline[p]),
+        .o_full (rq_full[s][p]),
+        .i_pop  (i_rq_pop[s][p]),
+        .o_data (o_rq[s][p]),
+        .o_empty(rq_empty[s][p]),
+        .o_count()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign o_wq_valid[s][p] = !wq_empty[s][p];
+      assign o_rq_valid[s][p] = !rq_empty[s][p];
+    end
+  end
+
+  // credit return
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wline_credit_r <= '0;
+      rline_credit_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          wline_credit_r[p][s] <= i_wq_pop[s][p];
+          rline_credit_r[p][s] <= i_rq_pop[s][p];
+        end
+      end
+    end
+  end
+
+  assign o_wline_credit = wline_credit_r;
+  assign o_rline_credit = rline_credit_r;
+
+  // write completions to the ports
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_dest
+    assign wcpl_dest[s]  = i_slice_wcpl[s].port;
+    assign rrdy_dest[s]  = i_slice_rrdy[s].port;
+    assign pdata_dest[s] = i_slice_pdata[s].port;
+  end
+
+  bhm_xbar_route #(
+      .N_IN (NUM_SLICES),
+      .N_OUT(NUM_PORTS),
+      .WIDTH($bits(wcpl_t))
+  ) u_wcpl (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_slice_wcpl_valid),
+    .o_ready(o_slice_wcpl_ready),
+    .i_dest (wcpl_dest),
+    .i_data (i_slice_wcpl),
+    .o_valid(o_port_wcpl_valid),
+    .i_ready('1),
+    .o_data (o_port_wcpl)
+  );
+
+  // read ready notifications to the ports
+  bhm_xbar_route #(
+      .N_IN (NUM_SLICES),
+      .N_OUT(NUM_PORTS),
+      .WIDTH($bits(rrdy_t))
+  ) u_rrdy (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_slice_rrdy_valid),
+    .o_ready(o_slice_rrdy_ready),
+    .i_dest (rrdy_dest),
+    .i_data (i_slice_rrdy),
+    .o_valid(o_port_rrdy_valid),
+    .i_ready('1),
+    .o_data (o_port_rrdy)
+  );
+
+  // pulled data to the ports
+  bhm_xbar_route #(
+      .N_IN (NUM_SLICES),
+      .N_OUT(NUM_PORTS),
+      .WIDTH($bits(pdata_t))
+  ) u_pdata (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_slice_pdata_valid),
+    .o_ready(o_slice_pdata_ready),
+    .i_dest (pdata_dest),
+    .i_data (i_slice_pdata),
+    .o_valid(o_port_pdata_valid),
+    .i_ready('1),
+    .o_data (o_port_pdata)
+  );
+
+  // pulls to the slices
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pull_dest
+    assign pull_dest[p] = i_port_pull[p].slice;
+  end
+
+  bhm_xbar_route #(
+      .N_IN (NUM_PORTS),
+      .N_OUT(NUM_SLICES),
+      .WIDTH($bits(pull_t))
+  ) u_pull (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_port_pull_valid),
+    .o_ready(o_port_pull_ready),
+    .i_dest (pull_dest),
+    .i_data (i_port_pull),
+    .o_valid(o_slice_pull_valid),
+    .i_ready(i_slice_pull_ready),
+    .o_data (o_slice_pull)
+  );
+
+  // ordering sideband, one register stage in each direction
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ord_evt_valid_r       <= '0;
+      ord_rel_valid_r       <= '0;
+      slice_rel_rsp_valid_r <= '0;
+      slice_commit_valid_r  <= '0;
+      heads_r               <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          ord_evt_valid_r[p][s] <= i_slice_evt_valid[s] && (i_slice_evt[s].port == PORT_W'(p));
+          ord_rel_valid_r[p][s] <= i_slice_rel_valid[s] && (i_slice_rel[s].port == PORT_W'(p));
+          slice_rel_rsp_valid_r[s][p] <= i_ord_rel_rsp_valid[p][s];
+          slice_commit_valid_r[s][p] <= i_ord_commit_valid[p] &&
+                                        (i_ord_commit[p].slice == SLICE_W'(s));
+        end
+        heads_r[p] <= i_ord_heads[p].head;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    evt_r     <= i_slice_evt;
+    rel_r     <= i_slice_rel;
+    rel_rsp_r <= i_ord_rel_rsp;
+    commit_r  <= i_ord_commit;
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        o_ord_evt[p][s]       = evt_r[s];
+        o_ord_rel[p][s]       = rel_r[s];
+        o_slice_rel_rsp[s][p] = rel_rsp_r[p][s];
+        o_slice_commit[s][p]  = commit_r[p];
+        o_slice_heads[s][p]   = heads_r[p];
+      end
+    end
+  end
+
+  assign o_ord_evt_valid       = ord_evt_valid_r;
+  assign o_ord_rel_valid       = ord_rel_valid_r;
+  assign o_slice_rel_rsp_valid = slice_rel_rsp_valid_r;
+  assign o_slice_commit_valid  = slice_commit_valid_r;
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+      a_wq_credit :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wline_valid[p] && i_wline_slice[p] == SLICE_W'(s) |-> !wq_full[s][p])
+      else $error("write line sent without a credit");
+      a_rq_credit :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rline_valid[p] && i_rline_slice[p] == SLICE_W'(s) |-> !rq_full[s][p])
+      else $error("read line sent without a credit");
+      a_wq_pop :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wq_pop[s][p] |-> o_wq_valid[s][p])
+      else $error("write queue popped while empty");
+      a_rq_pop :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rq_pop[s][p] |-> o_rq_valid[s][p])
+      else $error("read queue popped while empty");
+      a_commit_latency :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ord_commit_valid[p] && i_ord_commit[p].slice == SLICE_W'(s) |=> o_slice_commit_valid[s][p])
+      else $error("commit not delivered after one cycle");
+      a_rel_rsp_latency :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ord_rel_rsp_valid[p][s] |=> o_slice_rel_rsp_valid[s][p])
+      else $error("release answer not delivered after one cycle");
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    a_wline_hash :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wline_valid[p] |-> i_wline_slice[p] == slice_of(
+        i_wline[p].addr
+    ))
+    else $error("write line sent to the wrong slice");
+    a_rline_hash :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rline_valid[p] |-> i_rline_slice[p] == slice_of(
+        i_rline[p].addr
+    ))
+    else $error("read line sent to the wrong slice");
+  end
+`endif
+
 endmodule

@@ -1,0 +1,143 @@
+module bhm_xbar_route #(
+  parameter  int N_IN       = 4,
+  parameter  int N_OUT      = 4,
+  parameter  int WIDTH      = 8,
+  parameter  int SKID_DEPTH = 2,
+  localparam int DEST_W     = (N_OUT > 1) ? $clog2(N_OUT) : 1,
+  localparam int IN_W       = (N_IN > 1) ? $clog2(N_IN) : 1
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // sources
+  input  logic [N_IN-1:0]             i_valid,
+  output logic [N_IN-1:0]             o_ready,
+  input  logic [N_IN-1:0][DEST_W-1:0] i_dest,
+  input  logic [N_IN-1:0][ WIDTH-1:0] i_data,
+
+  // destinations
+  output logic [N_OUT-1:0]            o_valid,
+  input  logic [N_OUT-1:0]            i_ready,
+  output logic [N_OUT-1:0][WIDTH-1:0] o_data
+);
+
+  localparam int ENTRY_W = DEST_W + WIDTH;
+  localparam int COUNT_W = $clog2(SKID_DEPTH + 1);
+
+  typedef struct packed {
+    logic [DEST_W-1:0] dest;
+    logic [WIDTH-1:0]  data;
+  } entry_t;
+
+  // source side
+  logic   [ N_IN-1:0]              src_full;
+  logic   [ N_IN-1:0]              src_empty;
+  logic   [ N_IN-1:0]              src_pop;
+  entry_t [ N_IN-1:0]              src_head;
+  logic   [ N_IN-1:0][COUNT_W-1:0] src_count;
+
+  // destination side
+  logic   [N_OUT-1:0][   N_IN-1:0] request;
+  logic   [N_OUT-1:0][   N_IN-1:0] grant;
+  logic   [N_OUT-1:0][   IN_W-1:0] grant_idx;
+  logic   [N_OUT-1:0]              grant_valid;
+  logic   [N_OUT-1:0]              load;
+  logic   [N_OUT-1:0]              out_valid_r;
+  logic   [N_OUT-1:0][  WIDTH-1:0] out_data_r;
+
+  // source skid buffers
+  for (genvar s = 0; s < N_IN; s++) begin : g_src
+    entry_t push_entry;
+
+    assign push_entry.dest = i_dest[s];
+    assign push_entry.data = i_data[s];
+
+    bhm_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(SKID_DEPTH)
+    ) u_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_valid[s] && o_ready[s]),
+      .i_data (push_entry),
+      .o_full (src_full[s]),
+      .i_pop  (src_pop[s]),
+      .o_data (src_head[s]),
+      .o_empty(src_empty[s]),
+      .o_count(src_count[s])
+    );
+
+    assign o_ready[s] = !src_full[s];
+
+    always_comb begin
+      src_pop[s] = 1'b0;
+      for (int d = 0; d < N_OUT; d++) begin
+        src_pop[s] |= grant[d][s] && load[d];
+      end
+    end
+  end
+
+  // destination arbitration
+  for (genvar d = 0; d < N_OUT; d++) begin : g_dst
+    always_comb begin
+      for (int s = 0; s < N_IN; s++) begin
+        request[d][s] = !src_empty[s] && (int'(src_head[s].dest) == d);
+      end
+    end
+
+    assign load[d] = !out_valid_r[d] || i_ready[d];
+
+    bhm_rr_arb #(
+        .N(N_IN)
+    ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (request[d]),
+      .i_advance  (load[d]),
+      .o_grant    (grant[d]),
+      .o_grant_idx(grant_idx[d]),
+      .o_valid    (grant_valid[d])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        out_valid_r[d] <= 1'b0;
+      end else if (load[d]) begin
+        out_valid_r[d] <= grant_valid[d];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (load[d] && grant_valid[d]) begin
+        out_data_r[d] <= src_head[grant_idx[d]].data;
+      end
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_data  = out_data_r;
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < N_IN; s++) begin : g_src_check
+    a_dest_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[s] |-> int'(i_dest[s]) < N_OUT)
+    else $error("destination out of range");
+    a_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(src_count[s]) <= SKID_DEPTH)
+    else $error("skid count out of range");
+    a_pop_nonempty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) src_pop[s] |-> !src_empty[s])
+    else $error("pop from an empty skid buffer");
+  end
+
+  for (genvar d = 0; d < N_OUT; d++) begin : g_dst_check
+    a_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid[d] && !i_ready[d] |=> o_valid[d] && $stable(
+        o_data[d]
+    ))
+    else $error("destination output changed while stalled");
+  end
+`endif
+
+endmodule
