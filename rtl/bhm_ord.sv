@@ -1,27 +1,442 @@
 module bhm_ord
   import bhm_pkg::*;
 #(
-  parameter int PORT = 0
+    parameter int PORT = 0
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // port
-  input  logic                       i_alloc_valid,
-  input  ord_alloc_t                 i_alloc,
-  input  logic                       i_bval_valid,
-  input  ord_bval_t                  i_bval,
-  output ord_heads_t                 o_heads,
+    // port
+    input  logic       i_alloc_valid,
+    input  ord_alloc_t i_alloc,
+    input  logic       i_bval_valid,
+    input  ord_bval_t  i_bval,
+    output ord_heads_t o_heads,
 
-  // slice sideband, one lane per slice
-  input  logic [NUM_SLICES-1:0]      i_evt_valid,
-  input  own_evt_t [NUM_SLICES-1:0]  i_evt,
-  input  logic [NUM_SLICES-1:0]      i_rel_valid,
-  input  rel_req_t [NUM_SLICES-1:0]  i_rel,
-  output logic [NUM_SLICES-1:0]      o_rel_rsp_valid,
-  output rel_rsp_t [NUM_SLICES-1:0]  o_rel_rsp,
-  output logic                       o_commit_valid,
-  output commit_t                    o_commit
+    // slice sideband, one lane per slice
+    input  logic     [NUM_SLICES-1:0] i_evt_valid,
+    input  own_evt_t [NUM_SLICES-1:0] i_evt,
+    input  logic     [NUM_SLICES-1:0] i_rel_valid,
+    input  rel_req_t [NUM_SLICES-1:0] i_rel,
+    output logic     [NUM_SLICES-1:0] o_rel_rsp_valid,
+    output rel_rsp_t [NUM_SLICES-1:0] o_rel_rsp,
+    output logic                      o_commit_valid,
+    output commit_t                   o_commit
 );
+
+  localparam int LOOK = 4;
+  localparam int LOOK_W = $clog2(LOOK + 1);
+  localparam int PICK_GROUP = 16;
+  localparam int NUM_GROUPS = ORD_DEPTH / PICK_GROUP;
+  localparam int GROUP_W = $clog2(NUM_GROUPS);
+  localparam int SUB_W = $clog2(PICK_GROUP);
+
+  typedef logic [ORD_IDX_W-1:0] idx_t;
+  typedef logic [ORD_DEPTH-1:0] vec_t;
+
+  // what a write waits for before it commits
+  typedef enum logic [1:0] {
+    WAIT_ALL   = 2'd0,
+    WAIT_NONE  = 2'd1,
+    WAIT_CLASS = 2'd2
+  } wait_e;
+
+  // entry state
+  vec_t                                                  alloc_r;
+  vec_t                                                  owned_r;
+  vec_t                                                  valid_r;
+  vec_t                                                  abort_r;
+  vec_t                                                  sent_r;
+  vec_t                                                  counted_r;
+  vec_t                                                  alloc_nxt;
+  vec_t                                                  owned_nxt;
+  vec_t                                                  valid_nxt;
+  vec_t                                                  abort_nxt;
+  vec_t                                                  sent_nxt;
+  vec_t                                                  counted_nxt;
+
+  // entry attributes and owner
+  vec_t                                                  snoop_r;
+  vec_t                                                  gen_r;
+  wait_e                                                 wait_r          [ORD_DEPTH];
+  logic     [    CLASS_W-1:0]                            class_r         [ORD_DEPTH];
+  logic     [    SLICE_W-1:0]                            slice_r         [ORD_DEPTH];
+  trk_idx_t                                              trk_r           [ORD_DEPTH];
+
+  seq_t                                                  head_r;
+  seq_t                                                  tail_r;
+  seq_t                                                  head_nxt;
+
+  // range writes
+  vec_t                                                  alloc_range;
+  vec_t                                                  bval_range;
+  vec_t                                                  pass_range;
+  wait_e                                                 alloc_wait;
+
+  // head engine
+  idx_t     [       LOOK-1:0]                            look_idx;
+  logic     [       LOOK-1:0]                            look_pass;
+  logic     [       LOOK-1:0]                            look_ready;
+  logic     [     LOOK_W-1:0]                            lead;
+  logic                                                  head_fire;
+  idx_t                                                  head_fire_idx;
+  logic                                                  head_counts;
+
+  // out-of-order candidates
+  vec_t     [NUM_CLASSES-1:0]                            class_match;
+  vec_t                                                  at_class_head;
+  vec_t                                                  ooo_req;
+  logic                                                  cand_valid;
+  idx_t                                                  cand_idx;
+  logic                                                  cand_fire;
+  logic                                                  cand_take;
+
+  // the one message of the cycle
+  logic                                                  fire;
+  idx_t                                                  fire_idx;
+  logic                                                  fire_counts;
+
+  // releases
+  logic     [ NUM_SLICES-1:0]                            rel_grant;
+
+  // class heads
+  vec_t                                                  pending;
+  vec_t                                                  upper;
+  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0]            upper_any_nxt;
+  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0]            lower_any_nxt;
+  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0][SUB_W-1:0] upper_first_nxt;
+  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0][SUB_W-1:0] lower_first_nxt;
+  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0]            upper_any_r;
+  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0]            lower_any_r;
+  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0][SUB_W-1:0] upper_first_r;
+  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0][SUB_W-1:0] lower_first_r;
+  seq_t                                                  snap_head_r;
+  seq_t                                                  snap_tail_r;
+  seq_t     [NUM_CLASSES-1:0]                            class_head_nxt;
+  seq_t     [NUM_CLASSES-1:0]                            class_head_r;
+
+  function automatic vec_t range_mask(idx_t first, logic [BURST_LINES_W-1:0] count);
+    idx_t last_excl;
+    vec_t from_first;
+    vec_t below_end;
+    last_excl = first + idx_t'(count);
+    for (int i = 0; i < ORD_DEPTH; i++) begin
+      from_first[i] = (idx_t'(i) >= first);
+      below_end[i]  = (idx_t'(i) < last_excl);
+    end
+    if (count == '0) return '0;
+    return (last_excl > first) ? (from_first & below_end) : (from_first | below_end);
+  endfunction
+
+  // port requests
+  always_comb begin
+    alloc_range = i_alloc_valid ? range_mask(i_alloc.base[ORD_IDX_W-1:0], i_alloc.lines) : '0;
+    bval_range  = i_bval_valid ? range_mask(i_bval.base[ORD_IDX_W-1:0], i_bval.lines) : '0;
+    if (i_alloc.mode != ORD_STRICT && i_alloc.ro) begin
+      alloc_wait = WAIT_NONE;
+    end else if (i_alloc.mode == ORD_RO_IDO && i_alloc.ido) begin
+      alloc_wait = WAIT_CLASS;
+    end else begin
+      alloc_wait = WAIT_ALL;
+    end
+  end
+
+  // head engine: look a few entries past the head for the first uncounted write
+  always_comb begin
+    for (int k = 0; k < LOOK; k++) begin
+      look_idx[k] = head_r[ORD_IDX_W-1:0] + idx_t'(k);
+      look_pass[k] = alloc_r[look_idx[k]] && counted_r[look_idx[k]];
+      look_ready[k] = alloc_r[look_idx[k]] && owned_r[look_idx[k]] && !sent_r[look_idx[k]] &&
+                      (valid_r[look_idx[k]] || abort_r[look_idx[k]]);
+    end
+    lead = LOOK_W'(LOOK);
+    for (int k = LOOK - 1; k >= 0; k--) begin
+      if (!look_pass[k]) lead = LOOK_W'(k);
+    end
+    head_fire     = 1'b0;
+    head_fire_idx = look_idx[0];
+    for (int k = 0; k < LOOK; k++) begin
+      if (lead == LOOK_W'(k)) begin
+        head_fire     = look_ready[k];
+        head_fire_idx = look_idx[k];
+      end
+    end
+    head_counts = head_fire && (snoop_r[head_fire_idx] || abort_r[head_fire_idx]);
+    head_nxt = head_r + seq_t'(lead) + seq_t'(head_counts);
+    pass_range =
+        range_mask(head_r[ORD_IDX_W-1:0], BURST_LINES_W'(lead) + BURST_LINES_W'(head_counts));
+  end
+
+  // writes that may commit away from the head: RO, IDO at its class head, and aborts
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_match[c] = '0;
+      class_match[c][class_head_r[c][ORD_IDX_W-1:0]] = 1'b1;
+    end
+    for (int i = 0; i < ORD_DEPTH; i++) begin
+      at_class_head[i] = class_match[class_r[i]][i] && (gen_r[i] == class_head_r[class_r[i]][ORD_IDX_W]);
+      ooo_req[i] = alloc_r[i] && owned_r[i] && !sent_r[i] &&
+                   (abort_r[i] || (valid_r[i] && (wait_r[i] == WAIT_NONE ||
+                                                  (wait_r[i] == WAIT_CLASS && at_class_head[i]))));
+    end
+  end
+
+  bhm_ord_pick #(
+      .N    (ORD_DEPTH),
+      .GROUP(PICK_GROUP)
+  ) u_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (ooo_req),
+      .i_start(head_r[ORD_IDX_W-1-:GROUP_W]),
+      .i_take (cand_take),
+      .o_valid(cand_valid),
+      .o_idx  (cand_idx)
+  );
+
+  // one commit or abort per cycle, the head first
+  always_comb begin
+    cand_fire = cand_valid && ooo_req[cand_idx] && !head_fire;
+    cand_take = cand_valid && (!ooo_req[cand_idx] || !head_fire);
+    fire = head_fire || cand_fire;
+    fire_idx = head_fire ? head_fire_idx : cand_idx;
+    fire_counts = head_fire ? head_counts : (cand_fire && (snoop_r[cand_idx] || abort_r[cand_idx]));
+  end
+
+  // release test-and-clear, refused for a write that commits in this cycle
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      rel_grant[s] = i_rel_valid[s] && owned_r[i_rel[s].seq[ORD_IDX_W-1:0]] &&
+                     !sent_r[i_rel[s].seq[ORD_IDX_W-1:0]] &&
+                     !(fire && fire_idx == i_rel[s].seq[ORD_IDX_W-1:0]);
+    end
+  end
+
+  // entry state update
+  always_comb begin
+    alloc_nxt   = (alloc_r & ~pass_range) | alloc_range;
+    owned_nxt   = owned_r & ~alloc_range;
+    valid_nxt   = (valid_r & ~alloc_range) | (i_bval.ok ? bval_range : '0);
+    abort_nxt   = (abort_r & ~alloc_range) | (i_bval.ok ? '0 : bval_range);
+    sent_nxt    = sent_r & ~alloc_range;
+    counted_nxt = counted_r & ~alloc_range;
+
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (i_evt_valid[s]) begin
+        case (i_evt[s].kind)
+          OEVT_OWNED: owned_nxt[i_evt[s].seq[ORD_IDX_W-1:0]] = 1'b1;
+          OEVT_DONE, OEVT_FAILED: counted_nxt[i_evt[s].seq[ORD_IDX_W-1:0]] = 1'b1;
+          default: ;
+        endcase
+      end
+      if (rel_grant[s]) owned_nxt[i_rel[s].seq[ORD_IDX_W-1:0]] = 1'b0;
+    end
+
+    if (fire) begin
+      sent_nxt[fire_idx] = 1'b1;
+      if (fire_counts) counted_nxt[fire_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_r   <= '0;
+      owned_r   <= '0;
+      valid_r   <= '0;
+      abort_r   <= '0;
+      sent_r    <= '0;
+      counted_r <= '0;
+      head_r    <= '0;
+      tail_r    <= '0;
+    end else begin
+      alloc_r   <= alloc_nxt;
+      owned_r   <= owned_nxt;
+      valid_r   <= valid_nxt;
+      abort_r   <= abort_nxt;
+      sent_r    <= sent_nxt;
+      counted_r <= counted_nxt;
+      head_r    <= head_nxt;
+      if (i_alloc_valid) tail_r <= i_alloc.base + seq_t'(i_alloc.lines);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < ORD_DEPTH; i++) begin
+      if (alloc_range[i]) begin
+        snoop_r[i] <= i_alloc.snoop;
+        gen_r[i]   <= (idx_t'(i) >= i_alloc.base[ORD_IDX_W-1:0]) ? i_alloc.base[ORD_IDX_W] :
+                                                                   !i_alloc.base[ORD_IDX_W];
+        wait_r[i] <= alloc_wait;
+        class_r[i] <= i_alloc.class_id;
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (i_evt_valid[s] && i_evt[s].kind == OEVT_OWNED) begin
+        slice_r[i_evt[s].seq[ORD_IDX_W-1:0]] <= i_evt[s].slice;
+        trk_r[i_evt[s].seq[ORD_IDX_W-1:0]]   <= i_evt[s].trk;
+      end
+    end
+  end
+
+  // class heads: a two-stage search from the head, first within groups of entries, then over groups.
+  // the result lags the state by two cycles, which only delays an IDO commit or read
+  always_comb begin
+    for (int i = 0; i < ORD_DEPTH; i++) begin
+      pending[i] = alloc_r[i] && !counted_r[i];
+      upper[i]   = (idx_t'(i) >= head_r[ORD_IDX_W-1:0]);
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        upper_any_nxt[c][g]   = 1'b0;
+        lower_any_nxt[c][g]   = 1'b0;
+        upper_first_nxt[c][g] = '0;
+        lower_first_nxt[c][g] = '0;
+        for (int j = PICK_GROUP - 1; j >= 0; j--) begin
+          if (pending[g*PICK_GROUP+j] && class_r[g*PICK_GROUP+j] == CLASS_W'(c)) begin
+            if (upper[g*PICK_GROUP+j]) begin
+              upper_any_nxt[c][g]   = 1'b1;
+              upper_first_nxt[c][g] = SUB_W'(j);
+            end else begin
+              lower_any_nxt[c][g]   = 1'b1;
+              lower_first_nxt[c][g] = SUB_W'(j);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_head_nxt[c] = snap_tail_r;
+      for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+        if (lower_any_r[c][g]) begin
+          class_head_nxt[c] = {!snap_head_r[ORD_IDX_W], GROUP_W'(g), lower_first_r[c][g]};
+        end
+      end
+      if (upper_any_r[c] != '0) begin
+        for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+          if (upper_any_r[c][g]) begin
+            class_head_nxt[c] = {snap_head_r[ORD_IDX_W], GROUP_W'(g), upper_first_r[c][g]};
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upper_any_r  <= '0;
+      lower_any_r  <= '0;
+      snap_head_r  <= '0;
+      snap_tail_r  <= '0;
+      class_head_r <= '0;
+    end else begin
+      upper_any_r  <= upper_any_nxt;
+      lower_any_r  <= lower_any_nxt;
+      snap_head_r  <= head_r;
+      snap_tail_r  <= tail_r;
+      class_head_r <= class_head_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    upper_first_r <= upper_first_nxt;
+    lower_first_r <= lower_first_nxt;
+  end
+
+  assign o_heads.head       = head_r;
+  assign o_heads.class_head = class_head_r;
+
+  // messages leave through registers, commit and release answer with equal latency
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_commit_valid  <= 1'b0;
+      o_rel_rsp_valid <= '0;
+    end else begin
+      o_commit_valid  <= fire;
+      o_rel_rsp_valid <= i_rel_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_commit.kind  <= abort_r[fire_idx] ? CMT_ABORT : CMT_COMMIT;
+    o_commit.slice <= slice_r[fire_idx];
+    o_commit.trk   <= trk_r[fire_idx];
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      o_rel_rsp[s].trk     <= i_rel[s].trk;
+      o_rel_rsp[s].granted <= rel_grant[s];
+    end
+  end
+
+`ifndef SYNTHESIS
+  seq_t window_used;
+  assign window_used = tail_r - head_r;
+
+  a_alloc_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> i_alloc.base == tail_r && i_alloc.lines != '0 && int'(i_alloc.lines) <= BURST_LINES_MAX)
+  else $error("ord alloc not at the tail");
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> (alloc_range & alloc_r) == '0)
+  else $error("ord alloc over a live entry");
+  a_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_used <= seq_t'(ORD_DEPTH))
+  else $error("ord window overrun");
+  a_bval_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bval_valid |-> (bval_range & ~alloc_r) == '0 && (bval_range & (valid_r | abort_r)) == '0)
+  else $error("burst validation for entries not waiting for it");
+  a_fire_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fire |-> alloc_r[fire_idx] && owned_r[fire_idx] && !sent_r[fire_idx] &&
+             (valid_r[fire_idx] || abort_r[fire_idx]))
+  else $error("commit of a write not owned or not validated");
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_lane_checks
+    a_evt_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_valid[s] |-> i_evt[s].port == PORT_W'(PORT) && alloc_r[i_evt[s].seq[ORD_IDX_W-1:0]] &&
+                         gen_r[i_evt[s].seq[ORD_IDX_W-1:0]] == i_evt[s].seq[ORD_IDX_W])
+    else $error("ownership event for an entry not allocated");
+    a_owned_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_valid[s] && i_evt[s].kind == OEVT_OWNED |->
+        !owned_r[i_evt[s].seq[ORD_IDX_W-1:0]] && !sent_r[i_evt[s].seq[ORD_IDX_W-1:0]] &&
+        !counted_r[i_evt[s].seq[ORD_IDX_W-1:0]])
+    else $error("owned event for an owned or finished write");
+    a_done_nosnoop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_valid[s] && i_evt[s].kind == OEVT_DONE |->
+        sent_r[i_evt[s].seq[ORD_IDX_W-1:0]] && !abort_r[i_evt[s].seq[ORD_IDX_W-1:0]] &&
+        !snoop_r[i_evt[s].seq[ORD_IDX_W-1:0]] && !counted_r[i_evt[s].seq[ORD_IDX_W-1:0]])
+    else $error("done event for a write that is not a committed non-snooped write");
+    a_failed_unowned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_valid[s] && i_evt[s].kind == OEVT_FAILED |->
+        !owned_r[i_evt[s].seq[ORD_IDX_W-1:0]] && !sent_r[i_evt[s].seq[ORD_IDX_W-1:0]] &&
+        !counted_r[i_evt[s].seq[ORD_IDX_W-1:0]])
+    else $error("failed event for an owned or finished write");
+    a_evt_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_valid[s] |-> i_evt[s].kind inside {OEVT_OWNED, OEVT_DONE, OEVT_FAILED})
+    else $error("unknown ownership event");
+    a_rel_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid[s] && owned_r[i_rel[s].seq[ORD_IDX_W-1:0]] |->
+        slice_r[i_rel[s].seq[ORD_IDX_W-1:0]] == i_rel[s].slice &&
+        trk_r[i_rel[s].seq[ORD_IDX_W-1:0]] == i_rel[s].trk)
+    else $error("release request from a tracker that does not own the write");
+    a_rel_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid[s] |-> i_rel[s].port == PORT_W'(PORT) && alloc_r[i_rel[s].seq[ORD_IDX_W-1:0]])
+    else $error("release request for an entry not allocated");
+    a_grant_no_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rel_grant[s] |-> !(fire && fire_idx == i_rel[s].seq[ORD_IDX_W-1:0]))
+    else $error("release granted to a committing write");
+  end
+`endif
 
 endmodule
