@@ -34,4 +34,627 @@ module bhm_snp
   output logic                       o_idle
 );
 
+  // timer scan: SCAN_W entries per cycle, so a timeout is seen at most SCAN_GROUPS cycles late
+  localparam int SCAN_W = 16;
+  localparam int SCAN_GROUPS = (NUM_TRK + SCAN_W - 1) / SCAN_W;
+  localparam int GROUP_W = $clog2(SCAN_GROUPS);
+  localparam int LANE_W = $clog2(SCAN_W);
+  localparam int STAMP_W = 12;
+
+  // the quarantine runs a few cycles past the response bound to cover input registers
+  // between the fabric pins and this unit
+  localparam int QUAR_END = RESP_BOUND + 4;
+
+  // result queue: room for one result per live snoop is reserved at issue
+  localparam int RES_DEPTH = 256;
+  localparam int RES_CNT_W = $clog2(RES_DEPTH + 1);
+  localparam int RES_PUSHES = 4;
+  localparam int CREDIT_W = RES_CNT_W + 1;
+  localparam int ISSUE_MARGIN = 6;
+  localparam int TIMER_MARGIN = 3;
+
+  localparam int ERR_DEPTH = 4;
+  localparam int ERR_CNT_W = $clog2(ERR_DEPTH + 1);
+  localparam int PEND_W = 16;
+
+  localparam int DATA_RAM_W = STRB_W + DATA_W;
+
+  typedef struct packed {
+    logic busy;
+    logic live;
+    logic quar;
+    logic rsp;
+    logic modified;
+    logic data;
+  } entry_t;
+
+  typedef struct packed {
+    trk_idx_t trk;
+    snp_res_e kind;
+    logic     err;
+  } res_t;
+
+  // per-tracker state
+  entry_t                 entry_r[NUM_TRK];
+  logic   [GEN_W-1:0]     gen_r  [NUM_TRK];
+  snp_type_e              kind_r [NUM_TRK];
+  timeout_t               tmo_r  [NUM_TRK];
+  logic   [STAMP_W-1:0]   stamp_r[NUM_TRK];
+  logic   [STAMP_W-1:0]   now_r;
+
+  // issue
+  logic                   req_ready_r;
+  logic                   accept;
+  osnp_t                  new_osnp;
+  logic                   out_valid_r;
+  osnp_t                  out_r;
+  logic                   skid_valid_r;
+  osnp_t                  skid_r;
+  logic                   out_valid_nxt;
+  osnp_t                  out_nxt;
+  logic                   skid_valid_nxt;
+  osnp_t                  skid_nxt;
+  logic                   handshake;
+  trk_idx_t               hs_trk;
+
+  // credit
+  logic [CREDIT_W-1:0]    resv_r;
+  logic [CREDIT_W-1:0]    resv_nxt;
+  logic [CREDIT_W-1:0]    credit_used;
+  logic                   issue_room;
+  logic                   timer_room;
+
+  // response inputs
+  logic                   cin_valid_r;
+  cresp_t                 cin_r;
+  logic                   din_valid_r;
+  sdata_t                 din_r;
+
+  // combined response decode
+  trk_idx_t               c_idx;
+  entry_t                 c_base;
+  entry_t                 c_next;
+  logic                   c_match;
+  logic                   c_illegal;
+  logic                   c_take;
+  logic                   c_stray;
+  logic                   c_data_stray;
+  logic                   c_push;
+  res_t                   c_res;
+
+  // data decode
+  trk_idx_t               d_idx;
+  entry_t                 d_base;
+  entry_t                 d_next;
+  logic                   d_match;
+  logic                   d_take;
+  logic                   d_stray;
+  logic                   d_push;
+  res_t                   d_res;
+
+  // timer
+  logic [GROUP_W-1:0]     scan_group_r;
+  logic [SCAN_W-1:0]      scan_timeout;
+  logic [SCAN_W-1:0]      scan_quar;
+  logic [SCAN_W-1:0]      scan_hit;
+  logic                   scan_found;
+  logic [LANE_W-1:0]      scan_lane;
+  logic                   scan_more;
+  logic                   t2_valid_r;
+  trk_idx_t               t2_trk_r;
+  logic                   t2_quar_r;
+  logic [GEN_W-1:0]       t2_gen_r;
+  entry_t                 t_base;
+  entry_t                 t_next;
+  logic                   t_gen_ok;
+  logic                   t_late_done;
+  logic                   t_timeout;
+  logic                   t_quar_done;
+  logic                   t_data_stray;
+  res_t                   t_res;
+
+  // result queue and output
+  logic [RES_PUSHES-1:0]  res_push;
+  res_t [RES_PUSHES-1:0]  res_in;
+  logic                   res_pop;
+  res_t                   res_head;
+  logic                   res_empty;
+  logic [RES_CNT_W-1:0]   res_count;
+  logic                   head_data;
+  logic                   p1_valid_r;
+  res_t                   p1_r;
+  logic                   p1_data_r;
+  logic [DATA_RAM_W-1:0]  data_q;
+  line_addr_t             addr_q;
+  logic                   rsp_valid_r;
+  snp_rsp_t               rsp_r;
+
+  // error events
+  logic                   err_push;
+  err_evt_t               err_in;
+  logic                   err_pop;
+  logic                   err_full;
+  logic                   err_empty;
+  logic [ERR_CNT_W-1:0]   err_count;
+  logic                   err_room;
+  logic [PEND_W-1:0]      stray_pend_r;
+  logic [PEND_W-1:0]      illegal_pend_r;
+  logic                   drain_stray;
+  logic                   drain_illegal;
+  logic [1:0]             stray_new;
+
+  // status
+  logic [2:0]             perf_snoop_r;
+  logic [2:0]             perf_cresp_r;
+  logic                   perf_timeout_r;
+  logic                   idle_r;
+  logic                   any_busy;
+
+  function automatic logic [2:0] onehot3(logic [1:0] code);
+    return 3'(1) << code;
+  endfunction
+
+  // issue path
+
+  assign o_req_ready = req_ready_r;
+  assign accept      = i_req_valid && req_ready_r;
+  assign new_osnp    = '{kind: i_req.kind, addr: i_req.addr, tag: '{gen: gen_r[i_req.trk] + 1'b1, trk: i_req.trk}};
+  assign handshake   = out_valid_r && i_osnp_ready;
+  assign hs_trk      = out_r.tag.trk;
+
+  always_comb begin
+    out_valid_nxt  = out_valid_r;
+    out_nxt        = out_r;
+    skid_valid_nxt = skid_valid_r;
+    skid_nxt       = skid_r;
+    if (!out_valid_r || i_osnp_ready) begin
+      if (skid_valid_r) begin
+        out_valid_nxt  = 1'b1;
+        out_nxt        = skid_r;
+        skid_valid_nxt = accept;
+        skid_nxt       = new_osnp;
+      end else begin
+        out_valid_nxt = accept;
+        out_nxt       = new_osnp;
+      end
+    end else if (accept) begin
+      skid_valid_nxt = 1'b1;
+      skid_nxt       = new_osnp;
+    end
+  end
+
+  // one result per live snoop is reserved in the queue; timer results take free room
+  assign credit_used = CREDIT_W'(res_count) + resv_r;
+  assign issue_room  = credit_used + CREDIT_W'(ISSUE_MARGIN) <= CREDIT_W'(RES_DEPTH);
+  assign timer_room  = credit_used + CREDIT_W'(TIMER_MARGIN) <= CREDIT_W'(RES_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_ready_r  <= 1'b0;
+      out_valid_r  <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      req_ready_r  <= !skid_valid_nxt && issue_room;
+      out_valid_r  <= out_valid_nxt;
+      skid_valid_r <= skid_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_r  <= out_nxt;
+    skid_r <= skid_nxt;
+  end
+
+  // response inputs
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cin_valid_r <= 1'b0;
+      din_valid_r <= 1'b0;
+    end else begin
+      cin_valid_r <= i_cresp_valid;
+      din_valid_r <= i_sdata_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cresp_valid) cin_r <= i_cresp;
+    if (i_sdata_valid) din_r <= i_sdata;
+  end
+
+  // combined response decode
+
+  assign c_idx = (32'(cin_r.tag.trk) < NUM_TRK) ? cin_r.tag.trk : '0;
+  assign c_base = entry_r[c_idx];
+  assign c_illegal = cin_valid_r && (cin_r.resp == cresp_e'(2'd3));
+  assign c_match = cin_valid_r && !c_illegal && (32'(cin_r.tag.trk) < NUM_TRK) && c_base.live
+                   && (gen_r[c_idx] == cin_r.tag.gen);
+  assign c_take = c_match && !c_base.rsp;
+  assign c_stray = cin_valid_r && !c_illegal && !c_take;
+
+  always_comb begin
+    c_next       = c_base;
+    c_push       = 1'b0;
+    c_data_stray = 1'b0;
+    c_res        = '{trk: c_idx, kind: SRES_MISS, err: 1'b0};
+    if (c_take) begin
+      c_next.rsp      = 1'b1;
+      c_next.modified = (cin_r.resp == CRESP_MODIFIED);
+      if (cin_r.resp != CRESP_MODIFIED) begin
+        c_data_stray = c_base.data;
+        if (!c_base.quar) begin
+          c_push    = 1'b1;
+          c_res.kind = (cin_r.resp == CRESP_CLEAN) ? SRES_CLEAN : SRES_MISS;
+          c_res.err = (cin_r.resp == CRESP_CLEAN) && (kind_r[c_idx] != SNP_SR);
+          c_next    = '0;
+        end
+      end else if (c_base.data) begin
+        c_push = 1'b1;
+        if (c_base.quar) begin
+          c_res.kind = SRES_LATE_MOD;
+        end else begin
+          c_res.kind = SRES_MODIFIED;
+          c_next     = '0;
+        end
+      end
+    end
+  end
+
+  // data decode, after the response of the same cycle
+
+  assign d_idx = (32'(din_r.tag.trk) < NUM_TRK) ? din_r.tag.trk : '0;
+  assign d_base = (c_take && (c_idx == d_idx)) ? c_next : entry_r[d_idx];
+  assign d_match = din_valid_r && (32'(din_r.tag.trk) < NUM_TRK) && d_base.live
+                   && (gen_r[d_idx] == din_r.tag.gen);
+  assign d_take = d_match && !d_base.data && !(d_base.rsp && !d_base.modified);
+  assign d_stray = din_valid_r && !d_take;
+
+  always_comb begin
+    d_next = d_base;
+    d_push = 1'b0;
+    d_res  = '{trk: d_idx, kind: SRES_MODIFIED, err: 1'b0};
+    if (d_take) begin
+      d_next.data = 1'b1;
+      if (d_base.rsp) begin
+        d_push = 1'b1;
+        if (d_base.quar) begin
+          d_res.kind = SRES_LATE_MOD;
+        end else begin
+          d_next = '0;
+        end
+      end
+    end
+  end
+
+  // timer scan
+
+  always_comb begin
+    logic [STAMP_W-1:0] elapsed;
+    int idx;
+    for (int lane = 0; lane < SCAN_W; lane++) begin
+      idx = int'(scan_group_r) * SCAN_W + lane;
+      elapsed = '0;
+      scan_timeout[lane] = 1'b0;
+      scan_quar[lane]    = 1'b0;
+      if (idx < NUM_TRK) begin
+        elapsed = now_r - stamp_r[idx];
+        scan_timeout[lane] = entry_r[idx].live && !entry_r[idx].quar
+                             && (elapsed >= STAMP_W'(tmo_r[idx]));
+        scan_quar[lane] = entry_r[idx].quar && (elapsed >= STAMP_W'(QUAR_END));
+        if (t2_valid_r && (32'(t2_trk_r) == idx)) begin
+          scan_timeout[lane] = 1'b0;
+          scan_quar[lane]    = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign scan_hit   = scan_timeout | scan_quar;
+  assign scan_found = (scan_hit != '0);
+  assign scan_more  = ((scan_hit & (scan_hit - 1'b1)) != '0);
+
+  always_comb begin
+    scan_lane = '0;
+    for (int lane = SCAN_W - 1; lane >= 0; lane--) begin
+      if (scan_hit[lane]) scan_lane = LANE_W'(lane);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r        <= '0;
+      scan_group_r <= '0;
+      t2_valid_r   <= 1'b0;
+    end else begin
+      now_r      <= now_r + 1'b1;
+      t2_valid_r <= scan_found;
+      // stay on a group while it holds more than one expired entry
+      if (!scan_more) begin
+        scan_group_r <= (scan_group_r == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    t2_trk_r  <= TRK_W'(int'(scan_group_r) * SCAN_W + int'(scan_lane));
+    t2_quar_r <= scan_quar[scan_lane];
+    t2_gen_r  <= gen_r[TRK_W'(int'(scan_group_r) * SCAN_W + int'(scan_lane))];
+  end
+
+  // timer events, after the responses of the same cycle; a complete answer beats a timeout
+  always_comb begin
+    if (d_take && (d_idx == t2_trk_r)) t_base = d_next;
+    else if (c_take && (c_idx == t2_trk_r)) t_base = c_next;
+    else t_base = entry_r[t2_trk_r];
+  end
+
+  assign t_gen_ok    = (gen_r[t2_trk_r] == t2_gen_r);
+  assign t_late_done = t_base.rsp && t_base.modified && t_base.data;
+  assign t_timeout   = t2_valid_r && !t2_quar_r && t_gen_ok && t_base.live && !t_base.quar && timer_room;
+  assign t_quar_done = t2_valid_r && t2_quar_r && t_gen_ok && t_base.quar && (timer_room || !t_late_done);
+  assign t_data_stray = t_quar_done && t_base.data && !t_base.rsp;
+
+  always_comb begin
+    t_next = t_base;
+    t_res  = '{trk: t2_trk_r, kind: SRES_TIMEOUT, err: 1'b1};
+    if (t_timeout) begin
+      t_next.quar = 1'b1;
+    end else if (t_quar_done) begin
+      t_next = '0;
+      t_res  = '{trk: t2_trk_r, kind: SRES_QUAR_DONE, err: 1'b0};
+    end
+  end
+
+  // per-tracker state
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        entry_r[i] <= '0;
+        gen_r[i]   <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (accept && (32'(i_req.trk) == i)) begin
+          entry_r[i] <= '{busy: 1'b1, default: 1'b0};
+          gen_r[i]   <= new_osnp.tag.gen;
+        end
+        if (handshake && (32'(hs_trk) == i)) entry_r[i].live <= 1'b1;
+        if (c_take && (32'(c_idx) == i)) entry_r[i] <= c_next;
+        if (d_take && (32'(d_idx) == i)) entry_r[i] <= d_next;
+        if ((t_timeout || t_quar_done) && (32'(t2_trk_r) == i)) entry_r[i] <= t_next;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (accept && (32'(i_req.trk) == i)) begin
+        kind_r[i] <= i_req.kind;
+        tmo_r[i]  <= i_req.timeout;
+      end
+      if (handshake && (32'(hs_trk) == i)) stamp_r[i] <= now_r;
+    end
+  end
+
+  // snoop line of each tracker, read for error records
+  bhm_ram_1r1w #(
+    .DEPTH(NUM_TRK),
+    .WIDTH(LINE_ADDR_W)
+  ) u_addr_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (accept),
+    .i_wr_addr(i_req.trk),
+    .i_wr_data(i_req.addr),
+    .i_rd_en  (res_pop && res_head.err),
+    .i_rd_addr(res_head.trk),
+    .o_rd_data(addr_q)
+  );
+
+  // snoop data by tracker, written when a beat is taken and read when its result leaves
+  bhm_ram_1r1w #(
+    .DEPTH(NUM_TRK),
+    .WIDTH(DATA_RAM_W)
+  ) u_data_ram (
+    .i_clk    (i_clk),
+    .i_wr_en  (d_take),
+    .i_wr_addr(d_idx),
+    .i_wr_data({din_r.poison, din_r.data}),
+    .i_rd_en  (res_pop && head_data),
+    .i_rd_addr(res_head.trk),
+    .o_rd_data(data_q)
+  );
+
+  // result queue, lanes in the order results must reach the tracker
+
+  assign res_push[0] = handshake;
+  assign res_in[0]   = '{trk: hs_trk, kind: SRES_ISSUED, err: 1'b0};
+  assign res_push[1] = c_push;
+  assign res_in[1]   = c_res;
+  assign res_push[2] = d_push;
+  assign res_in[2]   = d_res;
+  assign res_push[3] = t_timeout || t_quar_done;
+  assign res_in[3]   = t_res;
+
+  bhm_snp_resq #(
+    .WIDTH ($bits(res_t)),
+    .DEPTH (RES_DEPTH),
+    .PUSHES(RES_PUSHES)
+  ) u_resq (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (res_push),
+    .i_data (res_in),
+    .i_pop  (res_pop),
+    .o_data (res_head),
+    .o_empty(res_empty),
+    .o_count(res_count)
+  );
+
+  always_comb begin
+    resv_nxt = resv_r;
+    if (accept) resv_nxt = resv_nxt + CREDIT_W'(2);
+    resv_nxt = resv_nxt - CREDIT_W'(handshake) - CREDIT_W'(c_push) - CREDIT_W'(d_push)
+               - CREDIT_W'(t_quar_done && !t_late_done);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) resv_r <= '0;
+    else resv_r <= resv_nxt;
+  end
+
+  // a result with an error record leaves only when the event fifo has room for it
+  assign err_room  = (err_count <= ERR_CNT_W'(ERR_DEPTH - 2));
+  assign head_data = (res_head.kind == SRES_MODIFIED) || (res_head.kind == SRES_LATE_MOD);
+  assign res_pop   = !res_empty && (!res_head.err || err_room);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r  <= 1'b0;
+      rsp_valid_r <= 1'b0;
+    end else begin
+      p1_valid_r  <= res_pop;
+      rsp_valid_r <= p1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (res_pop) begin
+      p1_r      <= res_head;
+      p1_data_r <= head_data;
+    end
+    if (p1_valid_r) begin
+      rsp_r.trk    <= p1_r.trk;
+      rsp_r.kind   <= p1_r.kind;
+      rsp_r.poison <= p1_data_r ? data_q[DATA_RAM_W-1-:STRB_W] : '0;
+      rsp_r.data   <= p1_data_r ? data_q[DATA_W-1:0] : '0;
+    end
+  end
+
+  assign o_rsp_valid = rsp_valid_r;
+  assign o_rsp       = rsp_r;
+
+  // error events
+
+  assign drain_illegal = !(p1_valid_r && p1_r.err) && !err_full && (illegal_pend_r != '0);
+  assign drain_stray   = !(p1_valid_r && p1_r.err) && !err_full && (illegal_pend_r == '0)
+                         && (stray_pend_r != '0);
+  assign err_push      = (p1_valid_r && p1_r.err) || drain_illegal || drain_stray;
+  assign stray_new     = 2'(c_stray) + 2'(c_data_stray) + 2'(d_stray) + 2'(t_data_stray);
+
+  always_comb begin
+    err_in = '{
+      code: ERR_STRAY,
+      fatal: 1'b0,
+      src: ESRC_SLICE,
+      unit: 2'(SLICE),
+      id: '0,
+      addr: '0
+    };
+    if (p1_valid_r && p1_r.err) begin
+      err_in.code = (p1_r.kind == SRES_TIMEOUT) ? ERR_TIMEOUT : ERR_CLEAN_INV;
+      err_in.addr = {addr_q, LINE_OFFSET_W'(0)};
+    end else if (drain_illegal) begin
+      err_in.code = ERR_ILLEGAL;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stray_pend_r   <= '0;
+      illegal_pend_r <= '0;
+    end else begin
+      stray_pend_r   <= stray_pend_r + PEND_W'(stray_new) - PEND_W'(drain_stray);
+      illegal_pend_r <= illegal_pend_r + PEND_W'(c_illegal) - PEND_W'(drain_illegal);
+    end
+  end
+
+  assign err_pop = !err_empty && i_err_ready;
+
+  bhm_fifo #(
+    .WIDTH($bits(err_evt_t)),
+    .DEPTH(ERR_DEPTH)
+  ) u_err_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (err_push),
+    .i_data (err_in),
+    .o_full (err_full),
+    .i_pop  (err_pop),
+    .o_data (o_err),
+    .o_empty(err_empty),
+    .o_count(err_count)
+  );
+
+  assign o_err_valid = !err_empty;
+
+  // status
+
+  always_comb begin
+    any_busy = 1'b0;
+    for (int i = 0; i < NUM_TRK; i++) any_busy |= entry_r[i].busy;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      perf_snoop_r   <= '0;
+      perf_cresp_r   <= '0;
+      perf_timeout_r <= 1'b0;
+      idle_r         <= 1'b0;
+    end else begin
+      perf_snoop_r   <= handshake ? onehot3(out_r.kind) : '0;
+      perf_cresp_r   <= c_take ? onehot3(cin_r.resp) : '0;
+      perf_timeout_r <= t_timeout;
+      idle_r <= !any_busy && !out_valid_r && !skid_valid_r && res_empty && !p1_valid_r
+                && !rsp_valid_r && err_empty && (stray_pend_r == '0) && (illegal_pend_r == '0)
+                && !cin_valid_r && !din_valid_r;
+    end
+  end
+
+  assign o_osnp_valid   = out_valid_r;
+  assign o_osnp         = out_r;
+  assign o_perf_snoop   = perf_snoop_r;
+  assign o_perf_cresp   = perf_cresp_r;
+  assign o_perf_timeout = perf_timeout_r;
+  assign o_idle         = idle_r;
+
+`ifndef SYNTHESIS
+  a_req_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> 32'(i_req.trk) < NUM_TRK)
+  else $error("snoop request for a tracker out of range");
+  a_req_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !entry_r[i_req.trk].busy)
+  else $error("second snoop for a tracker with one outstanding");
+  a_osnp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_osnp_valid && !i_osnp_ready |=> o_osnp_valid && $stable(
+    o_osnp
+  ))
+  else $error("osnp dropped or changed before its handshake");
+  a_err_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_err_valid && !i_err_ready |=> o_err_valid && $stable(
+    o_err
+  ))
+  else $error("error event dropped or changed before its handshake");
+  a_hs_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    handshake |-> entry_r[hs_trk].busy && !entry_r[hs_trk].live)
+  else $error("osnp handshake for a tracker not waiting to issue");
+  a_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_used <= CREDIT_W'(RES_DEPTH))
+  else $error("result queue credit exceeded");
+  a_err_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_push |-> !err_full)
+  else $error("error event pushed into a full fifo");
+  a_pend_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (stray_pend_r != '1) && (illegal_pend_r != '1))
+  else $error("pending stray count saturated");
+  a_quar_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    t_quar_done |-> (now_r - stamp_r[t2_trk_r]) >= STAMP_W'(RESP_BOUND))
+  else $error("quarantine ended before the response bound");
+`endif
+
 endmodule
