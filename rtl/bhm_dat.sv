@@ -1,31 +1,641 @@
 module bhm_dat
   import bhm_pkg::*;
 #(
-  parameter int PORT = 0
+    parameter int PORT = 0
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  ord_heads_t                 i_heads,
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input ord_heads_t i_heads,
 
-  // line table allocation from the port
-  output logic                       o_alloc_ready,
-  output logic [RD_IDX_W-1:0]        o_alloc_idx,
-  input  logic                       i_alloc_valid,
-  input  rd_alloc_t                  i_alloc,
+    // line table allocation from the port
+    output logic                     o_alloc_ready,
+    output logic      [RD_IDX_W-1:0] o_alloc_idx,
+    input  logic                     i_alloc_valid,
+    input  rd_alloc_t                i_alloc,
 
-  // slices through the crossbar
-  input  logic                       i_rrdy_valid,
-  input  rrdy_t                      i_rrdy,
-  output logic                       o_pull_valid,
-  input  logic                       i_pull_ready,
-  output pull_t                      o_pull,
-  input  logic                       i_pdata_valid,
-  input  pdata_t                     i_pdata,
+    // slices through the crossbar
+    input  logic   i_rrdy_valid,
+    input  rrdy_t  i_rrdy,
+    output logic   o_pull_valid,
+    input  logic   i_pull_ready,
+    output pull_t  o_pull,
+    input  logic   i_pdata_valid,
+    input  pdata_t i_pdata,
 
-  // lines to the port in per-ID order
-  output logic                       o_deliver_valid,
-  input  logic                       i_deliver_ready,
-  output rd_deliver_t                o_deliver
+    // lines to the port in per-ID order
+    output logic        o_deliver_valid,
+    input  logic        i_deliver_ready,
+    output rd_deliver_t o_deliver
 );
+
+  localparam int SLOTS = 8;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int SLOT_CNT_W = $clog2(SLOTS + 1);
+  localparam int BUF_W = STRB_W + DATA_W;
+  localparam int NUM_IDS = 1 << AXI_ID_W;
+  localparam int SWEEP_LANES = 64;
+  localparam int SWEEP_PHASES = RD_LINES / SWEEP_LANES;
+  localparam int SWEEP_W = $clog2(SWEEP_PHASES);
+  localparam int PICK_GROUP = 16;
+  localparam int PICK_GROUP_W = $clog2(RD_LINES / PICK_GROUP);
+
+  typedef logic [RD_IDX_W-1:0] idx_t;
+  typedef logic [RD_LINES-1:0] vec_t;
+  typedef logic [AXI_ID_W-1:0] id_t;
+
+  // line state
+  vec_t                           valid_r;
+  vec_t                           pfront_r;
+  vec_t                           pdone_r;
+  vec_t                           dfront_r;
+  vec_t                           ddone_r;
+  vec_t                           rdy_r;
+  vec_t                           zero_r;
+  vec_t                           pulled_r;
+  vec_t                           have_r;
+  vec_t                           repull_r;
+  vec_t                           passed_r;
+  vec_t                           has_next_r;
+  vec_t                           valid_nxt;
+  vec_t                           pfront_nxt;
+  vec_t                           pdone_nxt;
+  vec_t                           dfront_nxt;
+  vec_t                           ddone_nxt;
+  vec_t                           rdy_nxt;
+  vec_t                           zero_nxt;
+  vec_t                           pulled_nxt;
+  vec_t                           have_nxt;
+  vec_t                           repull_nxt;
+  vec_t                           passed_nxt;
+  vec_t                           has_next_nxt;
+
+  // line attributes
+  idx_t                           next_r         [RD_LINES];
+  id_t                            id_r           [RD_LINES];
+  logic        [ BURST_TAG_W-1:0] burst_r        [RD_LINES];
+  vec_t                           last_r;
+  seq_t                           point_r        [RD_LINES];
+  vec_t                           ido_r;
+  logic        [     CLASS_W-1:0] class_r        [RD_LINES];
+  axi_resp_e                      resp_r         [RD_LINES];
+  logic        [     SLICE_W-1:0] slice_r        [RD_LINES];
+  trk_idx_t                       trk_r          [RD_LINES];
+  logic        [      SLOT_W-1:0] slot_r         [RD_LINES];
+
+  // per-ID tails
+  idx_t                           id_tail_r      [ NUM_IDS];
+  logic        [     NUM_IDS-1:0] id_live_r;
+  logic        [     NUM_IDS-1:0] id_live_nxt;
+
+  // free lines
+  logic        [      RD_IDX_W:0] init_cnt_r;
+  logic                           alloc_have_r;
+  idx_t                           alloc_idx_r;
+  logic                           alloc_fire;
+  logic                           refill;
+  logic                           fifo_pop;
+  logic                           fifo_empty;
+  idx_t                           fifo_head;
+  logic                           fifo_full;
+  logic        [      RD_IDX_W:0] fifo_count;
+
+  // allocation and linking
+  idx_t                           new_idx;
+  id_t                            new_id;
+  idx_t                           new_tail;
+  logic                           new_linked;
+  logic                           new_pfront;
+  logic                           new_dfront;
+  logic                           new_passed;
+
+  // free at the deliver handshake
+  logic                           free_fire;
+  idx_t                           free_idx;
+
+  // ordering point checks
+  logic        [     SWEEP_W-1:0] sweep_r;
+  vec_t                           sweep_hit;
+
+  // return buffer slots
+  logic        [       SLOTS-1:0] slot_busy_r;
+  logic        [       SLOTS-1:0] slot_busy_nxt;
+  logic        [  SLOT_CNT_W-1:0] slots_free;
+  logic        [      SLOT_W-1:0] slot_pick;
+  vec_t                           slot_ok;
+
+  // pull stage
+  vec_t                           pull_ok;
+  vec_t                           pass_ok;
+  vec_t                           pull_req;
+  logic                           pull_load;
+  logic                           rrdy_bypass;
+  logic                           chain_valid_r;
+  idx_t                           chain_idx_r;
+  logic                           chain_go;
+  logic                           pcand_valid;
+  idx_t                           pcand_idx;
+  logic                           pcand_go;
+  logic                           pcand_take;
+  logic                           pact;
+  idx_t                           pact_idx;
+  logic                           pact_pull;
+  logic        [     SLICE_W-1:0] pact_slice;
+  trk_idx_t                       pact_trk;
+  logic        [PICK_GROUP_W-1:0] ppick_start_r;
+
+  // pulled data
+  logic                           pdata_data;
+  logic                           pdata_refetch;
+  idx_t                           pdata_idx;
+  logic        [      SLOT_W-1:0] pdata_slot;
+
+  // dispatch stage
+  vec_t                           disp_ok;
+  logic                           dchain_valid_r;
+  idx_t                           dchain_idx_r;
+  logic                           dcand_valid;
+  idx_t                           dcand_idx;
+  logic                           dcand_take;
+  logic                           out_room;
+  logic                           ram_room;
+  logic                           bypass_disp;
+  logic                           dchain_go;
+  logic                           dcand_go;
+  logic                           disp;
+  idx_t                           disp_idx;
+  logic                           disp_ram;
+  logic                           disp_now;
+  logic        [PICK_GROUP_W-1:0] dpick_start_r;
+
+  // return buffer and output queue
+  logic                           ram_wr;
+  logic        [       BUF_W-1:0] ram_rd_data;
+  logic                           ram_push_r;
+  idx_t                           ram_idx_r;
+  logic                           push;
+  rd_deliver_t                    push_line;
+  logic                           pop;
+  logic                           out_valid_r;
+  rd_deliver_t                    out_r;
+  logic                           skid_valid_r;
+  rd_deliver_t                    skid_r;
+
+  function automatic logic point_reached(ord_heads_t heads, seq_t point, logic ido,
+                                         logic [CLASS_W-1:0] class_id);
+    seq_t head;
+    head = ido ? heads.class_head[class_id] : heads.head;
+    return !seq_before(head, point);
+  endfunction
+
+  // free line supply: every index once after reset, then the lines returned at delivery
+  assign alloc_fire = i_alloc_valid && alloc_have_r;
+  assign refill     = !alloc_have_r || alloc_fire;
+  assign fifo_pop   = refill && init_cnt_r[RD_IDX_W] && !fifo_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_cnt_r   <= '0;
+      alloc_have_r <= 1'b0;
+    end else if (refill) begin
+      if (!init_cnt_r[RD_IDX_W]) begin
+        init_cnt_r   <= init_cnt_r + 1'b1;
+        alloc_have_r <= 1'b1;
+      end else begin
+        alloc_have_r <= !fifo_empty;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (refill) alloc_idx_r <= init_cnt_r[RD_IDX_W] ? fifo_head : init_cnt_r[RD_IDX_W-1:0];
+  end
+
+  assign o_alloc_ready = alloc_have_r;
+  assign o_alloc_idx   = alloc_idx_r;
+
+  bhm_fifo #(
+      .WIDTH(RD_IDX_W),
+      .DEPTH(RD_LINES)
+  ) u_free (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (free_fire),
+      .i_data (free_idx),
+      .o_full (fifo_full),
+      .i_pop  (fifo_pop),
+      .o_data (fifo_head),
+      .o_empty(fifo_empty),
+      .o_count(fifo_count)
+  );
+
+  // allocation: append to the ID's list, or start it
+  always_comb begin
+    new_idx = i_alloc.rd_idx;
+    new_id = i_alloc.id;
+    new_tail = id_tail_r[new_id];
+    new_linked = id_live_r[new_id] && !(free_fire && free_idx == new_tail);
+    new_pfront = !new_linked || pdone_r[new_tail] || (pact && pfront_r[new_tail] && pact_idx == new_tail);
+    new_dfront = !new_linked || ddone_r[new_tail] || (disp && disp_idx == new_tail);
+    new_passed = point_reached(i_heads, i_alloc.point, i_alloc.ido, i_alloc.class_id);
+  end
+
+  assign free_fire = o_deliver_valid && i_deliver_ready;
+  assign free_idx  = o_deliver.rd_idx;
+
+  // return buffer slots, the last free one kept for a line that is next to deliver
+  always_comb begin
+    slots_free = '0;
+    slot_pick  = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (!slot_busy_r[s]) begin
+        slots_free = slots_free + 1'b1;
+        slot_pick  = SLOT_W'(s);
+      end
+    end
+    for (int i = 0; i < RD_LINES; i++) begin
+      slot_ok[i] = (slots_free >= SLOT_CNT_W'(2)) || (slots_free != '0 && dfront_r[i]);
+    end
+  end
+
+  // pull stage: the ready bypass first, then the next line of the last pull, then the pick
+  always_comb begin
+    for (int i = 0; i < RD_LINES; i++) begin
+      pull_ok[i] = valid_r[i] && rdy_r[i] && !pulled_r[i] && slot_ok[i] &&
+                   ((pfront_r[i] && passed_r[i]) || repull_r[i]);
+      pass_ok[i] = valid_r[i] && pfront_r[i] && passed_r[i] && zero_r[i];
+    end
+    pull_req = pull_ok | pass_ok;
+    pull_load = !o_pull_valid || i_pull_ready;
+
+    rrdy_bypass = pull_load && i_rrdy_valid && i_rrdy.resp == RESP_OKAY &&
+                  valid_r[i_rrdy.rd_idx] && !pulled_r[i_rrdy.rd_idx] && slot_ok[i_rrdy.rd_idx] &&
+                  ((pfront_r[i_rrdy.rd_idx] && passed_r[i_rrdy.rd_idx]) || repull_r[i_rrdy.rd_idx]);
+    chain_go = !rrdy_bypass && chain_valid_r &&
+               (pass_ok[chain_idx_r] || (pull_load && pull_ok[chain_idx_r]));
+    pcand_go = !rrdy_bypass && !chain_go && pcand_valid &&
+               (pass_ok[pcand_idx] || (pull_load && pull_ok[pcand_idx]));
+    pcand_take = pcand_valid && (pcand_go || !pull_req[pcand_idx]);
+
+    pact = rrdy_bypass || chain_go || pcand_go;
+    pact_idx = rrdy_bypass ? i_rrdy.rd_idx : chain_go ? chain_idx_r : pcand_idx;
+    pact_pull = rrdy_bypass || !zero_r[pact_idx];
+    pact_slice = rrdy_bypass ? i_rrdy.slice : slice_r[pact_idx];
+    pact_trk = rrdy_bypass ? i_rrdy.trk : trk_r[pact_idx];
+  end
+
+  bhm_ord_pick #(
+      .N    (RD_LINES),
+      .GROUP(PICK_GROUP)
+  ) u_pull_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (pull_req),
+      .i_start(ppick_start_r),
+      .i_take (pcand_take),
+      .o_valid(pcand_valid),
+      .o_idx  (pcand_idx)
+  );
+
+  // pulled data
+  always_comb begin
+    pdata_idx     = i_pdata.rd_idx;
+    pdata_slot    = slot_r[pdata_idx];
+    pdata_refetch = i_pdata_valid && i_pdata.refetch;
+    pdata_data    = i_pdata_valid && !i_pdata.refetch;
+  end
+
+  // dispatch stage: one line per cycle into the output queue, in per-ID order
+  always_comb begin
+    pop      = o_deliver_valid && i_deliver_ready;
+    out_room = !ram_push_r && (!skid_valid_r || pop);
+    ram_room = (2'(out_valid_r) + 2'(skid_valid_r) + 2'(ram_push_r) - 2'(pop)) <= 2'd1;
+    for (int i = 0; i < RD_LINES; i++) begin
+      disp_ok[i] = valid_r[i] && dfront_r[i] && !ddone_r[i] && passed_r[i] && (have_r[i] || zero_r[i]);
+    end
+
+    bypass_disp = pdata_data && dfront_r[pdata_idx] && out_room;
+    dchain_go = !bypass_disp && dchain_valid_r && disp_ok[dchain_idx_r] &&
+                (zero_r[dchain_idx_r] ? out_room : ram_room);
+    dcand_go = !bypass_disp && !dchain_go && dcand_valid && disp_ok[dcand_idx] &&
+               (zero_r[dcand_idx] ? out_room : ram_room);
+    dcand_take = dcand_valid && (dcand_go || !disp_ok[dcand_idx]);
+
+    disp = bypass_disp || dchain_go || dcand_go;
+    disp_idx = bypass_disp ? pdata_idx : dchain_go ? dchain_idx_r : dcand_idx;
+    disp_ram = (dchain_go || dcand_go) && !zero_r[disp_idx];
+    disp_now = disp && !disp_ram;
+    ram_wr = pdata_data && !bypass_disp;
+  end
+
+  bhm_ord_pick #(
+      .N    (RD_LINES),
+      .GROUP(PICK_GROUP)
+  ) u_disp_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (disp_ok),
+      .i_start(dpick_start_r),
+      .i_take (dcand_take),
+      .o_valid(dcand_valid),
+      .o_idx  (dcand_idx)
+  );
+
+  // line state update
+  always_comb begin
+    valid_nxt    = valid_r;
+    pfront_nxt   = pfront_r;
+    pdone_nxt    = pdone_r;
+    dfront_nxt   = dfront_r;
+    ddone_nxt    = ddone_r;
+    rdy_nxt      = rdy_r;
+    zero_nxt     = zero_r;
+    pulled_nxt   = pulled_r;
+    have_nxt     = have_r;
+    repull_nxt   = repull_r;
+    passed_nxt   = passed_r | (valid_r & sweep_hit);
+    has_next_nxt = has_next_r;
+    id_live_nxt  = id_live_r;
+
+    if (free_fire) begin
+      valid_nxt[free_idx] = 1'b0;
+      if (id_tail_r[id_r[free_idx]] == free_idx) id_live_nxt[id_r[free_idx]] = 1'b0;
+    end
+
+    if (alloc_fire) begin
+      valid_nxt[new_idx]    = 1'b1;
+      pfront_nxt[new_idx]   = new_pfront;
+      pdone_nxt[new_idx]    = 1'b0;
+      dfront_nxt[new_idx]   = new_dfront;
+      ddone_nxt[new_idx]    = 1'b0;
+      rdy_nxt[new_idx]      = 1'b0;
+      zero_nxt[new_idx]     = i_alloc.local_only;
+      pulled_nxt[new_idx]   = 1'b0;
+      have_nxt[new_idx]     = 1'b0;
+      repull_nxt[new_idx]   = 1'b0;
+      passed_nxt[new_idx]   = new_passed;
+      has_next_nxt[new_idx] = 1'b0;
+      id_live_nxt[new_id]   = 1'b1;
+      if (new_linked) has_next_nxt[new_tail] = 1'b1;
+    end
+
+    if (i_rrdy_valid) begin
+      if (i_rrdy.resp == RESP_OKAY) begin
+        rdy_nxt[i_rrdy.rd_idx] = 1'b1;
+      end else begin
+        zero_nxt[i_rrdy.rd_idx]   = 1'b1;
+        repull_nxt[i_rrdy.rd_idx] = 1'b0;
+      end
+    end
+
+    if (pact) begin
+      if (pfront_r[pact_idx]) begin
+        pfront_nxt[pact_idx] = 1'b0;
+        pdone_nxt[pact_idx]  = 1'b1;
+        if (has_next_r[pact_idx]) pfront_nxt[next_r[pact_idx]] = 1'b1;
+      end
+      if (pact_pull) begin
+        rdy_nxt[pact_idx]    = 1'b0;
+        repull_nxt[pact_idx] = 1'b0;
+        pulled_nxt[pact_idx] = 1'b1;
+      end
+    end
+
+    if (i_pdata_valid) begin
+      pulled_nxt[pdata_idx] = 1'b0;
+      if (i_pdata.refetch) repull_nxt[pdata_idx] = 1'b1;
+      if (ram_wr) have_nxt[pdata_idx] = 1'b1;
+    end
+
+    if (disp) begin
+      dfront_nxt[disp_idx] = 1'b0;
+      ddone_nxt[disp_idx]  = 1'b1;
+      have_nxt[disp_idx]   = 1'b0;
+      if (has_next_r[disp_idx]) dfront_nxt[next_r[disp_idx]] = 1'b1;
+    end
+
+    slot_busy_nxt = slot_busy_r;
+    if (pact && pact_pull) slot_busy_nxt[slot_pick] = 1'b1;
+    if (pdata_refetch || bypass_disp) slot_busy_nxt[pdata_slot] = 1'b0;
+    if (disp_ram) slot_busy_nxt[slot_r[disp_idx]] = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r        <= '0;
+      pfront_r       <= '0;
+      pdone_r        <= '0;
+      dfront_r       <= '0;
+      ddone_r        <= '0;
+      rdy_r          <= '0;
+      zero_r         <= '0;
+      pulled_r       <= '0;
+      have_r         <= '0;
+      repull_r       <= '0;
+      passed_r       <= '0;
+      has_next_r     <= '0;
+      id_live_r      <= '0;
+      slot_busy_r    <= '0;
+      chain_valid_r  <= 1'b0;
+      dchain_valid_r <= 1'b0;
+      sweep_r        <= '0;
+      ppick_start_r  <= '0;
+      dpick_start_r  <= '0;
+    end else begin
+      valid_r        <= valid_nxt;
+      pfront_r       <= pfront_nxt;
+      pdone_r        <= pdone_nxt;
+      dfront_r       <= dfront_nxt;
+      ddone_r        <= ddone_nxt;
+      rdy_r          <= rdy_nxt;
+      zero_r         <= zero_nxt;
+      pulled_r       <= pulled_nxt;
+      have_r         <= have_nxt;
+      repull_r       <= repull_nxt;
+      passed_r       <= passed_nxt;
+      has_next_r     <= has_next_nxt;
+      id_live_r      <= id_live_nxt;
+      slot_busy_r    <= slot_busy_nxt;
+      chain_valid_r  <= pact && pfront_r[pact_idx] && has_next_r[pact_idx];
+      dchain_valid_r <= disp && has_next_r[disp_idx];
+      sweep_r        <= sweep_r + 1'b1;
+      if (pcand_take) ppick_start_r <= ppick_start_r + 1'b1;
+      if (dcand_take) dpick_start_r <= dpick_start_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    chain_idx_r  <= next_r[pact_idx];
+    dchain_idx_r <= next_r[disp_idx];
+    if (alloc_fire) begin
+      id_r[new_idx]     <= new_id;
+      burst_r[new_idx]  <= i_alloc.burst;
+      last_r[new_idx]   <= i_alloc.last;
+      point_r[new_idx]  <= i_alloc.point;
+      ido_r[new_idx]    <= i_alloc.ido;
+      class_r[new_idx]  <= i_alloc.class_id;
+      resp_r[new_idx]   <= i_alloc.local_only ? i_alloc.resp : RESP_OKAY;
+      id_tail_r[new_id] <= new_idx;
+      if (new_linked) next_r[new_tail] <= new_idx;
+    end
+    if (i_rrdy_valid) begin
+      slice_r[i_rrdy.rd_idx] <= i_rrdy.slice;
+      trk_r[i_rrdy.rd_idx]   <= i_rrdy.trk;
+      resp_r[i_rrdy.rd_idx]  <= i_rrdy.resp;
+    end
+    if (pact && pact_pull) slot_r[pact_idx] <= slot_pick;
+  end
+
+  // ordering points: a quarter of the table is compared against the heads every cycle,
+  // so a head can move at most a few entries between two looks at one line
+  always_comb begin
+    sweep_hit = '0;
+    for (int k = 0; k < SWEEP_LANES; k++) begin
+      sweep_hit[int'(sweep_r)*SWEEP_LANES+k] = point_reached(
+        i_heads,
+        point_r[int'(sweep_r)*SWEEP_LANES+k],
+        ido_r[int'(sweep_r)*SWEEP_LANES+k],
+        class_r[int'(sweep_r)*SWEEP_LANES+k]
+      );
+    end
+  end
+
+  // pulls
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pull_valid <= 1'b0;
+    end else if (pull_load) begin
+      o_pull_valid <= pact && pact_pull;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pull_load) begin
+      o_pull.port   <= PORT_W'(PORT);
+      o_pull.rd_idx <= pact_idx;
+      o_pull.slice  <= pact_slice;
+      o_pull.trk    <= pact_trk;
+    end
+  end
+
+  // return buffer
+  bhm_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(BUF_W)
+  ) u_buf (
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_wr),
+      .i_wr_addr(pdata_slot),
+      .i_wr_data({i_pdata.poison, i_pdata.data}),
+      .i_rd_en  (disp_ram),
+      .i_rd_addr(slot_r[disp_idx]),
+      .o_rd_data(ram_rd_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_push_r <= 1'b0;
+    end else begin
+      ram_push_r <= disp_ram;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (disp_ram) ram_idx_r <= disp_idx;
+  end
+
+  // output queue of two lines
+  always_comb begin
+    push = ram_push_r || disp_now;
+    push_line.rd_idx = ram_push_r ? ram_idx_r : disp_idx;
+    push_line.burst = burst_r[push_line.rd_idx];
+    push_line.last = last_r[push_line.rd_idx];
+    push_line.resp = (ram_push_r || bypass_disp) ? RESP_OKAY : resp_r[push_line.rd_idx];
+    push_line.poison = ram_push_r ? ram_rd_data[DATA_W+:STRB_W] : bypass_disp ? i_pdata.poison : '0;
+    push_line.data = ram_push_r ? ram_rd_data[DATA_W-1:0] : bypass_disp ? i_pdata.data : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      if (pop) begin
+        out_valid_r  <= skid_valid_r || push;
+        skid_valid_r <= skid_valid_r && push;
+      end else if (push) begin
+        out_valid_r  <= 1'b1;
+        skid_valid_r <= out_valid_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      if (skid_valid_r) begin
+        out_r <= skid_r;
+        if (push) skid_r <= push_line;
+      end else if (push) begin
+        out_r <= push_line;
+      end
+    end else if (push) begin
+      if (out_valid_r) skid_r <= push_line;
+      else out_r <= push_line;
+    end
+  end
+
+  assign o_deliver_valid = out_valid_r;
+  assign o_deliver       = out_r;
+
+`ifndef SYNTHESIS
+  a_alloc_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_fire |-> i_alloc.rd_idx == alloc_idx_r && !valid_r[i_alloc.rd_idx])
+  else $error("read line allocated at a busy index");
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(free_fire && fifo_full))
+  else $error("free line list overflow");
+  a_line_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fifo_count) + $countones(
+      valid_r
+  ) + 32'(alloc_have_r) + RD_LINES - 32'(init_cnt_r) == RD_LINES)
+  else $error("read line lost or duplicated");
+  a_rrdy_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rrdy_valid |-> i_rrdy.port == PORT_W'(PORT) && valid_r[i_rrdy.rd_idx] &&
+                     !rdy_r[i_rrdy.rd_idx] && !pulled_r[i_rrdy.rd_idx] && !have_r[i_rrdy.rd_idx] &&
+                     !zero_r[i_rrdy.rd_idx] && !ddone_r[i_rrdy.rd_idx])
+  else $error("ready notice for a line not waiting for data");
+  a_pdata_pulled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pdata_valid |-> i_pdata.port == PORT_W'(PORT) && pulled_r[i_pdata.rd_idx])
+  else $error("pulled data for a line not pulled");
+  a_pull_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pull_valid && !i_pull_ready |=> o_pull_valid && $stable(
+      o_pull
+  ))
+  else $error("pull dropped or changed while stalled");
+  a_deliver_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_deliver_valid && !i_deliver_ready |=> o_deliver_valid && $stable(
+      o_deliver
+  ))
+  else $error("delivery dropped or changed while stalled");
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !skid_valid_r || pop)
+  else $error("output queue overflow");
+  a_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pact && pact_pull |-> !slot_busy_r[slot_pick])
+  else $error("pull without a free return slot");
+  a_deliver_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    disp |-> dfront_r[disp_idx] && !ddone_r[disp_idx])
+  else $error("line dispatched out of per-ID order");
+  a_pull_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pact |-> (pfront_r[pact_idx] && passed_r[pact_idx]) || repull_r[pact_idx])
+  else $error("line pulled out of per-ID order or before its ordering point");
+`endif
 
 endmodule
