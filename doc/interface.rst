@@ -1,0 +1,874 @@
+=======================
+Bensheim-IOCU interface
+=======================
+
+Bensheim-IOCU is an I/O coherence unit with four root-port AXI4 slave ports. It makes every device
+read and write coherent with the CPU caches by snooping them over a split-transaction fabric, and it
+keeps the PCIe write ordering of each port. Addresses are interleaved over four slices. Each slice
+has its own set of fabric channels and its own AXI4 memory master toward the home node. Registers
+are reached over APB4.
+
+The block runs on one clock (i_clk, 575 MHz) and has one synchronous active-low reset (i_rst_n). A
+line is 64 bytes and travels as one 512-bit beat on every data path. Byte i of a line is carried on
+data bits 8i+7 to 8i and by bit i of every strobe and poison mask. A line address is bits 47:6 of a
+byte address.
+
+Ports
+=====
+
+Every signal of a root port, a slice or a memory master is a vector with one element per instance.
+Element p of a root-port signal belongs to port p (for example i_s_awvalid[p]), and element s of a
+fabric or memory signal belongs to slice s.
+
+Clock, reset and interrupts
+---------------------------
+
+==============  ===  =====  ==================================================================
+Signal          Dir  Width  Description
+==============  ===  =====  ==================================================================
+i_clk           in   1      clock, every input sampled and every output launched on its rising edge
+i_rst_n         in   1      synchronous reset, active low
+o_irq_nonfatal  out  1      non-fatal interrupt, level
+o_irq_fatal     out  1      fatal interrupt, level
+==============  ===  =====  ==================================================================
+
+bhm_top has two parameters, RD_TRK (default 128) and WR_TRK (default 64), the number of read and
+write trackers per slice. Every figure of this specification is given for the defaults. The reduced
+build (16 and 8) is used for layout only.
+
+Root-port slaves
+----------------
+
+The four root-port slaves are AXI4 slaves with 512-bit data and 8-bit IDs. AxCACHE, AxPROT, AxQOS
+and AxREGION are not present.
+
+.. table:: Root-port slave signals (width per port)
+
+   ===============  ===  =====  ====================================================
+   Signal           Dir  Width  Description
+   ===============  ===  =====  ====================================================
+   i_s_awvalid      in   1      write address valid
+   o_s_awready      out  1      write address ready
+   i_s_awid         in   8      AWID
+   i_s_awaddr       in   48     AWADDR, byte address
+   i_s_awlen        in   8      AWLEN, beats minus one
+   i_s_awsize       in   3      AWSIZE
+   i_s_awburst      in   2      AWBURST (0 FIXED, 1 INCR, 2 WRAP)
+   i_s_awlock       in   1      AWLOCK, 1 for an exclusive access
+   i_s_awuser       in   20     AWUSER, PCIe attributes (see below)
+   i_s_wvalid       in   1      write data valid
+   o_s_wready       out  1      write data ready
+   i_s_wdata        in   512    WDATA
+   i_s_wstrb        in   64     WSTRB
+   i_s_wlast        in   1      WLAST
+   o_s_bvalid       out  1      write response valid
+   i_s_bready       in   1      write response ready
+   o_s_bid          out  8      BID
+   o_s_bresp        out  2      BRESP (0 OKAY, 2 SLVERR, 3 DECERR)
+   i_s_arvalid      in   1      read address valid
+   o_s_arready      out  1      read address ready
+   i_s_arid         in   8      ARID
+   i_s_araddr       in   48     ARADDR, byte address
+   i_s_arlen        in   8      ARLEN
+   i_s_arsize       in   3      ARSIZE
+   i_s_arburst      in   2      ARBURST
+   i_s_arlock       in   1      ARLOCK
+   i_s_aruser       in   20     ARUSER, PCIe attributes
+   o_s_rvalid       out  1      read data valid
+   i_s_rready       in   1      read data ready
+   o_s_rid          out  8      RID
+   o_s_rdata        out  512    RDATA
+   o_s_rresp        out  2      RRESP (0 OKAY, 2 SLVERR, 3 DECERR)
+   o_s_rlast        out  1      RLAST
+   o_s_ruser        out  1      RUSER, the beat carries poisoned data
+   ===============  ===  =====  ====================================================
+
+AWUSER and ARUSER carry the PCIe attributes of the request in the same layout.
+
+.. table:: AxUSER layout
+
+   =====  =======  =============================================  =============================
+   Bits   Field    Write (AWUSER)                                 Read (ARUSER)
+   =====  =======  =============================================  =============================
+   15:0   REQ_ID   requester ID, gives the requester class        requester ID, gives the class
+   16     RO       relaxed ordering                               ignored
+   17     IDO      ID-based ordering                              ID-based ordering
+   18     NS       no snoop                                       no snoop
+   19     POISON   every data byte of the burst is poisoned       ignored
+   =====  =======  =============================================  =============================
+
+Fabric channels
+---------------
+
+Each slice has five fabric channels. The outbound snoop and the inbound snoop have valid and ready.
+The combined response, the snoop data and the inbound response have valid only: the receiver takes
+them in the cycle they are valid.
+
+.. table:: Fabric signals (width per slice)
+
+   ==============  ===  =====  ==============================================================
+   Signal          Dir  Width  Description
+   ==============  ===  =====  ==============================================================
+   o_osnp_valid    out  1      outbound snoop valid
+   i_osnp_ready    in   1      outbound snoop ready
+   o_osnp_type     out  2      0 SR, 1 SRI, 2 SI
+   o_osnp_addr     out  42     line address
+   o_osnp_tag      out  16     snoop tag
+   i_cresp_valid   in   1      combined response valid
+   i_cresp_resp    in   2      0 MISS, 1 CLEAN, 2 MODIFIED, 3 reserved
+   i_cresp_tag     in   16     tag of the snoop answered
+   i_sdata_valid   in   1      snoop data valid
+   i_sdata_tag     in   16     tag of the snoop answered
+   i_sdata_data    in   512    the line
+   i_sdata_poison  in   64     per-byte poison of the line
+   i_isnp_valid    in   1      inbound snoop valid
+   o_isnp_ready    out  1      inbound snoop ready
+   i_isnp_type     in   1      0 READ, 1 INVALIDATE
+   i_isnp_addr     in   42     line address
+   i_isnp_tag      in   8      fabric tag, returned in the answer
+   o_iresp_valid   out  1      inbound response valid
+   o_iresp_resp    out  1      0 MISS, 1 RELEASED
+   o_iresp_tag     out  8      fabric tag of the inbound snoop answered
+   ==============  ===  =====  ==============================================================
+
+The snoop tag holds the tracker index in bits 7:0 and the tracker's generation in bits 15:8. The
+fabric treats it as opaque and returns it unchanged with the response and the data beat.
+
+Memory masters
+--------------
+
+Each slice drives one AXI4 master with 512-bit data and 8-bit IDs toward the home node. The user
+signals carry one poison bit per byte.
+
+.. table:: Memory master signals (width per slice)
+
+   ============  ===  =====  ===================================================
+   Signal        Dir  Width  Description
+   ============  ===  =====  ===================================================
+   o_m_awvalid   out  1      write address valid
+   i_m_awready   in   1      write address ready
+   o_m_awid      out  8      AWID, one constant value
+   o_m_awaddr    out  48     AWADDR, line aligned
+   o_m_awlen     out  8      always 0
+   o_m_awsize    out  3      always 6 (64 bytes)
+   o_m_awburst   out  2      always INCR
+   o_m_wvalid    out  1      write data valid
+   i_m_wready    in   1      write data ready
+   o_m_wdata     out  512    the line
+   o_m_wstrb     out  64     bytes written
+   o_m_wlast     out  1      always 1
+   o_m_wuser     out  64     per-byte poison marks
+   i_m_bvalid    in   1      write response valid
+   o_m_bready    out  1      write response ready
+   i_m_bid       in   8      BID, equal to the AWID
+   i_m_bresp     in   2      BRESP
+   o_m_arvalid   out  1      read address valid
+   i_m_arready   in   1      read address ready
+   o_m_arid      out  8      ARID, the read tracker index
+   o_m_araddr    out  48     ARADDR, line aligned
+   o_m_arlen     out  8      always 0
+   o_m_arsize    out  3      always 6 (64 bytes)
+   o_m_arburst   out  2      always INCR
+   i_m_rvalid    in   1      read data valid
+   o_m_rready    out  1      read data ready, high in every cycle outside reset
+   i_m_rid       in   8      RID
+   i_m_rdata     in   512    the line
+   i_m_rresp     in   2      RRESP
+   i_m_rlast     in   1      RLAST, must be 1
+   i_m_ruser     in   64     per-byte poison of the line
+   ============  ===  =====  ===================================================
+
+Register slave
+--------------
+
+The register slave is APB4 with a 12-bit address and 32-bit data. Its transfer timing and the map
+are given in the register map below.
+
+==========  ===  =====  ===========================================
+Signal      Dir  Width  Description
+==========  ===  =====  ===========================================
+i_psel      in   1      PSEL
+i_penable   in   1      PENABLE
+i_pwrite    in   1      PWRITE
+i_paddr     in   12     PADDR, byte address
+i_pwdata    in   32     PWDATA
+i_pstrb     in   4      PSTRB
+i_pprot     in   3      PPROT, ignored
+o_pready    out  1      PREADY
+o_prdata    out  32     PRDATA
+o_pslverr   out  1      PSLVERR
+==========  ===  =====  ===========================================
+
+Address decode
+==============
+
+Windows
+-------
+
+Every burst is looked up once, at its start address, in a table of 16 address windows. A window
+covers the 4 KB pages from its base page to its limit page, both inclusive, where the page number
+is bits 47:12 of the byte address. The enabled window with the lowest index that contains the page
+is used. A good burst never crosses a 4 KB boundary, so the whole burst lies in that window.
+
+.. table:: Window kinds
+
+   ============  ==============================================================================
+   Kind          Access
+   ============  ==============================================================================
+   coherent      every line is snooped, except that a request with NS set skips its snoop when
+                 the window honours NS
+   non-snooped   no line is snooped, memory is accessed directly
+   blocked       DECERR
+   (no window)   DECERR
+   ============  ==============================================================================
+
+A request that skips its snoop (non-snooped window, or NS honoured) is called a non-snooped request
+below. The bridge does not keep CPU caches coherent with such lines. Software must keep CPU copies
+of them clean or absent.
+
+Slice selection
+---------------
+
+A line is handled by slice slice_of(L), where L is the 42-bit line address (byte address bits
+47:6). The two slice bits are an exclusive-or fold of L bits 31:0 in 2-bit groups::
+
+   slice[0] = L[0] ^ L[2] ^ L[4] ^ ... ^ L[30]    (byte address bits 6, 8, ..., 36)
+   slice[1] = L[1] ^ L[3] ^ L[5] ^ ... ^ L[31]    (byte address bits 7, 9, ..., 37)
+
+Byte address bits 47:38 do not affect the slice. Four consecutive lines of an aligned 256-byte
+block go to four different slices. The slice of a line decides which fabric channels carry its
+snoops and which memory master reads and writes it.
+
+Requester class
+---------------
+
+The requester class is a 3-bit exclusive-or fold of the 16-bit requester ID R in 3-bit groups::
+
+   class[0] = R[0] ^ R[3] ^ R[6] ^ R[9]  ^ R[12] ^ R[15]
+   class[1] = R[1] ^ R[4] ^ R[7] ^ R[10] ^ R[13]
+   class[2] = R[2] ^ R[5] ^ R[8] ^ R[11] ^ R[14]
+
+Two requesters in one class are ordered against each other as if they were one requester. This is
+always allowed by the ID-based ordering rules.
+
+Root-port behaviour
+===================
+
+Bursts and lines
+----------------
+
+A port splits every burst into the 64-byte lines it touches. Each line is a separate coherent
+transaction. For a burst of N = AxLEN + 1 beats of S = 2^AxSIZE bytes at start address A:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Burst
+     - Lines touched
+   * - INCR
+     - From the line of A to the line of the last byte, Aligned(A, S) + N * S - 1, where
+       Aligned(A, S) is A rounded down to a multiple of S. The first beat transfers the bytes from
+       A to the end of its S-byte container. Every later beat transfers a whole container.
+   * - WRAP
+     - Every line of the wrap container, which is N * S bytes aligned to N * S. A container smaller
+       than a line lies in one line.
+   * - FIXED
+     - The one line of A. Every beat addresses the same bytes.
+
+A good burst touches at most 64 lines. The active byte lanes of a beat are the bytes its address
+and size select, as AXI4 defines them.
+
+A write line gathers the beats of its burst that touch it, narrow and unaligned beats included. A
+byte of the line is written when some beat addressed it on an active lane with its WSTRB bit set.
+WSTRB bits of inactive lanes are ignored. When several beats write one byte (possible only in a
+FIXED burst), the last beat's value is used. A line whose 64 bytes are all written is a full line.
+Any other line, including one with no byte written, is a partial line.
+
+A read returns each beat's active lanes from the value of its line. The other lanes of RDATA are
+undefined. RUSER of a beat is the OR of the poison bits of its active bytes.
+
+The order in which the lines of one burst become visible, and the order in which they are fetched,
+is free. Every ordering rule below treats a burst as a group of lines that all share the burst's
+place in its port's order.
+
+W beats are accepted only after their burst's AW handshake. WREADY can also be low while the port
+waits for room in the slice queues. No line of a write burst becomes visible before the burst's
+last W beat has been accepted.
+
+Checks
+------
+
+A port checks every burst at its AW or AR handshake, in the order of the table. The first check
+that fails decides the response and the single record. A burst that fails a check never reaches a
+slice, takes no place in the port's write order and does not touch memory. Its write data beats
+are accepted and dropped. A failed read burst returns AxLEN + 1 beats with the error code and zero
+data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 54 12 14
+
+   * - Order
+     - Condition
+     - Response
+     - Record
+   * - 1
+     - A burst that AXI4 forbids: AxBURST 3, AxSIZE above 6, a WRAP burst whose length is not 2, 4,
+       8 or 16 beats or whose start address is not aligned to the beat size, or a FIXED burst longer
+       than 16 beats
+     - SLVERR
+     - ILLEGAL
+   * - 2
+     - An INCR burst whose first and last byte lie in different 4 KB pages
+     - SLVERR
+     - CROSS_4K
+   * - 3
+     - No enabled window contains the start address, or the window is blocked
+     - DECERR
+     - DECODE
+   * - 4
+     - A FIXED burst, or AxLOCK set, in a coherent window (whatever NS)
+     - SLVERR
+     - FIXED_EXCL
+   * - 5
+     - A write with AWUSER.POISON set while the poison policy is fatal
+     - SLVERR
+     - WPOISON, fatal
+
+A write burst that passes these checks is checked once more when its last beat arrives. The port
+takes exactly AWLEN + 1 beats for the burst. When WLAST is not set on exactly the last of them, the
+burst is aborted: no line of it is written, it gets SLVERR and a WLAST record. Beats that follow
+belong to the next burst.
+
+A write with AWUSER.POISON set under the forward policy is performed. Every byte it writes is
+marked poisoned in memory. It gets SLVERR and a WPOISON record. When such a burst is also aborted
+it logs both records.
+
+Outside coherent windows AxLOCK is ignored. An exclusive access there is performed as a normal
+access and answered OKAY, never EXOKAY.
+
+Responses
+---------
+
+A write burst gets one B when every line of it has completed. BRESP is OKAY when every line
+completed OKAY and the burst passed every check. Otherwise it is an error code. When the lines of a
+burst fail with different codes, BRESP is one of those codes, and which one is free. A poisoned
+burst (forward policy) gets SLVERR or the DECERR of a failed line. When BVALID is asserted for a
+burst that completed OKAY, every line of it is visible to every observer.
+
+A read burst returns AxLEN + 1 R beats with RLAST on the last. RRESP of a beat is the code of its
+line. A line that completes with an error returns zero data and RUSER 0 on its beats.
+
+B responses of one ID are returned in AW order, and read bursts of one ID in AR order without
+interleaving. Responses of different IDs have no order between them, and R beats of bursts with
+different IDs can interleave at line boundaries. B and R have no order between them.
+
+Outstanding limits
+------------------
+
+.. table:: Per-port limits
+
+   ==================  =====  =====================================================================
+   Table               Size   An entry is held
+   ==================  =====  =====================================================================
+   write bursts        64     from the AW handshake to the B handshake
+   read bursts         64     from the AR handshake to the handshake of the last R beat
+   write lines         256    from the AW handshake until the line has completed and it and
+                              every older write line of the port have been counted (see Ordering)
+   read lines          256    from the AR handshake to the handshake of the line's last R beat
+   ==================  =====  =====================================================================
+
+A burst failed by a check takes a burst entry and, for a read, one read line entry. When a table
+cannot take the next burst, the port holds AWREADY or ARREADY low until entries are freed. Other
+ports are not affected.
+
+Line transactions
+=================
+
+Each slice serves one line at a time per line address. A request to a line that another request
+of the slice is using waits in that line's waiter set and is served later (see Requests that
+meet). The request being served is the line's active request.
+
+Writes
+------
+
+A write line is served as follows:
+
+1. A non-snooped write is owned at once. A full line issues SI and a partial line issues SRI.
+2. MISS makes the bridge the owner. MODIFIED makes it the owner and delivers the CPU's line, which
+   the bridge keeps with its poison marks. CLEAN is illegal and fails the line (see Errors).
+3. The owned write waits for its commit (see Ordering). A committed write is the line's value for
+   every later observer.
+4. At commit the line is written to memory at once:
+
+   - a full line is written alone with all strobes, and a CPU line held for it is dropped, so the
+     line is never written twice;
+   - a partial line with a CPU line held is written as one merged full line, device bytes over the
+     CPU line, with all strobes;
+   - a partial line without a CPU line is written with the device strobes.
+
+5. The line completes when its memory B arrives. The B code is the line's code.
+
+The poison marks of a written line are the CPU line's marks merged like the data, with every
+device byte of a poisoned write marked. A CPU line delivered with poison marks is no error of the
+device request: its marks are carried into memory and nothing is logged.
+
+An owned write that has not committed can lose its ownership by a release. A release happens when
+an inbound snoop reaches the line, and when a write of the same line waits in the slice as its
+port's commit head (a yield). A released write first writes a held CPU line back to memory (a
+refresh, all strobes), keeps its device bytes, and acquires the line again through the waiter set
+with a new SI or SRI. A write that is aborted or fails writes a held CPU line back in the same way
+before it completes.
+
+Reads
+-----
+
+A read line is served as follows:
+
+1. A non-snooped read issues the memory read alone. Any other read issues SR. When speculation is
+   enabled (CTRL.SPEC_EN, sampled at the AR handshake) the memory read is issued with the SR as a
+   speculative read. Otherwise it is issued after MISS or CLEAN.
+2. MISS or CLEAN uses the memory data. MODIFIED uses the snoop data, discards the memory data, and
+   writes the line to memory as a refresh with all strobes and the snoop data's poison marks.
+3. Once the data is held and a refresh has completed its data handshake, the read no longer blocks
+   its line. From its fetch until it is returned, the read watches its line.
+4. The read is returned when it is next in its ID's order and its ordering point has passed (see
+   Ordering). A read whose watch has fired is not returned but fetched again from step 1, and the
+   second fetch is returned without a watch.
+
+The watch fires on an inbound INVALIDATE to the line and when a bridge write of any port gains
+ownership of the line, a reacquire included. A non-snooped read whose ordering point has not
+passed when it is issued is fetched with its watch already fired, so the data it returns is always
+fetched after its ordering point.
+
+Ordering
+========
+
+Writes
+------
+
+Every write line that passed the checks takes the next place in its port's write order. A write
+is counted when it has committed. A non-snooped write is counted only once its memory data
+handshake has completed, because agents reach such a line in memory directly. A write line that
+fails or is aborted is counted when it fails or is aborted.
+
+A write line commits when it is owned, its burst has been validated (the last beat arrived with a
+correct WLAST), and the rule of its port mode holds. The mode and the attributes are those sampled
+at its AW handshake.
+
+.. table:: Write commit rules
+
+   ==========  =====================================================================
+   Mode        A write commits when owned, validated, and
+   ==========  =====================================================================
+   STRICT      every older write of the port has been counted
+   RO          a write with RO set waits for nothing, any other write as in STRICT
+   RO_IDO      a write with RO set waits for nothing, a write with IDO set waits for
+               every older write of its requester class, any other write as in STRICT
+   ==========  =====================================================================
+
+A port commits at most one write per cycle. There is no ordering between the writes of different
+ports.
+
+Reads
+-----
+
+A read is ordered after every write of its port whose AW handshake completed in an earlier cycle
+or in the same cycle as the read's AR handshake. Its ordering point has passed when all of those
+writes have been counted. In RO_IDO mode a read with ARUSER.IDO set is ordered only after those
+writes of its requester class. RO does not relax a read.
+
+The root port must present a write's AW no later than any read that follows it.
+
+Each line of a read returns the value of the line at one instant that lies after its ordering
+point has passed and before its first R beat. Lines of one burst take their instants independently.
+The mode of a read is the one sampled at its AR handshake.
+
+Non-snooped streams
+-------------------
+
+Because a non-snooped write counts only at its data handshake, a later write or read of its port
+that is ordered after it waits for that handshake. A port streaming ordered non-snooped writes
+therefore runs well below line rate.
+
+Fabric protocol
+===============
+
+Snoops and responses
+--------------------
+
+The bridge issues three outbound snoops:
+
+==========  =================================================================================
+Snoop       Meaning
+==========  =================================================================================
+SR          snoop read for a device read, the bridge takes no ownership
+SRI         snoop read and invalidate for a partial device write, the bridge becomes owner
+SI          snoop invalidate for a full-line device write, the bridge becomes owner
+==========  =================================================================================
+
+Each snoop gets exactly one combined response. MODIFIED is followed by one snoop data beat with the
+same tag, in the response's cycle or later. The bridge pairs them by tag and also accepts the data
+beat before its response.
+
+.. list-table:: Response combinations
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Snoop
+     - MISS
+     - CLEAN
+     - MODIFIED with data
+   * - SR
+     - legal, memory data returned
+     - legal, memory data returned
+     - legal, snoop data returned, memory refreshed
+   * - SRI
+     - legal, the bridge owns the line
+     - illegal, the line fails
+     - legal, the bridge owns the line, device bytes are merged over it
+   * - SI
+     - legal, the bridge owns the line
+     - illegal, the line fails
+     - legal, the bridge owns the line, the CPU line is kept until commit and then dropped
+
+The combinations follow the snoop results that *Root Complex Snooping of the Front-Side Bus* lists
+for the 0-byte Memory Read and the 0-byte Memory Read and Invalidate of a root complex (section on
+snooping for device adapter accesses). There a hit on an unmodified line in answer to an
+invalidating snoop is a result that cannot occur, and a modified hit turns the snoop into a
+full-line transfer that also refreshes memory. The snoop-stall result of the front-side bus has no
+counterpart, because the fabric simply answers later.
+
+The following are faults. Each is logged and has no other effect unless stated.
+
+- A response with the reserved code 3 (ILLEGAL). The snoop then times out unless a legal response
+  follows.
+- A response or data beat whose tag belongs to no live snoop, carries an old generation, or
+  repeats an answer already taken (STRAY).
+- A data beat for a snoop answered MISS or CLEAN (STRAY).
+- CLEAN on SRI or SI (CLEAN_INV). The line fails with SLVERR and is not written.
+- MODIFIED without its data beat, or no response at all. The snoop times out.
+
+Tags and generations
+--------------------
+
+A snoop tag is {generation, tracker}. A tracker has at most one snoop outstanding. Its 8-bit
+generation advances each time it issues a snoop, so a tag repeats only after the tracker has issued
+256 snoops. A snoop is live from its snoop handshake until it has been
+answered, or, after a timeout, until its quarantine ends. A duplicate or late answer is recognized
+as stray when it arrives within the bound of fabric rule 5 and its tracker has not issued 256
+further snoops.
+
+Fabric rules
+------------
+
+The bridge relies on these rules. The fabric model of the testbench must implement them.
+
+1. A snoop is ordered at its snoop handshake against every agent request and write-back to its
+   line. MISS and CLEAN mean that memory holds the line's current data. An agent that is writing
+   the line back answers MODIFIED for it until the home node has accepted the write-back. Once an
+   agent has answered MODIFIED from a pending write-back, that write-back is cancelled, or it was
+   accepted by the home node before the answer reaches the bridge.
+2. A bridge memory write is ordered at the home node when its W data handshake completes, and every
+   later request to the line sees it. B only reports the outcome. A bridge memory read returns data
+   no older than the line as ordered at the read's AR handshake.
+3. After the bridge gains a line with SRI or SI, or receives MODIFIED data for an SR, the fabric
+   sends it an inbound snoop before it serves any agent's request for that line, and waits for the
+   answer. After an SR answered MISS or CLEAN, the fabric sends an inbound INVALIDATE before it
+   grants the line to an agent for writing.
+4. Agents answer outbound snoops without waiting for their own requests.
+5. Every response and data beat, including a duplicate or a late one, arrives within 1,024 cycles
+   of its snoop's handshake.
+6. While an inbound snoop to a line is unanswered, the fabric answers and orders an outbound snoop
+   from the bridge to that line without waiting for the inbound answer.
+7. The fabric observes a slice's inbound responses and outbound snoops in the order the slice sent
+   them (a response when it is valid, a snoop at its handshake).
+
+Inbound snoops
+--------------
+
+The fabric sends an inbound snoop for a line the bridge may hold, and it may send one for any
+line. The bridge never keeps a copy of a line after answering an inbound snoop to it. Both answers
+tell the fabric that the bridge holds no copy and that memory holds the line's current data.
+RELEASED is given when the snoop found a write that owned the line, MISS otherwise. READ and
+INVALIDATE are answered alike, except that INVALIDATE fires the watch of the reads of the line.
+
+The answer depends on the state of the line in its slice when the slice looks the snoop up, a few
+cycles after its handshake. Where the state changes around that time, either answer can be given,
+so a fabric model must accept MISS and RELEASED alike.
+
+.. list-table:: Inbound snoop answers
+   :header-rows: 1
+   :widths: 45 55
+
+   * - State of the line in the slice
+     - Answer
+   * - no active request, or an active request whose outbound snoop has not had its handshake
+     - MISS at once
+   * - outbound snoop outstanding (from its handshake to its answer)
+     - wait for the answer, then decide again
+   * - read whose snoop has been answered, or that skips its snoop, no refresh outstanding
+     - MISS at once
+   * - read with a refresh write not yet through its data handshake
+     - MISS after the refresh's data handshake
+   * - write owned, not committed
+     - release (see below)
+   * - write committed, its memory write not yet through its data handshake
+     - RELEASED after the write's data handshake. The write is issued ahead of the slice's other
+       queued memory writes.
+   * - write failed or aborted, writing back a held CPU line
+     - MISS after that write's data handshake
+   * - request in quarantine after a snoop timeout
+     - MISS after the quarantine has ended and any refresh it started has completed its data
+       handshake
+
+A release is an atomic test in the port's ordering logic. It is refused exactly when the write has
+committed or commits in that cycle, so a release and a commit never both happen. When it is
+granted, a held CPU line is written back, RELEASED is answered after that write's data handshake
+(at once when no CPU line is held), and the write acquires the line again later. When it is
+refused, the write has committed and is answered as a committed write.
+
+An owned write at its port's commit head that is validated commits at once, so the line at the
+commit head is the only one whose answer waits for the ordering logic. Every other wait is for an
+outbound snoop answer or a memory data handshake.
+
+Each slice queues up to 16 inbound snoops. o_isnp_ready is low only while the queue is full and
+during reset. Answers are not returned in the order the snoops arrived.
+
+Snoop timeout and quarantine
+----------------------------
+
+A snoop times out when its complete answer (the response, and for MODIFIED also the data) has not
+arrived T cycles after its snoop handshake. T is TIMEOUT.CYCLES (64 to 512), sampled when the
+request was accepted. At the timeout the line fails at once with SLVERR and a TIMEOUT record. A
+failed write line is not written.
+
+The request then stays the line's active request in quarantine. The quarantine ends when both of
+these hold: 1,024 cycles have passed since the snoop handshake, and the speculative memory read, if
+one was issued, has returned. During the quarantine a late MODIFIED with its data is written to
+memory as a refresh (the CPU line alone, never merged with device bytes), and a late MISS or CLEAN
+is dropped. Neither is logged. An answer after the quarantine is stray.
+
+Home node and memory
+====================
+
+The memory master of a slice issues only single-beat INCR transfers of one whole line. Memory
+requests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Request
+     - Contents
+   * - line read
+     - ARID is the read tracker index (0 to 127). At most one read per ARID is outstanding, so R
+       may return in any order. A speculative read is presented no earlier than the cycle after the
+       snoop handshake of its SR, and is the only read issued before its snoop is answered.
+   * - write-back
+     - a committed device write, with the device strobes or all strobes for a merged line
+   * - refresh
+     - a CPU line from MODIFIED data (after an SR, a release, an abort, a failure or a late answer),
+       all strobes
+
+Every write uses the same AWID. The home node must return B in issue order with BID equal to that
+AWID. AW and W of one write may be presented in either order, as AXI4 allows.
+
+WUSER carries the poison marks of the written bytes. The home node stores a byte with its mark and
+returns the mark in RUSER when the byte is read. Poisoned bytes reach memory only with their mark.
+
+The home node answers OKAY, SLVERR or DECERR, never EXOKAY. RREADY is high in every cycle outside
+reset. The memory data of a read answered MODIFIED is discarded, and an error or poison in it is
+not reported.
+
+Requests that meet
+==================
+
+Within a slice the requests to one line are served one at a time. When the active request of a
+line leaves it (it is freed, it is a read that holds its data, or it yields), the line's waiter set
+elects the next one: the oldest among the waiting reads and the waiting writes that are their
+port's commit head, and otherwise the oldest waiting write. Age is the order in which the requests
+reached the slice, and a read that is fetched again, or a write that was released, keeps its age.
+An owned write that has not committed yields when a waiter of its line is its port's commit head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - two ports write one line
+     - The writes take effect one after the other, each with all its bytes at once. Their order is
+       free, and every observer sees the same order.
+   * - two writes of one port to one line
+     - In the order of the port when the mode orders the younger after the older, otherwise free.
+   * - a read behind an older write of its port (AW handshake in the read's AR cycle or earlier)
+     - The read returns the write's bytes, or those of a later write.
+   * - a read ahead of a younger write of its port (AW handshake after the AR cycle)
+     - Free. The read returns the line without or with the whole write, never part of it.
+   * - a read and a write of different ports, or a device request and an agent access
+     - Free, within the rule that a read returns the line's value at one instant after its
+       ordering point.
+   * - inbound snoop while the bridge's outbound snoop to the line is outstanding
+     - The bridge answers the inbound snoop after its outbound snoop is answered. The fabric
+       answers the outbound snoop first (rule 6).
+   * - inbound snoop while the owning write commits
+     - Either the release is granted (the agent sees the line without the write, and the write
+       commits later) or it is refused (the agent sees the write). Both are answered RELEASED.
+   * - inbound INVALIDATE, or ownership gained by a bridge write, while a read holds data that has
+       not been returned
+     - The read is fetched again and returns data fetched after its ordering point.
+   * - full-line write answered MODIFIED
+     - The CPU line is dropped at commit, or written back when the write is released, yields, is
+       aborted or fails.
+   * - partial write answered MODIFIED
+     - One merged full line is written at commit.
+   * - new request to a line in quarantine
+     - It waits until the quarantine ends.
+   * - several ports waiting for one line
+     - Served in the election order above. Which port goes first is free, and every request
+       completes within the completion bound.
+   * - write with a released device line and a later reacquire answered MODIFIED
+     - The new CPU line is kept and merged or dropped as for a first acquisition.
+   * - reads and writes of one port to one slice
+     - They travel in separate queues. A read waits for a write only by the ordering rules.
+   * - ports competing for the trackers of one slice
+     - The slice takes the heads of the ports' read and write queues round-robin and skips a head
+       that cannot be placed. Every port keeps one write tracker and four read trackers of every
+       slice for itself, and no port holds more than 24 write trackers or 64 read trackers of one
+       slice, so a stalled port cannot stop the others.
+   * - memory writes of one slice
+     - A write that an inbound snoop waits for goes ahead of the slice's other queued writes.
+       Otherwise the order of writes to different lines is free.
+
+Errors
+======
+
+.. list-table:: Faults
+   :header-rows: 1
+   :widths: 30 18 32 20
+
+   * - Fault
+     - Device response
+     - Memory
+     - Record
+   * - burst that AXI4 forbids
+     - SLVERR
+     - untouched
+     - ILLEGAL
+   * - burst crosses 4 KB
+     - SLVERR
+     - untouched
+     - CROSS_4K
+   * - no window, or a blocked window
+     - DECERR
+     - untouched
+     - DECODE
+   * - FIXED or exclusive to a coherent window
+     - SLVERR
+     - untouched
+     - FIXED_EXCL
+   * - WLAST misplaced
+     - SLVERR
+     - no device byte written, a held CPU line written back
+     - WLAST
+   * - poisoned write, forward policy
+     - SLVERR
+     - written, every written byte marked poisoned
+     - WPOISON
+   * - poisoned write, fatal policy
+     - SLVERR
+     - untouched
+     - WPOISON, fatal
+   * - CLEAN on SRI or SI
+     - SLVERR for that line
+     - line not written
+     - CLEAN_INV
+   * - snoop timeout
+     - SLVERR for that line
+     - line not written, a late MODIFIED line is refreshed
+     - TIMEOUT
+   * - stray or duplicate response or data beat
+     - the request completes as its first answer decided
+     - untouched
+     - STRAY
+   * - reserved response code
+     - none
+     - untouched
+     - ILLEGAL
+   * - memory SLVERR or DECERR on a read or write-back
+     - the same code for that line
+     - as the home node did
+     - MEM_SLVERR or MEM_DECERR
+   * - memory SLVERR or DECERR on a refresh
+     - none
+     - as the home node did
+     - REFRESH
+   * - poisoned read data, forward policy
+     - OKAY with RUSER set on the beats of poisoned bytes
+     - untouched
+     - RPOISON
+   * - poisoned read data, fatal policy
+     - SLVERR for that line
+     - untouched
+     - RPOISON, fatal
+
+A failed line makes its burst's response an error, and the other lines of the burst are still
+performed. Every fault logs one record with the code shown. Port faults carry the AXI ID and the
+burst's start address. Slice faults carry the line address and ID 0. A read line logs RPOISON
+each time a fetch of it returns poisoned data that is used. The fatal flag is set only by poison
+under the fatal policy, and such a record sets the fatal interrupt status. Every other record sets
+the non-fatal status. The record layout, the code values and the interrupt registers are given in the register
+map.
+
+Every request completes within its snoop timeout plus 2,000 cycles: a write from the later of its
+AW handshake and its last W handshake to BVALID, and a read from its AR handshake to the RVALID of
+its last beat. The bound holds when the root port keeps BREADY and RREADY high, the fabric keeps
+its rules, the home node answers reads within 160 cycles and accepts writes without lasting
+backpressure, and faults are no more frequent than one per 100 requests.
+
+Performance
+===========
+
+The block is required to meet these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case
+     - Figure
+   * - four ports writing strictly ordered 256-byte bursts to distinct lines that miss everywhere
+     - at least 0.76 lines per cycle on every port over 20,000 cycles
+   * - idle coherent read miss, speculation on, snoop answered within 40 cycles, memory R 160
+       cycles after its AR handshake
+     - first R beat within 176 cycles of the AR handshake
+   * - inbound snoop, outbound snoops answered within 40 cycles, memory writes accepted without
+       backpressure, no fault injected
+     - answered within 64 cycles of its handshake
+
+Reset
+=====
+
+The block has one reset domain. i_rst_n is sampled on the rising edge of i_clk, and one cycle of
+reset is enough. While it is low every valid and ready output is low (AWREADY, WREADY, BVALID,
+ARREADY and RVALID of every port, the outbound snoop valid, inbound snoop ready and inbound response
+valid of every slice, the valids and readies of every memory master, and PREADY), and so are both
+interrupt outputs. No interface accepts a transfer in reset.
+
+Reset abandons every outstanding transaction. The root ports, the fabric and the home node must be
+reset with the block, and a reset of the block alone is not supported. Reset returns every
+register to its reset value, clears the counters and the error log, and empties every table. The
+first cycle with i_rst_n high is an ordinary cycle: every interface may present a transfer in it,
+and the block handles it as in any later cycle.
+
+Drain and window changes
+========================
+
+Window registers can be written only while the block is drained, through the handshake of
+CTRL.DRAIN_REQ and STATUS.DRAINED described in the register map. While DRAIN_REQ is set, W beats of
+bursts already accepted are still taken and inbound snoops are still answered. A slice with a
+request in quarantine is not idle, so a drain can wait for a quarantine to end.
+
+.. include:: registers.rst
