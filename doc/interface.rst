@@ -351,8 +351,8 @@ access and answered OKAY, never EXOKAY.
 Responses
 ---------
 
-A write burst gets one B when every line of it has completed. BRESP is OKAY when every line
-completed OKAY and the burst passed every check. Otherwise it is an error code. When the lines of a
+A write burst gets one B when every line of it has completed. BRESP is OKAY when the burst passed
+every check, is not poisoned and every line of it completed OKAY. Otherwise it is an error code. When the lines of a
 burst fail with different codes, BRESP is one of those codes, and which one is free. A poisoned
 burst (forward policy) gets SLVERR or the DECERR of a failed line. When BVALID is asserted for a
 burst that completed OKAY, every line of it is visible to every observer.
@@ -410,9 +410,10 @@ A write line is served as follows:
 
 5. The line completes when its memory B arrives. The B code is the line's code.
 
-The poison marks of a written line are the CPU line's marks merged like the data, with every
-device byte of a poisoned write marked. A CPU line delivered with poison marks is no error of the
-device request: its marks are carried into memory and nothing is logged.
+The poison marks of a written line are merged like its data. A device byte is marked when its
+write is poisoned and unmarked otherwise, and a CPU byte keeps the mark it was delivered with. A
+CPU line delivered with poison marks is no fault of the device request, so nothing is logged for
+it.
 
 An owned write that has not committed can lose its ownership by a release. A release happens when
 an inbound snoop reaches the line, and when a write of the same line waits in the slice as its
@@ -474,8 +475,8 @@ ports.
 Reads
 -----
 
-A read is ordered after every write of its port whose AW handshake completed in an earlier cycle
-or in the same cycle as the read's AR handshake. Its ordering point has passed when all of those
+A read is ordered after every write of its port that passed the checks and whose AW handshake
+completed in an earlier cycle or in the same cycle as the read's AR handshake. Its ordering point has passed when all of those
 writes have been counted. In RO_IDO mode a read with ARUSER.IDO set is ordered only after those
 writes of its requester class. RO does not relax a read.
 
@@ -615,8 +616,7 @@ so a fabric model must accept MISS and RELEASED alike.
    * - write owned, not committed
      - release (see below)
    * - write committed, its memory write not yet through its data handshake
-     - RELEASED after the write's data handshake. The write is issued ahead of the slice's other
-       queued memory writes.
+     - RELEASED after the write's data handshake
    * - write failed or aborted, writing back a held CPU line
      - MISS after that write's data handshake
    * - request in quarantine after a snoop timeout
@@ -645,8 +645,9 @@ request was accepted. At the timeout the line fails at once with SLVERR and a TI
 failed write line is not written.
 
 The request then stays the line's active request in quarantine. The quarantine ends when both of
-these hold: 1,024 cycles have passed since the snoop handshake, and the speculative memory read, if
-one was issued, has returned. During the quarantine a late MODIFIED with its data is written to
+these hold: the response bound of fabric rule 5 has passed since the snoop handshake, and the
+speculative memory read, if one was issued, has returned. The quarantine therefore does not depend
+on T. During the quarantine a late MODIFIED with its data is written to
 memory as a refresh (the CPU line alone, never merged with device bytes), and a late MISS or CLEAN
 is dropped. Neither is logged. An answer after the quarantine is stray.
 
@@ -819,7 +820,8 @@ performed. Every fault logs one record with the code shown. Port faults carry th
 burst's start address. Slice faults carry the line address and ID 0. A read line logs RPOISON
 each time a fetch of it returns poisoned data that is used. The fatal flag is set only by poison
 under the fatal policy, and such a record sets the fatal interrupt status. Every other record sets
-the non-fatal status. The record layout, the code values and the interrupt registers are given in the register
+the non-fatal status. When a memory read returns SLVERR or DECERR, its data and poison marks are
+not used. The record layout, the code values and the interrupt registers are given in the register
 map.
 
 Every request completes within its snoop timeout plus 2,000 cycles: a write from the later of its
@@ -851,11 +853,12 @@ The block is required to meet these figures:
 Reset
 =====
 
-The block has one reset domain. i_rst_n is sampled on the rising edge of i_clk, and one cycle of
-reset is enough. While it is low every valid and ready output is low (AWREADY, WREADY, BVALID,
-ARREADY and RVALID of every port, the outbound snoop valid, inbound snoop ready and inbound response
-valid of every slice, the valids and readies of every memory master, and PREADY), and so are both
-interrupt outputs. No interface accepts a transfer in reset.
+The block has one reset domain. i_rst_n is sampled on the rising edge of i_clk, and a reset of one
+cycle is enough. From the first edge at which i_rst_n is sampled low, and for as long as it stays
+low, every valid and ready output is low: AWREADY, WREADY, BVALID, ARREADY and RVALID of every
+port, the outbound snoop valid, inbound snoop ready and inbound response valid of every slice, the
+valids and readies of every memory master, and PREADY. Both interrupt outputs are low as well. No
+interface accepts a transfer in reset.
 
 Reset abandons every outstanding transaction. The root ports, the fabric and the home node must be
 reset with the block, and a reset of the block alone is not supported. Reset returns every
