@@ -1,0 +1,203 @@
+module bhm_port_r
+  import bhm_pkg::*;
+  import bhm_port_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // delivered lines
+    input  logic        i_rd_deliver_valid,
+    output logic        o_rd_deliver_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the entry index belongs to the return unit; beats follow the burst tag
+    input  rd_deliver_t i_rd_deliver,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // burst state from the ar side, tags back to it
+    input  logic       i_state_valid,
+    input  burst_tag_t i_state_tag,
+    input  rstate_t    i_state,
+    output logic       o_tag_free_valid,
+    output burst_tag_t o_tag_free,
+
+    // axi read data
+    output logic                o_rvalid,
+    input  logic                i_rready,
+    output logic [AXI_ID_W-1:0] o_rid,
+    output logic [  DATA_W-1:0] o_rdata,
+    output logic [         1:0] o_rresp,
+    output logic                o_rlast,
+    output logic [ RUSER_W-1:0] o_ruser,
+
+    output logic o_idle
+);
+
+  typedef struct packed {
+    logic [BURST_TAG_W-1:0] burst;
+    logic                   last;
+    axi_resp_e              resp;
+    line_mask_t             poison;
+    line_data_t             data;
+  } rline_buf_t;
+
+  localparam int LINE_DEPTH = 2;
+  localparam int LINE_CNT_W = $clog2(LINE_DEPTH + 1);
+
+  // delivered line buffer with a registered ready
+  logic                        ready_r;
+  logic                        dlv_hs;
+  rline_buf_t                  line_in;
+  rline_buf_t                  head;
+  logic                        full;
+  logic                        empty;
+  logic       [LINE_CNT_W-1:0] count;
+  logic       [LINE_CNT_W-1:0] count_nxt;
+
+  // beat state per burst
+  rstate_t    [MAX_BURSTS-1:0] state_r;
+  logic       [MAX_BURSTS-1:0] live_r;
+  rstate_t                     state;
+  logic                        emit;
+  logic                        last;
+  page_off_t                   off_next;
+  line_mask_t                  lanes;
+  logic                        line_done;
+
+  // r output
+  logic                        rvalid_r;
+  axi_id_t                     rid_r;
+  logic       [    DATA_W-1:0] rdata_r;
+  axi_resp_e                   rresp_r;
+  logic                        rlast_r;
+  logic                        ruser_r;
+
+  assign dlv_hs = i_rd_deliver_valid && o_rd_deliver_ready;
+
+  always_comb begin
+    line_in.burst  = i_rd_deliver.burst;
+    line_in.last   = i_rd_deliver.last;
+    line_in.resp   = i_rd_deliver.resp;
+    line_in.poison = i_rd_deliver.poison;
+    line_in.data   = i_rd_deliver.data;
+  end
+  assign count_nxt = count + LINE_CNT_W'(dlv_hs) - LINE_CNT_W'(emit && line_done);
+
+  bhm_fifo #(
+      .WIDTH($bits(rline_buf_t)),
+      .DEPTH(LINE_DEPTH)
+  ) u_lines (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (dlv_hs),
+      .i_data (line_in),
+      .o_full (full),
+      .i_pop  (emit && line_done),
+      .o_data (head),
+      .o_empty(empty),
+      .o_count(count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b1;
+    end else begin
+      ready_r <= count_nxt < LINE_CNT_W'(LINE_DEPTH);
+    end
+  end
+
+  // no transfer is accepted in reset, and one can be in the first cycle after it
+  assign o_rd_deliver_ready = ready_r && i_rst_n;
+
+  // next beat of the head line
+  assign state = state_r[head.burst];
+  assign emit = !empty && (!rvalid_r || i_rready);
+  assign last = state.beats == beat_count_t'(1);
+  assign off_next = next_offset(state.offset, state.size, state.wrap_mask);
+  assign lanes = lane_mask(state.offset[LINE_OFFSET_W-1:0], state.size);
+
+  // an error burst answers every beat from its one entry
+  assign line_done = last || (!state.failed &&
+                     off_next[PAGE_OFFSET_W-1:LINE_OFFSET_W] !=
+                     state.offset[PAGE_OFFSET_W-1:LINE_OFFSET_W]);
+
+  always_ff @(posedge i_clk) begin
+    if (i_state_valid) begin
+      state_r[i_state_tag] <= i_state;
+    end
+    if (emit) begin
+      state_r[head.burst].offset <= off_next;
+      state_r[head.burst].beats  <= state.beats - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else begin
+      if (emit && last) begin
+        live_r[head.burst] <= 1'b0;
+      end
+      if (i_state_valid) begin
+        live_r[i_state_tag] <= 1'b1;
+      end
+    end
+  end
+
+  // r output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r <= 1'b0;
+    end else if (!rvalid_r || i_rready) begin
+      rvalid_r <= emit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit) begin
+      rid_r   <= state.id;
+      rdata_r <= head.data;
+      rresp_r <= head.resp;
+      rlast_r <= last;
+      ruser_r <= (head.poison & lanes) != '0;
+    end
+  end
+
+  assign o_tag_free_valid = emit && last;
+  assign o_tag_free       = head.burst;
+  assign o_rvalid         = rvalid_r;
+  assign o_rid            = rid_r;
+  assign o_rdata          = rdata_r;
+  assign o_rresp          = rresp_r;
+  assign o_rlast          = rlast_r;
+  assign o_ruser          = ruser_r;
+  assign o_idle           = empty && !rvalid_r;
+
+`ifndef SYNTHESIS
+  a_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_hs |-> !full)
+  else $error("delivered line into a full buffer");
+  a_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !empty |-> live_r[head.burst])
+  else $error("line delivered for a burst with no state");
+  a_state_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state_valid |-> !live_r[i_state_tag])
+  else $error("burst state written over a live burst");
+  a_last_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit && line_done |-> head.last == last)
+  else $error("line marked last does not end its burst");
+  a_r_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rvalid && !i_rready |=> o_rvalid && $stable(
+      o_rid
+  ) && $stable(
+      o_rlast
+  ) && $stable(
+      o_rresp
+  ))
+  else $error("r changed while waiting");
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count) <= LINE_DEPTH)
+  else $error("delivered line count out of range");
+`endif
+
+endmodule
