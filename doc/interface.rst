@@ -292,9 +292,9 @@ The order in which the lines of one burst become visible, and the order in which
 is free. Every ordering rule below treats a burst as a group of lines that all share the burst's
 place in its port's order.
 
-W beats are accepted only after their burst's AW handshake. WREADY can also be low while the port
-waits for room in the slice queues. No line of a write burst becomes visible before the burst's
-last W beat has been accepted.
+W beats can be accepted before their burst's AW handshake, as AXI4 allows. WREADY is low while the
+port cannot take a beat, for example while it waits for room in the slice queues. No line of a
+write burst becomes visible before the burst's last W beat has been accepted.
 
 Checks
 ------
@@ -369,19 +369,20 @@ Outstanding limits
 
 .. table:: Per-port limits
 
-   ==================  =====  =====================================================================
-   Table               Size   An entry is held
-   ==================  =====  =====================================================================
-   write bursts        64     from the AW handshake to the B handshake
-   read bursts         64     from the AR handshake to the handshake of the last R beat
-   write lines         256    from the AW handshake until the line has completed and it and
-                              every older write line of the port have been counted (see Ordering)
-   read lines          256    from the AR handshake to the handshake of the line's last R beat
-   ==================  =====  =====================================================================
+   ==============  =====  ========================================================================
+   Table           Size   Outstanding
+   ==============  =====  ========================================================================
+   write bursts    64     from the AW handshake to the B handshake
+   read bursts     64     from the AR handshake to the handshake of the last R beat
+   write lines     256    from the AW handshake until the line has completed and it and every
+                          older write line of the port have been counted (see Ordering)
+   read lines      256    from the AR handshake to the handshake of the line's last R beat
+   ==============  =====  ========================================================================
 
-A burst failed by a check takes a burst entry and, for a read, one read line entry. When a table
-cannot take the next burst, the port holds AWREADY or ARREADY low until entries are freed. Other
-ports are not affected.
+A burst failed by a check takes a burst entry and, for a read, one read line entry. A port never
+holds more than these numbers. When a table cannot take the next burst, the port holds AWREADY or
+ARREADY low until entries are freed. Burst entries are freed in acceptance order, so a port can
+stall before a table is full. Other ports are not affected.
 
 Line transactions
 =================
