@@ -147,7 +147,7 @@ signals carry one poison bit per byte.
    ============  ===  =====  ===================================================
    o_m_awvalid   out  1      write address valid
    i_m_awready   in   1      write address ready
-   o_m_awid      out  8      AWID, one constant value
+   o_m_awid      out  8      AWID, always 0
    o_m_awaddr    out  48     AWADDR, line aligned
    o_m_awlen     out  8      always 0
    o_m_awsize    out  3      always 6 (64 bytes)
@@ -642,8 +642,10 @@ Snoop timeout and quarantine
 
 A snoop times out when its complete answer (the response, and for MODIFIED also the data) has not
 arrived T cycles after its snoop handshake. T is TIMEOUT.CYCLES (64 to 512), sampled when the
-request was accepted. At the timeout the line fails at once with SLVERR and a TIMEOUT record. A
-failed write line is not written.
+request was accepted. The slice declares the timeout no earlier than T and no later than T + 256
+cycles after the handshake. An answer that completes before the declaration is taken as the
+answer, so one that completes after T cycles may be taken or treated as late. At the declaration
+the line fails at once with SLVERR and a TIMEOUT record. A failed write line is not written.
 
 The request then stays the line's active request in quarantine. The quarantine ends when both of
 these hold: the response bound of fabric rule 5 has passed since the snoop handshake, and the
@@ -674,15 +676,15 @@ requests:
      - a CPU line from MODIFIED data (after an SR, a release, an abort, a failure or a late answer),
        all strobes
 
-Every write uses the same AWID. The home node must return B in issue order with BID equal to that
-AWID. AW and W of one write may be presented in either order, as AXI4 allows.
+Every write uses AWID 0, and the home node must return B in issue order. AW and W of one write may be presented in either order, as AXI4 allows.
 
 WUSER carries the poison marks of the written bytes. The home node stores a byte with its mark and
 returns the mark in RUSER when the byte is read. Poisoned bytes reach memory only with their mark.
 
 The home node answers OKAY, SLVERR or DECERR, never EXOKAY. RREADY is high in every cycle outside
-reset. The memory data of a read answered MODIFIED is discarded, and an error or poison in it is
-not reported.
+reset, and BREADY can be low. The memory data of a read answered MODIFIED is discarded. An error
+response to such a read is still logged (MEM_SLVERR or MEM_DECERR) but does not change the device
+response, and poison in it is not reported.
 
 Requests that meet
 ==================
@@ -818,7 +820,8 @@ Errors
 
 A failed line makes its burst's response an error, and the other lines of the burst are still
 performed. Every fault logs one record with the code shown. Port faults carry the AXI ID and the
-burst's start address. Slice faults carry the line address and ID 0. A read line logs RPOISON
+burst's start address. Slice faults carry ID 0 and the line address, except STRAY and ILLEGAL,
+whose tag names no line and which carry address 0. A read line logs RPOISON
 each time a fetch of it returns poisoned data that is used. The fatal flag is set only by poison
 under the fatal policy, and such a record sets the fatal interrupt status. Every other record sets
 the non-fatal status. When a memory read returns SLVERR or DECERR, its data and poison marks are
