@@ -1,0 +1,489 @@
+===============================
+Bensheim-IOCU microarchitecture
+===============================
+
+The block is built from four root-port groups, one crossbar and four slices, with an error unit
+and a register unit beside them. A root-port group holds the AXI slave (bhm_port with its window
+lookup bhm_win), the port's ordering unit (bhm_ord) and its read return unit (bhm_dat). A slice
+(bhm_slice) holds the tracker (bhm_trk), the owned-line buffers (bhm_own), the snoop unit
+(bhm_snp) and the memory master (bhm_mem). bhm_top instantiates them. Types, channel structs and
+parameters are in bhm_pkg. The common parts are a FIFO (bhm_fifo), a round-robin arbiter
+(bhm_rr_arb) and a one-read one-write RAM wrapper (bhm_ram_1r1w) with a registered read.
+
+Every unit registers its outputs, so no path crosses a unit boundary unregistered. A pipeline
+stage holds at most one 32-bit add or one 40-bit compare with its reduction, which fits the
+1.74 ns cycle at 575 MHz on ASAP7. Arrays above 4,096 bits sit behind bhm_ram_1r1w.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Unit
+     - Count
+     - Job
+   * - bhm_port
+     - 4
+     - AXI4 slave. Checks each burst, gathers W beats into lines, sends lines to the slices under
+       credits, returns B and R in per-ID order and splits lines back into R beats.
+   * - bhm_win
+     - 8
+     - Window lookup and the page part of the slice hash, one for the AW side and one for the AR
+       side of each port.
+   * - bhm_ord
+     - 4
+     - Ownership and commit state of the port's 256 write sequence numbers, commit head, RO and IDO
+       rules, burst validation, release test-and-clear, read ordering heads.
+   * - bhm_dat
+     - 4
+     - The port's 256-line read table, per-ID lists, ordering point checks, pulls from the slices,
+       return buffer.
+   * - bhm_xbar
+     - 1
+     - Per (slice, port) request queues with credits, slice-to-port response routes, port-to-slice
+       pull route, and the fixed-latency sideband between the slices and the ordering units.
+   * - bhm_trk
+     - 4
+     - Tracker table (128 read and 64 write), two-stage same-line CAM with a request and an
+       inbound-snoop search port, allocation with reservations and caps, waiter sets and election,
+       replay into snoop and memory issue.
+   * - bhm_own
+     - 4
+     - Read, write and refresh line buffers, byte-mask merge, poison marks, ownership substate of
+       write trackers, inbound snoop queue and the stall-or-release decision.
+   * - bhm_snp
+     - 4
+     - Outbound snoop issue, tag generations, combined response and data decode, stray and
+       illegal answer detection, timeout and quarantine.
+   * - bhm_mem
+     - 4
+     - AXI4 master toward the home node. Line reads, write-backs and refreshes, urgent writes
+       first, in-order write completions, memory error records.
+   * - bhm_err
+     - 1
+     - Error event intake from the ports and slices, first-error capture, record queue, interrupt
+       status.
+   * - bhm_csr
+     - 1
+     - APB4 registers, modes and windows, drain handshake, 48-bit counters.
+
+Channels between units
+======================
+
+The meaning of every field is fixed by the structs in bhm_pkg. Channels marked valid-only have no
+ready, and the receiver takes them in the cycle they are valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 14 48
+
+   * - Channel
+     - From, to
+     - Handshake
+     - Contents
+   * - cfg
+     - bhm_csr, every unit
+     - level
+     - modes, timeout, drain request, window table
+   * - ord_alloc
+     - bhm_port, bhm_ord
+     - valid-only
+     - a good write burst: first sequence number, line count, mode, RO, IDO, class, snoop
+   * - ord_bval
+     - bhm_port, bhm_ord
+     - valid-only
+     - the burst's beats are in, with ok when WLAST was correct
+   * - ord_heads
+     - bhm_ord, bhm_port and bhm_dat
+     - level
+     - oldest uncounted write of the port and of each requester class
+   * - wline, rline
+     - bhm_port, bhm_xbar
+     - credits
+     - one gathered write line or one read line, with sequence number or read index and the
+       modes of the request
+   * - wq, rq
+     - bhm_xbar, bhm_trk
+     - pop
+     - heads of the (slice, port) write and read queues
+   * - rd_alloc
+     - bhm_port, bhm_dat
+     - valid/ready
+     - one read table entry per line, with ID, burst tag, ordering point and class
+   * - rd_deliver
+     - bhm_dat, bhm_port
+     - valid/ready
+     - a line in per-ID order with its code, data and poison
+   * - rrdy
+     - bhm_trk, bhm_xbar, bhm_dat
+     - valid/ready, then valid-only
+     - a read line is ready in (slice, tracker), or failed with its code
+   * - pull, pdata
+     - bhm_dat and the slice through bhm_xbar
+     - valid/ready
+     - a request for a ready line and its answer, data or refetch
+   * - wcpl
+     - bhm_own, bhm_xbar, bhm_port
+     - valid/ready, then valid-only
+     - exactly one completion per write line that reached a slice
+   * - evt
+     - slice, bhm_ord
+     - valid-only, one register
+     - OWNED, DONE or FAILED for (port, sequence number)
+   * - commit
+     - bhm_ord, slice
+     - valid-only, one register
+     - COMMIT or ABORT for (slice, tracker), at most one per port per cycle
+   * - rel, rel_rsp
+     - slice, bhm_ord and back
+     - valid-only, one register each way
+     - release request for an owned write and its grant or refusal
+   * - heads
+     - bhm_ord, slice
+     - level, one register
+     - commit head sequence number of every port
+   * - snp_req, snp_rsp
+     - bhm_trk and bhm_snp
+     - valid/ready, valid-only
+     - snoop issue, then ISSUED at the fabric handshake and exactly one result
+   * - mrd_req, mrd_rsp
+     - bhm_trk and bhm_mem
+     - valid/ready, valid-only
+     - line read by tracker and its data
+   * - mwr_req, mwr_hs, mwr_rsp
+     - bhm_own and bhm_mem
+     - valid/ready, valid-only
+     - write-back or refresh, its W data handshake, its B
+   * - err
+     - ports and slices, bhm_err
+     - valid/ready
+     - error events, queued at the source, which stalls when its queue is full
+   * - perf, idle
+     - ports and slices, bhm_csr
+     - level
+     - one-cycle counter events and idle status
+
+The sideband between the slices and the ordering units has a fixed latency of one register in
+each direction. A release answer and a commit leave bhm_ord with the same latency, so a slice sees
+a COMMIT no later than the refusal of a release for that write.
+
+Root port
+=========
+
+bhm_port splits into an AW side, a W gatherer, a B unit, an AR side and an R unit.
+
+The AW side takes the handshake into a skid register and decides in the next stage. That stage
+holds the window lookup result of bhm_win (registered in the handshake cycle), the burst shape,
+the checks in their fixed order and the room test of the ordering window. The room test keeps the
+tail within 256 of both the ordering head and the oldest write line whose completion has not
+arrived. A good burst sends ord_alloc and a context to the W gatherer. Every burst, good or failed,
+takes an entry of the B unit. AWREADY is a register, low while the skid register is full or a
+drain is requested, and gated by i_rst_n.
+
+The W gatherer takes beats into a two-entry buffer with a registered ready, so W beats can arrive
+before their AW. Burst contexts wait in AW order. Each beat is masked by its active lanes and
+merged into a line accumulator, the later beat winning on a byte written twice. A line leaves when
+its last beat has been merged. A WRAP burst that starts inside a line parks that line in a hold
+register until its last beats return to it. Lines wait in a two-entry queue and are sent under
+per-slice credits. At the burst's last beat the gatherer sends ord_bval and, for a misplaced
+WLAST, the WLAST record.
+
+The B unit keeps 64 burst entries in a ring, allocated and retired in AW order. A chain of
+predecessors per ID holds a burst until the previous burst of its ID has answered. A 256-entry
+map from sequence number to burst tag counts the line completions. A burst answers once its beats
+are in, all its lines have completed and its ID is free. The first non-OKAY code of a line
+replaces OKAY.
+
+The AR side has the same skid register and decision stage, then walks the lines of the burst at
+one per cycle. The ordering point of a read is the write tail once every AW accepted up to the
+read's AR handshake has been allocated in bhm_ord. Each line takes a read table entry from bhm_dat
+(rd_alloc) and is sent under per-slice credits, through a queue that is bypassed when empty. A
+failed burst takes one local entry and sends nothing. A non-snooped read whose ordering point has
+not passed at issue is sent with its stale flag set. Burst tags come from a 64-entry free list.
+
+The R unit takes delivered lines into a two-entry buffer and cuts each into its beats (narrow,
+unaligned and WRAP included). RUSER of a beat is the OR of the poison bits of its active lanes. A
+failed burst answers all its beats from its one entry.
+
+Error events of the AW side, the gatherer and the AR side are merged round-robin into a small
+queue, which stalls its sources when full.
+
+Ordering unit
+=============
+
+bhm_ord keeps the state of the port's 256 sequence numbers as bit vectors: allocated, owned,
+validated, aborted, commit sent and counted. Per entry it also keeps the wait rule (none, class or
+all, from the mode and attributes at AW), the class, the snoop flag, and the slice and tracker of
+its owner. An allocation and a burst validation each set a range of up to 64 entries in one cycle.
+
+The head engine looks at the four entries from the head. It passes counted entries and fires the
+first uncounted one when it is owned, validated or aborted, and not yet sent. A write that commits
+away from the head (RO, IDO at its class head, or an abort) is found by a two-stage pick over 16
+groups of 16 entries starting at the head (bhm_ord_pick). One COMMIT or ABORT leaves per cycle, the
+head first. A committed snooped write counts at once. A non-snooped write counts when its DONE
+arrives, and a failed one when its FAILED arrives.
+
+A release request is granted when its entry is owned, not sent and not firing in that cycle, and
+the grant clears owned. The class heads are found by a two-stage search from the head, first within
+each group, then over the groups, so they lag the state by two cycles. A stale head only delays a
+decision.
+
+Read return
+===========
+
+bhm_dat holds the 256-entry read line table of its port. Free indices come from a FIFO that is
+filled with every index once after reset, one per cycle, and then with the indices freed at
+delivery. Each allocation appends the line to the list of its AXI ID. The ordering point of every
+line is compared against the heads a quarter of the table per cycle, so a line sees a head change
+within four cycles.
+
+A line is pulled when it is at the front of its ID's list, its ordering point has passed, its
+slice has reported it ready, and a return buffer slot is free. The pull stage takes, in order of
+priority, a ready report that qualifies at once (the bypass), the next line of the last pulled
+burst, and a two-stage pick over the table. The return buffer has eight line slots in a RAM, and
+the last free slot is kept for a line that is next to deliver. A dispatch stage moves one line per
+cycle into a two-line output queue in per-ID order, bypassing the RAM when the pulled data is next.
+A refetch answer clears the ready report, and the line waits for a new one.
+
+Crossbar
+========
+
+bhm_xbar holds a write queue and a read queue of four entries for every (slice, port) pair, 32
+queues in all. A port holds a credit per queue and sends only with one. The credit returns one
+cycle after the slice pops the entry. Write completions, ready reports and pulled data run from
+the slices to the ports, and pulls from the ports to the slices, each through a route with a
+two-entry skid buffer per source, a round-robin arbiter per destination and an output register.
+The sideband runs through one register in each direction.
+
+Slice
+=====
+
+Tracker and CAM
+---------------
+
+bhm_trk holds 192 trackers per slice. Read trackers take indices 0 to 127 and write trackers 128 to
+191. A tracker's line address is its CAM key.
+
+The slice chooses among the heads of its eight queues (four ports, read and write) round-robin and
+skips a head that cannot be placed. A write can be placed when a write tracker is free within its
+port's share, a read likewise. Each port keeps one write tracker and four read trackers of every
+slice in reserve, and no port holds more than 24 write trackers or 64 read trackers of one slice.
+
+A request searches the CAM in two stages. The first compares its line address with all 192 keys
+and registers the match vector. The second reduces the vector, finds the line's active tracker
+and allocates. The allocation of the request in the second stage is forwarded to the request in
+the first, so two back-to-back requests to one line always see each other. Inbound snoops search
+the CAM through a second port with the same two stages.
+
+Trackers of one line form its waiter set. When the active tracker leaves (it is freed, it is a read
+that holds its data, or it yields), the election (bhm_trk_elect) picks the next in a tree of
+four-way reductions: the oldest among the waiting reads and the waiting writes that are their
+port's commit head, and otherwise the oldest waiting write. Age is a stamp taken when the request
+reached the slice and kept across a refetch or a release. A replay queue feeds the elected
+trackers into snoop issue and memory issue.
+
+A read tracker issues SR and, when speculation is on, its memory read in the cycle after the
+snoop unit reports ISSUED. A write tracker issues SI or SRI, or is owned at once when it skips its
+snoop. The tracker sends OWNED, DONE and FAILED to bhm_ord, ready reports to bhm_dat, and release
+requests for inbound snoops and for the yield to a waiting commit head.
+
+Owned lines
+-----------
+
+bhm_own holds the line buffers. Write trackers own a write buffer (device bytes and strobes) and a
+refresh buffer (a CPU line and its poison) each. Read trackers own a read buffer each. At commit
+the write-back is built from the two buffers: the device line alone for a full line, the merged
+line for a partial line with a CPU line held, and the strobed device bytes otherwise. A release,
+an abort or a failure writes a held CPU line as a refresh. Poison marks are merged like the data.
+
+The inbound snoop queue holds 16 entries. Each snoop is looked up in the CAM and answered at once,
+held until an outbound answer or a memory data handshake, or turned into a release request. A
+write-back that an inbound snoop waits for is marked urgent. The pull of a read is answered from
+its buffer, or with refetch when the read's watch has fired, in one step with the watch so that an
+INVALIDATE cannot fall between them.
+
+Snoop unit
+----------
+
+bhm_snp keeps per tracker an 8-bit generation and the state of its snoop: busy, live, answered,
+data taken, MODIFIED, quarantine. A request advances the generation and goes out through an output
+register with a skid entry. The combined response and the data beat are registered at the pins and
+decoded in the next cycle, the data after the response of the same cycle. A reserved response code
+is counted as ILLEGAL, and a tag that is not live, carries an old generation or repeats an answer is
+counted as STRAY. The counts are drained into error records. The snoop data is written into a RAM
+by tracker and read when the result leaves.
+
+Timeouts are found by a scan of 16 trackers per cycle against a free-running 12-bit cycle count
+and a stamp taken at the snoop handshake. The scan stays on a group while it holds more than one
+expired tracker. The quarantine ends 1,028 cycles after the handshake at the earliest, four cycles
+past the response bound to cover the input registers.
+
+Results (ISSUED, MISS, CLEAN, MODIFIED, TIMEOUT, LATE_MOD, QUAR_DONE) enter a 256-entry result
+queue, up to four in a cycle (bhm_snp_resq), in the order they must reach the tracker. Room for one
+result of every live snoop is reserved at issue. A result leaves through two register stages, the
+second reading the snoop data RAM.
+
+Memory master
+-------------
+
+bhm_mem issues reads through an output register with a skid entry, ARID being the tracker. RREADY is
+a register that is high after reset, and R data is registered and passed on without a stall. A read
+error is queued with its line address (a 192-entry line RAM by tracker) in a 256-entry RAM queue
+(bhm_mem_ramq) and becomes a record.
+
+Writes wait in a normal queue of four and an urgent queue of two, the urgent queue first. AW and W
+of a write are loaded together, so W data follows AW order, and AWID is 0. The W handshake is
+reported as mwr_hs in the next cycle. Every issued write enters a 256-entry completion queue in
+issue order, and B is taken only when a completion is at its head and the error queue has room. An
+error on a refresh becomes a REFRESH record, on a write-back a MEM_SLVERR or MEM_DECERR record and
+the line's completion code.
+
+Error unit
+==========
+
+bhm_err takes one event per cycle, round-robin over the eight sources, each behind a two-entry skid
+buffer. An accepted event updates the first-error registers, the record queue and the interrupt
+status in the same cycle. The record queue is a head register in front of a 31-entry store. A lost
+record counts in a 16-bit overflow count. Every accepted event also pulses the counter of its code.
+
+Registers
+=========
+
+bhm_csr decodes the APB transfer in its setup cycle, computes the access in the first access cycle
+and ends it in the second. It holds the mode registers, the window table and the drain handshake,
+whose DRAINED bit is registered from the idle signals. The 41 counters (bhm_csr_cnt) are flops. The
+low word adds the increments of the cycle and its carry reaches the high word one cycle later.
+
+Storage
+=======
+
+.. list-table:: Storage per instance
+   :header-rows: 1
+   :widths: 34 26 14 26
+
+   * - Storage
+     - Size
+     - Unit
+     - Kind
+   * - read line buffers
+     - 128 x (512 data + 64 poison)
+     - bhm_own
+     - RAM wrapper
+   * - write line buffers
+     - 64 x (512 data + 64 strobe)
+     - bhm_own
+     - RAM wrapper
+   * - refresh buffers
+     - 64 x (512 data + 64 poison)
+     - bhm_own
+     - RAM wrapper
+   * - CAM keys and tracker state
+     - 192 entries
+     - bhm_trk
+     - flops
+   * - inbound snoop queue
+     - 16 entries
+     - bhm_own
+     - flops
+   * - snoop data by tracker
+     - 192 x (512 data + 64 poison)
+     - bhm_snp
+     - RAM wrapper
+   * - snoop line by tracker
+     - 192 x 42
+     - bhm_snp
+     - RAM wrapper
+   * - snoop result queue
+     - 256 entries
+     - bhm_snp
+     - flops
+   * - write completion queue
+     - 256 entries
+     - bhm_mem
+     - RAM wrapper
+   * - read error queue and read line by tracker
+     - 256 entries, 192 x 42
+     - bhm_mem
+     - RAM wrapper
+   * - ordering window
+     - 256 entries
+     - bhm_ord
+     - flops
+   * - read line table
+     - 256 entries
+     - bhm_dat
+     - flops
+   * - return buffer
+     - 8 x (512 data + 64 poison)
+     - bhm_dat
+     - RAM wrapper
+   * - (slice, port) request queues
+     - 32 x 4 lines
+     - bhm_xbar
+     - flops
+   * - write burst table and line map
+     - 64 bursts, 256 lines
+     - bhm_port
+     - flops
+
+Latency budgets
+===============
+
+An idle coherent read miss must return its first R beat within 176 cycles of its AR handshake. The
+budget is 8 cycles from the AR handshake to the memory AR, 160 cycles of memory round trip and 8
+cycles from the memory R to the device R. The memory AR of a speculative read may not come before
+the cycle after its SR's snoop handshake, so the snoop handshake must fall within the first 7
+cycles.
+
+.. list-table:: AR handshake to memory AR
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Unit
+     - Cycles
+     - Steps
+   * - bhm_port
+     - 3
+     - decision stage, line issue and read table entry, rline register
+   * - bhm_xbar
+     - 1
+     - request queue
+   * - bhm_trk
+     - 2
+     - CAM compare, CAM reduce with allocation and snoop request
+   * - bhm_snp
+     - 1
+     - outbound snoop register and handshake
+   * - bhm_trk, bhm_mem
+     - 1
+     - memory read on the ISSUED report, AR register
+
+.. list-table:: Memory R to device R
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Unit
+     - Cycles
+     - Steps
+   * - bhm_mem
+     - 1
+     - R register
+   * - bhm_own, bhm_trk
+     - 2
+     - buffer write with bypass, ready report
+   * - bhm_xbar, bhm_dat
+     - 2
+     - route to the read return unit, pull and answer through the bypass
+   * - bhm_dat
+     - 1
+     - dispatch into the output queue
+   * - bhm_port
+     - 2
+     - delivered line buffer, first R beat
+
+An inbound snoop must be answered within 64 cycles. Without a commit backlog the longest wait is a
+release of an owned line with a held CPU line: queue and CAM lookup, the release round trip through
+the sideband (four registers), an urgent refresh write and its data handshake, and the answer
+register. The design review estimated it at about 55 cycles.
