@@ -577,8 +577,10 @@ The bridge relies on these rules. The fabric model of the testbench must impleme
    no older than the line as ordered at the read's AR handshake.
 3. After the bridge gains a line with SRI or SI, or receives MODIFIED data for an SR, the fabric
    sends it an inbound snoop before it serves any agent's request for that line, and waits for the
-   answer. After an SR answered MISS or CLEAN, the fabric sends an inbound INVALIDATE before it
-   grants the line to an agent for writing.
+   answer. After any SR, the fabric also sends an inbound INVALIDATE before it grants the line to
+   an agent for writing, unless the bridge has answered an inbound INVALIDATE to the line since
+   that SR. An answered inbound READ does not end this duty, because a read that holds data still
+   watches its line.
 4. Agents answer outbound snoops without waiting for their own requests.
 5. Every response and data beat, including a duplicate or a late one, arrives within 1,024 cycles
    of its snoop's handshake.
@@ -591,10 +593,11 @@ Inbound snoops
 --------------
 
 The fabric sends an inbound snoop for a line the bridge may hold, and it may send one for any
-line. The bridge never keeps a copy of a line after answering an inbound snoop to it. Both answers
-tell the fabric that the bridge holds no copy and that memory holds the line's current data.
-RELEASED is given when the snoop found a write that owned the line, MISS otherwise. READ and
-INVALIDATE are answered alike, except that INVALIDATE fires the watch of the reads of the line.
+line. Both answers tell the fabric that the bridge holds neither ownership nor a modified copy of
+the line and that memory holds its current data. RELEASED is given when the snoop found a write
+that owned the line, MISS otherwise. READ and INVALIDATE are answered alike, except that
+INVALIDATE fires the watch of the reads of the line, so after an INVALIDATE the bridge holds no
+copy at all.
 
 The answer depends on the state of the line in its slice when the slice looks the snoop up, a few
 cycles after its handshake. Where the state changes around that time, either answer can be given,
@@ -647,12 +650,12 @@ cycles after the handshake. An answer that completes before the declaration is t
 answer, so one that completes after T cycles may be taken or treated as late. At the declaration
 the line fails at once with SLVERR and a TIMEOUT record. A failed write line is not written.
 
-The request then stays the line's active request in quarantine. The quarantine ends when both of
-these hold: the response bound of fabric rule 5 has passed since the snoop handshake, and the
-speculative memory read, if one was issued, has returned. The quarantine therefore does not depend
-on T. During the quarantine a late MODIFIED with its data is written to
-memory as a refresh (the CPU line alone, never merged with device bytes), and a late MISS or CLEAN
-is dropped. Neither is logged. An answer after the quarantine is stray.
+The request then stays the line's active request in quarantine. The quarantine lasts at least
+until both of these hold: the response bound of fabric rule 5 has passed since the snoop
+handshake, and the speculative memory read, if one was issued, has returned. It therefore does not
+depend on T. During the quarantine a late MODIFIED with its data is written to memory as a refresh
+(the CPU line alone, never merged with device bytes), and a late MISS or CLEAN is dropped. Neither
+is logged. An answer after the quarantine is stray.
 
 Home node and memory
 ====================
@@ -708,7 +711,7 @@ An owned write that has not committed yields when a waiter of its line is its po
    * - two writes of one port to one line
      - In the order of the port when the mode orders the younger after the older, otherwise free.
    * - a read behind an older write of its port (AW handshake in the read's AR cycle or earlier)
-     - The read returns the write's bytes, or those of a later write.
+     - The read returns the write's bytes, or those of a later write, unless the write failed.
    * - a read ahead of a younger write of its port (AW handshake after the AR cycle)
      - Free. The read returns the line without or with the whole write, never part of it.
    * - a read and a write of different ports, or a device request and an agent access
