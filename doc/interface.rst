@@ -352,10 +352,10 @@ Responses
 ---------
 
 A write burst gets one B when every line of it has completed. BRESP is OKAY when the burst passed
-every check, is not poisoned and every line of it completed OKAY. Otherwise it is an error code. When the lines of a
-burst fail with different codes, BRESP is one of those codes, and which one is free. A poisoned
-burst (forward policy) gets SLVERR or the DECERR of a failed line. When BVALID is asserted for a
-burst that completed OKAY, every line of it is visible to every observer.
+every check, is not poisoned and every line of it completed OKAY. Otherwise it is an error code.
+When the lines of a burst fail with different codes, BRESP is one of those codes, and which one is
+free. A poisoned burst (forward policy) gets SLVERR or the DECERR of a failed line. When BVALID is
+asserted for a burst that completed OKAY, every line of it is visible to every observer.
 
 A read burst returns AxLEN + 1 R beats with RLAST on the last. RRESP of a beat is the code of its
 line. A line that completes with an error returns zero data and RUSER 0 on its beats.
@@ -387,9 +387,9 @@ stall before a table is full. Other ports are not affected.
 Line transactions
 =================
 
-Each slice serves one line at a time per line address. A request to a line that another request
-of the slice is using waits in that line's waiter set and is served later (see Requests that
-meet). The request being served is the line's active request.
+A slice serves one request at a time on each line. A request to a line that another request of the
+slice is using waits in that line's waiter set and is served later (see Requests that meet). The
+request being served is the line's active request.
 
 Writes
 ------
@@ -477,9 +477,9 @@ Reads
 -----
 
 A read is ordered after every write of its port that passed the checks and whose AW handshake
-completed in an earlier cycle or in the same cycle as the read's AR handshake. Its ordering point has passed when all of those
-writes have been counted. In RO_IDO mode a read with ARUSER.IDO set is ordered only after those
-writes of its requester class. RO does not relax a read.
+completed in an earlier cycle or in the same cycle as the read's AR handshake. Its ordering point
+has passed when all of those writes have been counted. In RO_IDO mode a read with ARUSER.IDO set is
+ordered only after those writes of its requester class. RO does not relax a read.
 
 The root port must present a write's AW no later than any read that follows it.
 
@@ -679,7 +679,8 @@ requests:
      - a CPU line from MODIFIED data (after an SR, a release, an abort, a failure or a late answer),
        all strobes
 
-Every write uses AWID 0, and the home node must return B in issue order. AW and W of one write may be presented in either order, as AXI4 allows.
+Every write uses AWID 0, and the home node must return B in issue order. AW and W of one write may
+be presented in either order, as AXI4 allows.
 
 WUSER carries the poison marks of the written bytes. The home node stores a byte with its mark and
 returns the mark in RUSER when the byte is read. Poisoned bytes reach memory only with their mark.
