@@ -143,10 +143,8 @@ module bhm_snp
   logic                   t2_valid_r;
   trk_idx_t               t2_trk_r;
   logic                   t2_quar_r;
-  logic [GEN_W-1:0]       t2_gen_r;
   entry_t                 t_base;
   entry_t                 t_next;
-  logic                   t_gen_ok;
   logic                   t_late_done;
   logic                   t_timeout;
   logic                   t_quar_done;
@@ -180,6 +178,7 @@ module bhm_snp
   logic [PEND_W-1:0]      stray_pend_r;
   logic [PEND_W-1:0]      illegal_pend_r;
   logic                   drain_stray;
+  logic                   err_for_head;
   logic                   drain_illegal;
   logic [1:0]             stray_new;
 
@@ -378,20 +377,20 @@ module bhm_snp
   always_ff @(posedge i_clk) begin
     t2_trk_r  <= TRK_W'(int'(scan_group_r) * SCAN_W + int'(scan_lane));
     t2_quar_r <= scan_quar[scan_lane];
-    t2_gen_r  <= gen_r[TRK_W'(int'(scan_group_r) * SCAN_W + int'(scan_lane))];
   end
 
-  // timer events, after the responses of the same cycle; a complete answer beats a timeout
+  // timer events, after the responses of the same cycle; a complete answer beats a timeout.
+  // an entry picked by the scan cannot be freed and issued again before this stage, so its
+  // live and quarantine bits identify the same snoop
   always_comb begin
     if (d_take && (d_idx == t2_trk_r)) t_base = d_next;
     else if (c_take && (c_idx == t2_trk_r)) t_base = c_next;
     else t_base = entry_r[t2_trk_r];
   end
 
-  assign t_gen_ok    = (gen_r[t2_trk_r] == t2_gen_r);
   assign t_late_done = t_base.rsp && t_base.modified && t_base.data;
-  assign t_timeout   = t2_valid_r && !t2_quar_r && t_gen_ok && t_base.live && !t_base.quar && timer_room;
-  assign t_quar_done = t2_valid_r && t2_quar_r && t_gen_ok && t_base.quar && (timer_room || !t_late_done);
+  assign t_timeout   = t2_valid_r && !t2_quar_r && t_base.live && !t_base.quar && timer_room;
+  assign t_quar_done = t2_valid_r && t2_quar_r && t_base.quar && (timer_room || !t_late_done);
   assign t_data_stray = t_quar_done && t_base.data && !t_base.rsp;
 
   always_comb begin
@@ -536,9 +535,12 @@ module bhm_snp
 
   // error events
 
-  assign drain_illegal = !(p1_valid_r && p1_r.err) && !err_full && (illegal_pend_r != '0);
-  assign drain_stray   = !(p1_valid_r && p1_r.err) && !err_full && (illegal_pend_r == '0)
-                         && (stray_pend_r != '0);
+  // records of the result queue go first, so strays drain only while its head has none
+  assign err_for_head  = !res_empty && res_head.err;
+  assign drain_illegal = !(p1_valid_r && p1_r.err) && !err_for_head && !err_full
+                         && (illegal_pend_r != '0);
+  assign drain_stray   = !(p1_valid_r && p1_r.err) && !err_for_head && !err_full
+                         && (illegal_pend_r == '0) && (stray_pend_r != '0);
   assign err_push      = (p1_valid_r && p1_r.err) || drain_illegal || drain_stray;
   assign stray_new     = 2'(c_stray) + 2'(c_data_stray) + 2'(d_stray) + 2'(t_data_stray);
 

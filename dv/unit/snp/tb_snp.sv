@@ -1,0 +1,608 @@
+module tb_snp;
+  import bhm_pkg::*;
+
+  localparam int SLICE = 2;
+  localparam int LATE_GAP = 48;
+  localparam int MAX_LATE = 40;
+  localparam int IN_TIME_MARGIN = 2;
+  localparam int WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // dut ports
+  logic        req_valid;
+  logic        req_ready;
+  snp_req_t    req;
+  logic        osnp_valid;
+  logic        osnp_ready;
+  osnp_t       osnp;
+  logic        cresp_valid;
+  cresp_t      cresp;
+  logic        sdata_valid;
+  sdata_t      sdata;
+  logic        rsp_valid;
+  snp_rsp_t    rsp;
+  logic        err_valid;
+  logic        err_ready;
+  err_evt_t    err;
+  logic [2:0]  perf_snoop;
+  logic [2:0]  perf_cresp;
+  logic        perf_timeout;
+  logic        idle;
+
+  bhm_snp #(
+    .SLICE(SLICE)
+  ) dut (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_req_valid   (req_valid),
+    .o_req_ready   (req_ready),
+    .i_req         (req),
+    .o_osnp_valid  (osnp_valid),
+    .i_osnp_ready  (osnp_ready),
+    .o_osnp        (osnp),
+    .i_cresp_valid (cresp_valid),
+    .i_cresp       (cresp),
+    .i_sdata_valid (sdata_valid),
+    .i_sdata       (sdata),
+    .o_rsp_valid   (rsp_valid),
+    .o_rsp         (rsp),
+    .o_err_valid   (err_valid),
+    .i_err_ready   (err_ready),
+    .o_err         (err),
+    .o_perf_snoop  (perf_snoop),
+    .o_perf_cresp  (perf_cresp),
+    .o_perf_timeout(perf_timeout),
+    .o_idle        (idle)
+  );
+
+  // test knobs
+  int          num_snoops;
+  int          tmo_fixed;
+  int          pool_size;
+  int          req_pct;
+  int          osnp_ready_pct;
+  int          err_ready_pct;
+  int          fault_pct;
+  int          stray_pct;
+  int          max_delay;
+  bit          late_check;
+  bit          no_late;
+
+  // stimulus bookkeeping
+  typedef struct {
+    snp_type_e  kind;
+    line_addr_t addr;
+    timeout_t   timeout;
+    trk_idx_t   trk;
+    logic [7:0] gen;
+  } issued_t;
+
+  typedef struct {
+    snp_res_e   kind;
+    line_data_t data;
+    line_mask_t poison;
+    int         lo;
+    int         hi;
+  } expect_t;
+
+  typedef struct {
+    cresp_e     resp;
+    logic [1:0] code;
+    snp_tag_t   tag;
+  } cev_t;
+
+  typedef struct {
+    snp_tag_t   tag;
+    line_data_t data;
+    line_mask_t poison;
+  } dev_t;
+
+  // reference state of each tracker
+  bit          busy     [NUM_TRK];
+  bit          live     [NUM_TRK];
+  bit          timed_out[NUM_TRK];
+  bit          rsp_seen [NUM_TRK];
+  bit          rsp_mod  [NUM_TRK];
+  bit          data_seen[NUM_TRK];
+  bit          done     [NUM_TRK];
+  int          hs_cycle [NUM_TRK];
+  int          tmo_of   [NUM_TRK];
+  snp_type_e   kind_of  [NUM_TRK];
+  line_addr_t  addr_of  [NUM_TRK];
+  logic [7:0]  gen_of   [NUM_TRK];
+  line_data_t  data_of  [NUM_TRK];
+  line_mask_t  poison_of[NUM_TRK];
+  expect_t     exp_q    [NUM_TRK][$];
+  int          pool     [$];
+
+  issued_t     accepted_q[$];
+  cev_t        cresp_at  [int];
+  dev_t        sdata_at  [int];
+
+  int          cyc;
+  int          issued;
+  int          finished;
+  int          exp_stray;
+  int          exp_illegal;
+  int          got_stray;
+  int          got_illegal;
+  int          exp_tmo_addr[line_addr_t];
+  int          exp_cinv_addr[line_addr_t];
+  int          got_tmo_addr[line_addr_t];
+  int          got_cinv_addr[line_addr_t];
+  int          exp_perf_snoop[3];
+  int          exp_perf_cresp[3];
+  int          exp_perf_timeout;
+  int          got_perf_snoop[3];
+  int          got_perf_cresp[3];
+  int          got_perf_timeout;
+  int          worst_late;
+  int          results;
+  int          pending;
+  bit          hold_req;
+  bit          stop_faults;
+
+  function automatic void fail(string why);
+    $display("TEST FAILED: %s (cycle %0d)", why, cyc);
+    $fatal(1, why);
+  endfunction
+
+  function automatic int urand(int n);
+    return (n <= 1) ? 0 : int'($urandom % n);
+  endfunction
+
+  function automatic bit chance(int pct);
+    return urand(100) < pct;
+  endfunction
+
+  function automatic line_data_t rand_data();
+    line_data_t d;
+    for (int i = 0; i < DATA_W / 32; i++) d[i*32+:32] = $urandom;
+    return d;
+  endfunction
+
+  function automatic line_mask_t rand_poison();
+    line_mask_t p;
+    p = '0;
+    if (chance(30)) p = {$urandom, $urandom};
+    return p;
+  endfunction
+
+  // first free slot in [lo, hi], from pref upward then from lo
+  function automatic int cresp_slot(int lo, int hi, int pref);
+    for (int c = pref; c <= hi; c++) if (!cresp_at.exists(c)) return c;
+    for (int c = lo; c < pref; c++) if (!cresp_at.exists(c)) return c;
+    return -1;
+  endfunction
+
+  function automatic int sdata_slot(int lo, int hi, int pref);
+    for (int c = pref; c <= hi; c++) if (!sdata_at.exists(c)) return c;
+    for (int c = lo; c < pref; c++) if (!sdata_at.exists(c)) return c;
+    return -1;
+  endfunction
+
+  function automatic void put_cresp(int c, cresp_e resp, snp_tag_t tag);
+    cresp_at[c] = '{resp: resp, code: 2'(resp), tag: tag};
+  endfunction
+
+  function automatic void put_sdata(int c, snp_tag_t tag, line_data_t data, line_mask_t poison);
+    sdata_at[c] = '{tag: tag, data: data, poison: poison};
+  endfunction
+
+  // behavioural fabric: plan the answer to a snoop handshaken at cycle h
+  function automatic void plan_answer(trk_idx_t trk, int h);
+    snp_tag_t   tag;
+    int         tmo;
+    int         category;
+    int         comp_lo;
+    int         comp_hi;
+    int         comp;
+    int         part;
+    int         c_at;
+    int         d_at;
+    cresp_e     resp;
+    line_data_t data;
+    line_mask_t poison;
+    bit         fault;
+
+    tag   = '{gen: gen_of[trk], trk: trk};
+    tmo   = tmo_of[trk];
+    fault = chance(fault_pct);
+
+    // 0 in time, 1 late, 2 no answer
+    category = 0;
+    if (fault) category = urand(3);
+    // a stalled error channel delays timeouts, so late answers are left out there
+    if (no_late && category == 1) category = 2;
+    if (category == 0) begin
+      comp_lo = h + 1;
+      comp_hi = h + tmo - IN_TIME_MARGIN;
+      comp = h + 1 + urand((chance(80) ? max_delay : tmo - IN_TIME_MARGIN));
+      if (comp > comp_hi) comp = comp_hi;
+    end else begin
+      comp_lo = h + tmo + LATE_GAP;
+      comp_hi = h + RESP_BOUND;
+      comp = comp_lo + urand(comp_hi - comp_lo + 1);
+    end
+
+    case (urand(
+      10
+    ))
+      0, 1, 2, 3: resp = CRESP_MISS;
+      4, 5: resp = (kind_of[trk] == SNP_SR || fault) ? CRESP_CLEAN : CRESP_MISS;
+      default: resp = CRESP_MODIFIED;
+    endcase
+    data   = rand_data();
+    poison = rand_poison();
+    c_at   = -1;
+    d_at   = -1;
+
+    if (category != 2) begin
+      if (resp != CRESP_MODIFIED) begin
+        c_at = cresp_slot(comp_lo, comp_hi, comp);
+        if (c_at >= 0) put_cresp(c_at, resp, tag);
+        // data without modified
+        if (fault && chance(25)) begin
+          d_at = sdata_slot(h + 1, h + RESP_BOUND, h + 1 + urand(RESP_BOUND));
+          if (d_at >= 0) put_sdata(d_at, tag, rand_data(), rand_poison());
+        end
+      end else begin
+        // the later of response and data completes the answer
+        part = comp - urand(8);
+        if (part <= h) part = h + 1;
+        case (urand(
+          3
+        ))
+          0: begin
+            c_at = cresp_slot(comp_lo, comp_hi, comp);
+            if (c_at >= 0) begin
+              d_at = sdata_slot(h + 1, c_at, (part < c_at) ? part : c_at);
+              if (d_at >= 0) put_sdata(d_at, tag, data, poison);
+              put_cresp(c_at, resp, tag);
+            end
+          end
+          1: begin
+            d_at = sdata_slot(comp_lo, comp_hi, comp);
+            if (d_at >= 0) begin
+              c_at = cresp_slot(h + 1, d_at, (part < d_at) ? part : d_at);
+              if (c_at >= 0) put_cresp(c_at, resp, tag);
+              put_sdata(d_at, tag, data, poison);
+            end
+          end
+          default: begin
+            c_at = -1;
+            for (int c = comp; c <= comp_hi; c++) begin
+              if (!cresp_at.exists(c) && !sdata_at.exists(c)) begin
+                c_at = c;
+                break;
+              end
+            end
+            if (c_at >= 0) begin
+              d_at = c_at;
+              put_cresp(c_at, resp, tag);
+              put_sdata(d_at, tag, data, poison);
+            end
+          end
+        endcase
+      end
+    end
+
+    // duplicates, later than the original and inside the response bound
+    if (fault && c_at >= 0 && c_at < h + RESP_BOUND && chance(40)) begin
+      int dup;
+      dup = cresp_slot(c_at + 1, h + RESP_BOUND, c_at + 1 + urand(h + RESP_BOUND - c_at));
+      if (dup >= 0) put_cresp(dup, cresp_e'(urand(3)), tag);
+    end
+    if (fault && d_at >= 0 && d_at < h + RESP_BOUND && chance(40)) begin
+      int dup;
+      dup = sdata_slot(d_at + 1, h + RESP_BOUND, d_at + 1 + urand(h + RESP_BOUND - d_at));
+      if (dup >= 0) put_sdata(dup, tag, rand_data(), rand_poison());
+    end
+  endfunction
+
+  function automatic void expect_result(trk_idx_t trk, snp_res_e kind, int lo, int hi);
+    exp_q[trk].push_back('{kind: kind, data: data_of[trk], poison: poison_of[trk], lo: lo,
+                         hi: hi});
+    pending++;
+  endfunction
+
+  function automatic bit tag_live(snp_tag_t tag);
+    return (32'(tag.trk) < NUM_TRK) && live[tag.trk] && (gen_of[tag.trk] == tag.gen);
+  endfunction
+
+  // reference decode of one combined response, from the contract
+  function automatic void ref_cresp(cev_t ev);
+    trk_idx_t t;
+    t = ev.tag.trk;
+    if (ev.code == 2'd3) begin
+      exp_illegal++;
+      return;
+    end
+    if (!tag_live(ev.tag) || rsp_seen[t]) begin
+      exp_stray++;
+      return;
+    end
+    rsp_seen[t] = 1'b1;
+    rsp_mod[t]  = (ev.resp == CRESP_MODIFIED);
+    exp_perf_cresp[ev.code]++;
+    if (ev.resp != CRESP_MODIFIED) begin
+      if (data_seen[t]) exp_stray++;
+      if (!timed_out[t]) begin
+        expect_result(t, (ev.resp == CRESP_CLEAN) ? SRES_CLEAN : SRES_MISS, cyc + 1, cyc + 1000000);
+        if (ev.resp == CRESP_CLEAN && kind_of[t] != SNP_SR) exp_cinv_addr[addr_of[t]]++;
+        live[t] = 1'b0;
+      end
+    end else if (data_seen[t]) begin
+      expect_result(t, timed_out[t] ? SRES_LATE_MOD : SRES_MODIFIED, cyc + 1, cyc + 1000000);
+      if (!timed_out[t]) live[t] = 1'b0;
+    end
+  endfunction
+
+  function automatic void ref_sdata(dev_t ev);
+    trk_idx_t t;
+    t = ev.tag.trk;
+    if (!tag_live(ev.tag) || data_seen[t] || (rsp_seen[t] && !rsp_mod[t])) begin
+      exp_stray++;
+      return;
+    end
+    data_seen[t] = 1'b1;
+    data_of[t]   = ev.data;
+    poison_of[t] = ev.poison;
+    if (rsp_seen[t]) begin
+      expect_result(t, timed_out[t] ? SRES_LATE_MOD : SRES_MODIFIED, cyc + 1, cyc + 1000000);
+      if (!timed_out[t]) live[t] = 1'b0;
+    end
+  endfunction
+
+  function automatic void ref_timers();
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!live[t]) continue;
+      if (!timed_out[t] && cyc - hs_cycle[t] == tmo_of[t]) begin
+        timed_out[t] = 1'b1;
+        if ($test$plusargs("trace"))
+          $display(
+            "%0d timeout trk %0d hs %0d rsp %0d data %0d",
+            cyc,
+            t,
+            hs_cycle[t],
+            rsp_seen[t],
+            data_seen[t]
+          );
+        exp_tmo_addr[addr_of[t]]++;
+        exp_perf_timeout++;
+        expect_result(t, SRES_TIMEOUT, cyc, late_check ? cyc + MAX_LATE + pending : cyc + 1000000);
+      end
+      if (timed_out[t] && cyc - hs_cycle[t] == RESP_BOUND) begin
+        if (data_seen[t] && !rsp_seen[t]) exp_stray++;
+        live[t] = 1'b0;
+        expect_result(t, SRES_QUAR_DONE, cyc,
+                      late_check ? cyc + MAX_LATE + pending : cyc + 1000000);
+      end
+    end
+  endfunction
+
+  function automatic void check_result();
+    expect_t e;
+    if ($test$plusargs("trace")) $display("%0d result trk %0d %s", cyc, rsp.trk, rsp.kind.name());
+    if (exp_q[rsp.trk].size() == 0)
+      fail($sformatf("unexpected result %s for tracker %0d", rsp.kind.name(), rsp.trk));
+    e = exp_q[rsp.trk].pop_front();
+    pending--;
+    if (e.kind != rsp.kind)
+      fail($sformatf("tracker %0d result %s, expected %s", rsp.trk, rsp.kind.name(), e.kind.name()
+           ));
+    if (cyc < e.lo || cyc > e.hi)
+      fail(
+        $sformatf(
+        "tracker %0d result %s at %0d outside [%0d, %0d]", rsp.trk, rsp.kind.name(), cyc, e.lo, e.hi
+        ));
+    if (e.kind == SRES_TIMEOUT || e.kind == SRES_QUAR_DONE) begin
+      if (cyc - e.lo > worst_late) worst_late = cyc - e.lo;
+    end
+    if ((e.kind == SRES_MODIFIED || e.kind == SRES_LATE_MOD) && (rsp.data != e.data || rsp.poison != e.poison))
+      fail($sformatf("tracker %0d %s data or poison mismatch", rsp.trk, rsp.kind.name()));
+    results++;
+    if (e.kind == SRES_MISS || e.kind == SRES_CLEAN || e.kind == SRES_MODIFIED || e.kind == SRES_QUAR_DONE) begin
+      if (exp_q[rsp.trk].size() != 0) fail("results left after the last one of a snoop");
+      busy[rsp.trk] = 1'b0;
+      pool.push_back(int'(rsp.trk));
+      finished++;
+    end
+  endfunction
+
+  function automatic void check_err();
+    if (err.src != ESRC_SLICE || err.unit != 2'(SLICE) || err.fatal || err.id != '0)
+      fail("error record source fields wrong");
+    case (err.code)
+      ERR_STRAY: begin
+        got_stray++;
+        if (err.addr != '0) fail("stray record with an address");
+      end
+      ERR_ILLEGAL: got_illegal++;
+      ERR_TIMEOUT: begin
+        if (err.addr[LINE_OFFSET_W-1:0] != '0) fail("timeout record not line aligned");
+        got_tmo_addr[err.addr[ADDR_W-1:LINE_OFFSET_W]]++;
+      end
+      ERR_CLEAN_INV: got_cinv_addr[err.addr[ADDR_W-1:LINE_OFFSET_W]]++;
+      default: fail($sformatf("unexpected error code %s", err.code.name()));
+    endcase
+  endfunction
+
+  // faults not tied to a snoop: stray tags and illegal codes
+  function automatic void inject_strays(int c);
+    snp_tag_t tag;
+    int t;
+    if (stop_faults || !chance(stray_pct)) return;
+    t = urand(256);
+    tag.trk = trk_idx_t'(t);
+    tag.gen = $urandom;
+    if (t < NUM_TRK) tag.gen = gen_of[t] - 8'(1 + urand(4));
+    case (urand(
+      3
+    ))
+      0: if (!cresp_at.exists(c)) put_cresp(c, cresp_e'(urand(3)), tag);
+      1: if (!sdata_at.exists(c)) put_sdata(c, tag, rand_data(), rand_poison());
+      default: if (!cresp_at.exists(c)) cresp_at[c] = '{resp: CRESP_MISS, code: 2'd3, tag: tag};
+    endcase
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("snoops=%d", num_snoops)) num_snoops = 3000;
+    if (!$value$plusargs("tmo=%d", tmo_fixed)) tmo_fixed = 512;
+    if (!$value$plusargs("pool=%d", pool_size)) pool_size = NUM_TRK;
+    if (!$value$plusargs("req_pct=%d", req_pct)) req_pct = 60;
+    if (!$value$plusargs("osnp_ready_pct=%d", osnp_ready_pct)) osnp_ready_pct = 70;
+    if (!$value$plusargs("err_ready_pct=%d", err_ready_pct)) err_ready_pct = 100;
+    if (!$value$plusargs("fault_pct=%d", fault_pct)) fault_pct = 0;
+    if (!$value$plusargs("stray_pct=%d", stray_pct)) stray_pct = 0;
+    if (!$value$plusargs("max_delay=%d", max_delay)) max_delay = 40;
+    late_check = !$test$plusargs("no_late_check");
+    no_late = $test$plusargs("no_late");
+
+    begin
+      int order[NUM_TRK];
+      for (int i = 0; i < NUM_TRK; i++) order[i] = i;
+      order.shuffle();
+      for (int i = 0; i < pool_size && i < NUM_TRK; i++) pool.push_back(order[i]);
+    end
+    for (int t = 0; t < NUM_TRK; t++) gen_of[t] = '0;
+
+    req_valid   = 1'b0;
+    req         = '0;
+    osnp_ready  = 1'b0;
+    cresp_valid = 1'b0;
+    cresp       = '0;
+    sdata_valid = 1'b0;
+    sdata       = '0;
+    err_ready   = 1'b0;
+    cyc         = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    forever begin
+      @(posedge clk);
+      cyc++;
+      if (cyc > WATCHDOG) begin
+        $display("issued %0d finished %0d pending %0d strays %0d/%0d idle %0d", issued, finished,
+                 pending, got_stray, exp_stray, idle);
+        fail("watchdog: test did not finish");
+      end
+
+      // requests and snoop issue
+      if (req_valid && req_ready) begin
+        issued_t a;
+        a.kind    = req.kind;
+        a.addr    = req.addr;
+        a.timeout = req.timeout;
+        a.trk     = req.trk;
+        a.gen     = gen_of[req.trk] + 1'b1;
+        gen_of[req.trk] = a.gen;
+        accepted_q.push_back(a);
+        hold_req = 1'b0;
+        issued++;
+      end
+      if (osnp_valid && osnp_ready) begin
+        issued_t a;
+        trk_idx_t t;
+        if (accepted_q.size() == 0) fail("osnp without a request");
+        a = accepted_q.pop_front();
+        if (osnp.kind != a.kind || osnp.addr != a.addr || osnp.tag.trk != a.trk || osnp.tag.gen != a.gen)
+          fail("osnp does not match the oldest request");
+        t = a.trk;
+        if ($test$plusargs("trace")) $display("%0d osnp trk %0d", cyc, t);
+        live[t]      = 1'b1;
+        timed_out[t] = 1'b0;
+        rsp_seen[t]  = 1'b0;
+        rsp_mod[t]   = 1'b0;
+        data_seen[t] = 1'b0;
+        hs_cycle[t]  = cyc;
+        tmo_of[t]    = int'(a.timeout);
+        kind_of[t]   = a.kind;
+        addr_of[t]   = a.addr;
+        exp_perf_snoop[a.kind]++;
+        expect_result(t, SRES_ISSUED, cyc + 1, cyc + 1000000);
+        plan_answer(t, cyc);
+      end
+
+      // fabric inputs seen at this edge
+      if (cresp_valid) ref_cresp(cresp_at[cyc]);
+      if (sdata_valid) ref_sdata(sdata_at[cyc]);
+      if (cresp_at.exists(cyc)) cresp_at.delete(cyc);
+      if (sdata_at.exists(cyc)) sdata_at.delete(cyc);
+      ref_timers();
+
+      // outputs
+      if (rsp_valid) check_result();
+      if (err_valid && err_ready) check_err();
+      for (int k = 0; k < 3; k++) begin
+        got_perf_snoop[k] += int'(perf_snoop[k]);
+        got_perf_cresp[k] += int'(perf_cresp[k]);
+      end
+      got_perf_timeout += int'(perf_timeout);
+
+      // end of test
+      if (issued >= num_snoops) stop_faults = 1'b1;
+      if (issued >= num_snoops && finished == issued && cresp_at.size() == 0 && sdata_at.size() == 0
+          && idle && !err_valid) begin
+        break;
+      end
+
+      // next request
+      if (!hold_req && issued < num_snoops && pool.size() != 0 && chance(req_pct)) begin
+        int pick;
+        trk_idx_t t;
+        pick = urand(pool.size());
+        t = trk_idx_t'(pool[pick]);
+        pool.delete(pick);
+        busy[t] = 1'b1;
+        req.trk <= t;
+        req.kind <= snp_type_e'(urand(3));
+        req.addr <= {$urandom, $urandom};
+        req.timeout <= timeout_t'((tmo_fixed != 0) ? tmo_fixed : TIMEOUT_MIN + urand(TIMEOUT_MAX - TIMEOUT_MIN + 1));
+        hold_req = 1'b1;
+      end
+      req_valid <= hold_req;
+
+      inject_strays(cyc + 1);
+      cresp_valid <= cresp_at.exists(cyc + 1);
+      if (cresp_at.exists(cyc + 1)) begin
+        cresp.resp <= cresp_e'(cresp_at[cyc+1].code);
+        cresp.tag  <= cresp_at[cyc+1].tag;
+      end
+      sdata_valid <= sdata_at.exists(cyc + 1);
+      if (sdata_at.exists(cyc + 1))
+        sdata <= '{
+          tag: sdata_at[cyc+1].tag,
+          data: sdata_at[cyc+1].data,
+          poison: sdata_at[cyc+1].poison
+        };
+      osnp_ready <= chance(osnp_ready_pct);
+      err_ready <= stop_faults && issued >= num_snoops && finished == issued ? 1'b1 : chance(err_ready_pct);
+    end
+
+    // final accounting
+    if (got_stray != exp_stray)
+      fail($sformatf("stray records %0d, expected %0d", got_stray, exp_stray));
+    if (got_illegal != exp_illegal)
+      fail($sformatf("illegal records %0d, expected %0d", got_illegal, exp_illegal));
+    if (got_tmo_addr != exp_tmo_addr) fail("timeout records differ from the expected lines");
+    if (got_cinv_addr != exp_cinv_addr)
+      fail("clean-on-invalidate records differ from the expected lines");
+    for (int k = 0; k < 3; k++) begin
+      if (got_perf_snoop[k] != exp_perf_snoop[k]) fail($sformatf("snoop count %0d wrong", k));
+      if (got_perf_cresp[k] != exp_perf_cresp[k]) fail($sformatf("response count %0d wrong", k));
+    end
+    if (got_perf_timeout != exp_perf_timeout) fail("timeout count wrong");
+    for (int t = 0; t < NUM_TRK; t++)
+    if (exp_q[t].size() != 0) fail($sformatf("tracker %0d results missing", t));
+    $display("snoops %0d results %0d timeouts %0d strays %0d illegal %0d worst timer lateness %0d",
+             issued, results, exp_perf_timeout, exp_stray, exp_illegal, worst_late);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
