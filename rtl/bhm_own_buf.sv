@@ -1,0 +1,395 @@
+module bhm_own_buf
+  import bhm_pkg::*;
+  import bhm_trk_pkg::*;
+#(
+    parameter int RD_TRK = NUM_RD_TRK,
+    parameter int WR_TRK = NUM_WR_TRK
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // buffer writes; the metadata of the write line is kept by bhm_own
+    input  logic                     i_wa_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wr_alloc_t                i_wa,
+    input  logic                     i_snp_rsp_valid,
+    input  snp_rsp_t                 i_snp_rsp,
+    input  logic                     i_mrd_rsp_valid,
+    input  mrd_rsp_t                 i_mrd_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     i_keep_valid,
+    input  logic      [RD_TRK_W-1:0] i_keep_r,
+    output logic                     o_rbuf_busy,
+
+    // memory writes
+    input  logic     i_cmd_valid,
+    output logic     o_cmd_ready,
+    input  mwr_cmd_t i_cmd,
+    output logic     o_mwr_valid,
+    input  logic     i_mwr_ready,
+    output mwr_req_t o_mwr,
+
+    // pull answers
+    input  logic    i_pd_valid,
+    input  pd_cmd_t i_pd,
+    output logic    o_pdata_valid,
+    input  logic    i_pdata_ready,
+    output pdata_t  o_pdata,
+    output logic    o_pd_credit,
+
+    output logic o_idle
+);
+
+  localparam int ENTRY_W = DATA_W + STRB_W;
+  localparam int RD_AW = $clog2(RD_TRK);
+  localparam int WR_AW = $clog2(WR_TRK);
+  localparam int SKID = 4;
+  localparam int SKID_W = $clog2(SKID);
+
+  typedef struct packed {
+    logic [RD_TRK_W-1:0] r;
+    line_mask_t          poison;
+    line_data_t          data;
+  } keep_t;
+
+  // rams
+  logic rb_we, rb_re, wb_re, fb_we, fb_re;
+  logic [RD_AW-1:0] rb_waddr, rb_raddr;
+  logic [WR_AW-1:0] wb_raddr, fb_waddr, fb_raddr;
+  logic [ENTRY_W-1:0] rb_wdata, fb_wdata;
+  logic [ENTRY_W-1:0] rb_rdata, wb_rdata, fb_rdata;
+
+  bhm_ram_1r1w #(
+      .DEPTH(RD_TRK),
+      .WIDTH(ENTRY_W)
+  ) u_rbuf (
+      .i_clk    (i_clk),
+      .i_wr_en  (rb_we),
+      .i_wr_addr(rb_waddr),
+      .i_wr_data(rb_wdata),
+      .i_rd_en  (rb_re),
+      .i_rd_addr(rb_raddr),
+      .o_rd_data(rb_rdata)
+  );
+
+  bhm_ram_1r1w #(
+      .DEPTH(WR_TRK),
+      .WIDTH(ENTRY_W)
+  ) u_wbuf (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_wa_valid),
+      .i_wr_addr(WR_AW'(i_wa.w)),
+      .i_wr_data({i_wa.strb, i_wa.data}),
+      .i_rd_en  (wb_re),
+      .i_rd_addr(wb_raddr),
+      .o_rd_data(wb_rdata)
+  );
+
+  bhm_ram_1r1w #(
+      .DEPTH(WR_TRK),
+      .WIDTH(ENTRY_W)
+  ) u_fbuf (
+      .i_clk    (i_clk),
+      .i_wr_en  (fb_we),
+      .i_wr_addr(fb_waddr),
+      .i_wr_data(fb_wdata),
+      .i_rd_en  (fb_re),
+      .i_rd_addr(fb_raddr),
+      .o_rd_data(fb_rdata)
+  );
+
+  // snoop data for read and write trackers
+  logic snp_data;
+  logic snp_rd;
+  assign snp_data = i_snp_rsp_valid &&
+                    (i_snp_rsp.kind == SRES_MODIFIED || i_snp_rsp.kind == SRES_LATE_MOD);
+  assign snp_rd = i_snp_rsp.trk < trk_idx_t'(RD_TRK);
+  assign fb_we = snp_data && !snp_rd;
+  assign fb_waddr = WR_AW'(i_snp_rsp.trk - trk_idx_t'(RD_TRK));
+  assign fb_wdata = {i_snp_rsp.poison, i_snp_rsp.data};
+
+  // memory data waits one cycle for the keep decision
+  logic  mrd_v_r;
+  keep_t mrd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mrd_v_r <= 1'b0;
+    end else begin
+      mrd_v_r <= i_mrd_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mrd_r.r      <= RD_TRK_W'(i_mrd_rsp.trk);
+    mrd_r.poison <= i_mrd_rsp.poison;
+    mrd_r.data   <= i_mrd_rsp.data;
+  end
+
+  // memory data skid; snoop data has the write port, and a newer snoop line kills a
+  // queued memory line of the same tracker
+  keep_t            skid_r      [SKID];
+  logic  [SKID-1:0] skid_live_r;
+  logic [SKID_W:0] skid_wp_r, skid_rp_r;
+  logic skid_empty, skid_full, skid_push, skid_pop, keep_now, keep_direct;
+
+  assign skid_empty = skid_wp_r == skid_rp_r;
+  assign skid_full = (skid_wp_r - skid_rp_r) == (SKID_W + 1)'(SKID);
+  assign keep_now    = i_keep_valid && mrd_v_r &&
+                       !(snp_data && snp_rd && RD_TRK_W'(i_snp_rsp.trk) == mrd_r.r);
+  assign keep_direct = keep_now && skid_empty && !(snp_data && snp_rd);
+  assign skid_push = keep_now && !keep_direct;
+  assign skid_pop = !skid_empty && !(snp_data && snp_rd);
+
+  always_comb begin
+    rb_we    = 1'b0;
+    rb_waddr = '0;
+    rb_wdata = '0;
+    if (snp_data && snp_rd) begin
+      rb_we    = 1'b1;
+      rb_waddr = RD_AW'(i_snp_rsp.trk);
+      rb_wdata = {i_snp_rsp.poison, i_snp_rsp.data};
+    end else if (skid_pop) begin
+      rb_we    = skid_live_r[skid_rp_r[SKID_W-1:0]];
+      rb_waddr = RD_AW'(skid_r[skid_rp_r[SKID_W-1:0]].r);
+      rb_wdata = {skid_r[skid_rp_r[SKID_W-1:0]].poison, skid_r[skid_rp_r[SKID_W-1:0]].data};
+    end else if (keep_direct) begin
+      rb_we    = 1'b1;
+      rb_waddr = RD_AW'(mrd_r.r);
+      rb_wdata = {mrd_r.poison, mrd_r.data};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_wp_r   <= '0;
+      skid_rp_r   <= '0;
+      skid_live_r <= '0;
+      o_rbuf_busy <= 1'b0;
+    end else begin
+      for (int k = 0; k < SKID; k++) begin
+        if (snp_data && snp_rd && skid_r[k].r == RD_TRK_W'(i_snp_rsp.trk)) skid_live_r[k] <= 1'b0;
+      end
+      if (skid_push) skid_live_r[skid_wp_r[SKID_W-1:0]] <= 1'b1;
+      skid_wp_r   <= skid_wp_r + (SKID_W + 1)'(skid_push);
+      skid_rp_r   <= skid_rp_r + (SKID_W + 1)'(skid_pop);
+      o_rbuf_busy <= !skid_empty || skid_push || keep_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (skid_push) skid_r[skid_wp_r[SKID_W-1:0]] <= mrd_r;
+  end
+
+  // pull answers: two slots, taken from a small command queue
+  logic    pd_empty;
+  logic    pd_take;
+  pd_cmd_t pd_head;
+  logic    p2_v_r;
+  logic    [PORT_W-1:0]   p2_port_r;
+  logic    [RD_IDX_W-1:0] p2_rd_idx_r;
+  logic    p2_refetch_r;
+  logic    po_sk_v_r;
+  pdata_t  po_sk_r;
+  pdata_t  po_new;
+  logic    po_hs;
+  logic [1:0] po_used;
+
+  bhm_fifo #(
+      .WIDTH($bits(pd_cmd_t)),
+      .DEPTH(PD_SLOTS)
+  ) u_pd_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_pd_valid),
+      .i_data (i_pd),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_full (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_pop  (pd_take),
+      .o_data (pd_head),
+      .o_empty(pd_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign po_hs   = o_pdata_valid && i_pdata_ready;
+  assign po_used = 2'(o_pdata_valid) + 2'(po_sk_v_r) + 2'(p2_v_r) - 2'(po_hs);
+  assign pd_take = !pd_empty && po_used < 2'd2;
+
+  always_comb begin
+    po_new.port    = p2_port_r;
+    po_new.rd_idx  = p2_rd_idx_r;
+    po_new.refetch = p2_refetch_r;
+    po_new.poison  = p2_refetch_r ? '0 : rb_rdata[ENTRY_W-1:DATA_W];
+    po_new.data    = p2_refetch_r ? '0 : rb_rdata[DATA_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_v_r        <= 1'b0;
+      po_sk_v_r     <= 1'b0;
+      o_pdata_valid <= 1'b0;
+      o_pd_credit   <= 1'b0;
+    end else begin
+      p2_v_r      <= pd_take;
+      o_pd_credit <= po_hs;
+      if (!o_pdata_valid || po_hs) begin
+        if (po_sk_v_r) begin
+          o_pdata_valid <= 1'b1;
+          po_sk_v_r     <= p2_v_r;
+        end else begin
+          o_pdata_valid <= p2_v_r;
+        end
+      end else if (p2_v_r) begin
+        po_sk_v_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p2_port_r    <= pd_head.port;
+    p2_rd_idx_r  <= pd_head.rd_idx;
+    p2_refetch_r <= pd_head.refetch;
+    if (!o_pdata_valid || po_hs) begin
+      if (po_sk_v_r) begin
+        o_pdata <= po_sk_r;
+        if (p2_v_r) po_sk_r <= po_new;
+      end else begin
+        o_pdata <= po_new;
+      end
+    end else if (p2_v_r) begin
+      po_sk_r <= po_new;
+    end
+  end
+
+  // memory writes: two slots, the read buffer port goes to pull answers first
+  logic             m2_v_r;
+  mwr_cmd_t         m2_cmd_r;
+  logic             mo_sk_v_r;
+  mwr_req_t         mo_sk_r;
+  mwr_req_t         mo_new;
+  logic             mo_hs;
+  logic       [1:0] mo_used;
+  logic             cmd_take;
+  line_mask_t       strb_w;
+  line_data_t       bytes_w;
+
+  assign mo_hs       = o_mwr_valid && i_mwr_ready;
+  assign mo_used     = 2'(o_mwr_valid) + 2'(mo_sk_v_r) + 2'(m2_v_r) - 2'(mo_hs);
+  assign o_cmd_ready = mo_used < 2'd2 && !(i_cmd.src == MSRC_RBUF && pd_take && !pd_head.refetch);
+  assign cmd_take    = i_cmd_valid && o_cmd_ready;
+
+  always_comb begin
+    rb_re    = (pd_take && !pd_head.refetch) || (cmd_take && i_cmd.src == MSRC_RBUF);
+    rb_raddr = (pd_take && !pd_head.refetch) ? RD_AW'(pd_head.r) : RD_AW'(i_cmd.trk);
+    wb_re    = cmd_take && i_cmd.src == MSRC_WBUF;
+    wb_raddr = WR_AW'(i_cmd.trk - trk_idx_t'(RD_TRK));
+    fb_re    = cmd_take && (i_cmd.src == MSRC_FBUF || (i_cmd.src == MSRC_WBUF && i_cmd.held));
+    fb_raddr = WR_AW'(i_cmd.trk - trk_idx_t'(RD_TRK));
+  end
+
+  // merge of the device bytes over a held cpu line
+  always_comb begin
+    strb_w = wb_rdata[ENTRY_W-1:DATA_W];
+    for (int b = 0; b < STRB_W; b++) begin
+      bytes_w[b*8+:8] = {8{strb_w[b]}};
+    end
+    mo_new.trk    = m2_cmd_r.trk;
+    mo_new.kind   = m2_cmd_r.kind;
+    mo_new.urgent = m2_cmd_r.urgent;
+    mo_new.addr   = m2_cmd_r.addr;
+    unique case (m2_cmd_r.src)
+      MSRC_WBUF: begin
+        if (m2_cmd_r.full) begin
+          mo_new.data   = wb_rdata[DATA_W-1:0];
+          mo_new.strb   = '1;
+          mo_new.poison = m2_cmd_r.poison ? '1 : '0;
+        end else if (m2_cmd_r.held) begin
+          mo_new.data   = (wb_rdata[DATA_W-1:0] & bytes_w) | (fb_rdata[DATA_W-1:0] & ~bytes_w);
+          mo_new.strb   = '1;
+          mo_new.poison = (m2_cmd_r.poison ? strb_w : '0) | (fb_rdata[ENTRY_W-1:DATA_W] & ~strb_w);
+        end else begin
+          mo_new.data   = wb_rdata[DATA_W-1:0];
+          mo_new.strb   = strb_w;
+          mo_new.poison = m2_cmd_r.poison ? strb_w : '0;
+        end
+      end
+      MSRC_FBUF: begin
+        mo_new.data   = fb_rdata[DATA_W-1:0];
+        mo_new.strb   = '1;
+        mo_new.poison = fb_rdata[ENTRY_W-1:DATA_W];
+      end
+      default: begin
+        mo_new.data   = rb_rdata[DATA_W-1:0];
+        mo_new.strb   = '1;
+        mo_new.poison = rb_rdata[ENTRY_W-1:DATA_W];
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m2_v_r      <= 1'b0;
+      mo_sk_v_r   <= 1'b0;
+      o_mwr_valid <= 1'b0;
+      o_idle      <= 1'b0;
+    end else begin
+      m2_v_r <= cmd_take;
+      if (!o_mwr_valid || mo_hs) begin
+        if (mo_sk_v_r) begin
+          o_mwr_valid <= 1'b1;
+          mo_sk_v_r   <= m2_v_r;
+        end else begin
+          o_mwr_valid <= m2_v_r;
+        end
+      end else if (m2_v_r) begin
+        mo_sk_v_r <= 1'b1;
+      end
+      o_idle <= !m2_v_r && !mo_sk_v_r && !o_mwr_valid && !p2_v_r && !po_sk_v_r &&
+                !o_pdata_valid && pd_empty && skid_empty && !mrd_v_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    m2_cmd_r <= i_cmd;
+    if (!o_mwr_valid || mo_hs) begin
+      if (mo_sk_v_r) begin
+        o_mwr <= mo_sk_r;
+        if (m2_v_r) mo_sk_r <= mo_new;
+      end else begin
+        o_mwr <= mo_new;
+      end
+    end else if (m2_v_r) begin
+      mo_sk_r <= mo_new;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_full)
+  else $error("memory data skid overflow");
+  a_keep_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_keep_valid |-> mrd_v_r && mrd_r.r == i_keep_r)
+  else $error("keep without its memory data");
+  a_mwr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mwr_valid && !i_mwr_ready |=> o_mwr_valid && $stable(
+      o_mwr
+  ))
+  else $error("memory write changed while stalled");
+  a_pdata_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pdata_valid && !i_pdata_ready |=> o_pdata_valid && $stable(
+      o_pdata
+  ))
+  else $error("pull answer changed while stalled");
+  a_pd_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pd_valid |-> !(u_pd_q.o_full && !pd_take))
+  else $error("pull answer queue overflow");
+`endif
+
+endmodule

@@ -1,0 +1,116 @@
+module bhm_trk_elect
+  import bhm_pkg::*;
+  import bhm_trk_pkg::*;
+#(
+    parameter int N = NUM_TRK,
+    localparam int IDX_W = $clog2(N)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // candidate set of one line
+    input logic                          i_valid,
+    input logic [IDX_W-1:0]              i_holder,
+    input logic [    N-1:0]              i_cand,
+    input logic [    N-1:0]              i_first,
+    input logic [    N-1:0][STAMP_W-1:0] i_stamp,
+
+    // elected tracker, LEVELS cycles later
+    output logic             o_valid,
+    output logic [IDX_W-1:0] o_holder,
+    output logic             o_win_valid,
+    output logic [IDX_W-1:0] o_win
+);
+
+  localparam int LEVELS = (N <= 16) ? 2 : (N <= 64) ? 3 : 4;
+  localparam int LEAVES = 4 ** LEVELS;
+
+  typedef struct packed {
+    logic               valid;
+    logic               first;
+    logic [STAMP_W-1:0] stamp;
+    logic [IDX_W-1:0]   idx;
+  } node_t;
+
+  // a ranks ahead of b: first class before the rest, then the older stamp
+  function automatic logic ahead(node_t a, node_t b);
+    logic [STAMP_W-1:0] diff;
+    diff = b.stamp - a.stamp;
+    if (!a.valid) return 1'b0;
+    if (!b.valid) return 1'b1;
+    if (a.first != b.first) return a.first;
+    if (diff == '0) return a.idx < b.idx;
+    return !diff[STAMP_W-1];
+  endfunction
+
+  function automatic node_t pick4(node_t [3:0] n);
+    logic  [3:0] win;
+    node_t       best;
+    for (int i = 0; i < 4; i++) begin
+      win[i] = 1'b1;
+      for (int j = 0; j < 4; j++) begin
+        if (j < i) win[i] &= ahead(n[i], n[j]);
+        if (j > i) win[i] &= !ahead(n[j], n[i]);
+      end
+    end
+    best = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (win[i]) best |= n[i];
+    end
+    return best;
+  endfunction
+
+  node_t [LEAVES-1:0] leaf;
+
+  always_comb begin
+    for (int i = 0; i < LEAVES; i++) begin
+      leaf[i] = '0;
+      if (i < N) begin
+        leaf[i].valid = i_cand[i];
+        leaf[i].first = i_first[i];
+        leaf[i].stamp = i_stamp[i];
+        leaf[i].idx   = IDX_W'(i);
+      end
+    end
+  end
+
+  // one four-way reduction per stage
+  logic [LEVELS-1:0] stage_valid_r;
+  logic [LEVELS-1:0][IDX_W-1:0] stage_holder_r;
+
+  for (genvar lv = 0; lv < LEVELS; lv++) begin : g_level
+    localparam int SIZE = 4 ** (LEVELS - 1 - lv);
+    node_t [  SIZE-1:0] node_r;
+    node_t [4*SIZE-1:0] node_in;
+
+    if (lv == 0) begin : g_leaf
+      assign node_in = leaf;
+    end else begin : g_inner
+      assign node_in = g_level[lv-1].node_r;
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int k = 0; k < SIZE; k++) begin
+        node_r[k] <= pick4(node_in[4*k+:4]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[LEVELS-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_holder_r <= {stage_holder_r[LEVELS-2:0], i_holder};
+  end
+
+  assign o_valid     = stage_valid_r[LEVELS-1];
+  assign o_holder    = stage_holder_r[LEVELS-1];
+  assign o_win_valid = g_level[LEVELS-1].node_r[0].valid;
+  assign o_win       = g_level[LEVELS-1].node_r[0].idx;
+
+endmodule
