@@ -24,12 +24,12 @@ module bhm_ord
     output commit_t                   o_commit
 );
 
-  localparam int LOOK = 4;
-  localparam int LOOK_W = $clog2(LOOK + 1);
   localparam int PICK_GROUP = 16;
   localparam int NUM_GROUPS = ORD_DEPTH / PICK_GROUP;
   localparam int GROUP_W = $clog2(NUM_GROUPS);
   localparam int SUB_W = $clog2(PICK_GROUP);
+  localparam int LOOK = PICK_GROUP;
+  localparam int LOOK_W = $clog2(LOOK + 1);
 
   typedef logic [ORD_IDX_W-1:0] idx_t;
   typedef logic [ORD_DEPTH-1:0] vec_t;
@@ -74,9 +74,14 @@ module bhm_ord
   wait_e                                                 alloc_wait;
 
   // head engine
-  idx_t     [       LOOK-1:0]                            look_idx;
+  vec_t                                                  pass_vec;
+  vec_t                                                  ready_vec;
+  vec_t                                                  count_vec;
+  logic     [    GROUP_W-1:0]                            look_group;
+  logic     [    GROUP_W-1:0]                            look_next;
   logic     [       LOOK-1:0]                            look_pass;
   logic     [       LOOK-1:0]                            look_ready;
+  logic     [       LOOK-1:0]                            look_count;
   logic     [     LOOK_W-1:0]                            lead;
   logic                                                  head_fire;
   idx_t                                                  head_fire_idx;
@@ -141,27 +146,32 @@ module bhm_ord
     end
   end
 
-  // head engine: look a few entries past the head for the first uncounted write
+  // head engine: the two aligned groups at the head give the next LOOK entries in one read
   always_comb begin
-    for (int k = 0; k < LOOK; k++) begin
-      look_idx[k] = head_r[ORD_IDX_W-1:0] + idx_t'(k);
-      look_pass[k] = alloc_r[look_idx[k]] && counted_r[look_idx[k]];
-      look_ready[k] = alloc_r[look_idx[k]] && owned_r[look_idx[k]] && !sent_r[look_idx[k]] &&
-                      (valid_r[look_idx[k]] || abort_r[look_idx[k]]);
-    end
+    pass_vec = alloc_r & counted_r;
+    ready_vec = alloc_r & owned_r & ~sent_r & (valid_r | abort_r);
+    count_vec = snoop_r | abort_r;
+    look_group = head_r[ORD_IDX_W-1-:GROUP_W];
+    look_next = look_group + 1'b1;
+    look_pass  = LOOK'({pass_vec[look_next*LOOK+:LOOK], pass_vec[look_group*LOOK+:LOOK]} >>
+                       head_r[SUB_W-1:0]);
+    look_ready = LOOK'({ready_vec[look_next*LOOK+:LOOK], ready_vec[look_group*LOOK+:LOOK]} >>
+                       head_r[SUB_W-1:0]);
+    look_count = LOOK'({count_vec[look_next*LOOK+:LOOK], count_vec[look_group*LOOK+:LOOK]} >>
+                       head_r[SUB_W-1:0]);
     lead = LOOK_W'(LOOK);
     for (int k = LOOK - 1; k >= 0; k--) begin
       if (!look_pass[k]) lead = LOOK_W'(k);
     end
-    head_fire     = 1'b0;
-    head_fire_idx = look_idx[0];
+    head_fire   = 1'b0;
+    head_counts = 1'b0;
     for (int k = 0; k < LOOK; k++) begin
       if (lead == LOOK_W'(k)) begin
-        head_fire     = look_ready[k];
-        head_fire_idx = look_idx[k];
+        head_fire   = look_ready[k];
+        head_counts = look_ready[k] && look_count[k];
       end
     end
-    head_counts = head_fire && (snoop_r[head_fire_idx] || abort_r[head_fire_idx]);
+    head_fire_idx = head_r[ORD_IDX_W-1:0] + idx_t'(lead);
     head_nxt = head_r + seq_t'(lead) + seq_t'(head_counts);
     pass_range =
         range_mask(head_r[ORD_IDX_W-1:0], BURST_LINES_W'(lead) + BURST_LINES_W'(head_counts));
