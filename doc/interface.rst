@@ -588,6 +588,8 @@ The bridge relies on these rules. The fabric model of the testbench must impleme
    from the bridge to that line without waiting for the inbound answer.
 7. The fabric observes a slice's inbound responses and outbound snoops in the order the slice sent
    them (a response when it is valid, a snoop at its handshake).
+8. The fabric has at most one inbound snoop outstanding per line. It sends the next inbound snoop
+   to a line only after the previous one has been answered.
 
 Inbound snoops
 --------------
@@ -617,6 +619,8 @@ so a fabric model must accept MISS and RELEASED alike.
      - MISS at once
    * - read with a refresh write not yet through its data handshake
      - MISS after the refresh's data handshake
+   * - write that skips its snoop (the fabric never granted the line)
+     - MISS at once
    * - write owned, not committed
      - release (see below)
    * - write committed, its memory write not yet through its data handshake
