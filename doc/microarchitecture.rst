@@ -218,8 +218,9 @@ validated, aborted, commit sent and counted. Per entry it also keeps the wait ru
 all, from the mode and attributes at AW), the class, the snoop flag, and the slice and tracker of
 its owner. An allocation and a burst validation each set a range of up to 64 entries in one cycle.
 
-The head engine looks at the four entries from the head. It passes counted entries and fires the
-first uncounted one when it is owned, validated or aborted, and not yet sent. A write that commits
+The head engine reads the 16 entries from the head out of the two aligned groups of 16 that hold
+them. It passes counted entries and fires the first uncounted one when it is owned, validated or
+aborted, and not yet sent. A write that commits
 away from the head (RO, IDO at its class head, or an abort) is found by a two-stage pick over 16
 groups of 16 entries starting at the head (bhm_ord_pick). One COMMIT or ABORT leaves per cycle, the
 head first. A committed snooped write counts at once. A non-snooped write counts when its DONE
@@ -260,49 +261,77 @@ The sideband runs through one register in each direction.
 Slice
 =====
 
+bhm_slice connects bhm_trk, bhm_own, bhm_snp and bhm_mem and merges their error events
+round-robin into one source for bhm_err.
+
 Tracker and CAM
 ---------------
 
 bhm_trk holds 192 trackers per slice. Read trackers take indices 0 to 127 and write trackers 128 to
-191. A tracker's line address is its CAM key.
+191. A tracker's line address is its CAM key, and only the line's active tracker holds the line's
+token.
 
-The slice chooses among the heads of its eight queues (four ports, read and write) round-robin and
-skips a head that cannot be placed. A write can be placed when a write tracker is free within its
-port's share, a read likewise. Each port keeps one write tracker and four read trackers of every
-slice in reserve, and no port holds more than 24 write trackers or 64 read trackers of one slice.
+Requests enter through a three-stage pipeline. In stage 0 a round-robin arbiter picks one of the
+eight queue heads (four ports, read and write) whose port may take a tracker of that kind. A read
+that rejoins its line after a refetch takes stage 0 ahead of new requests. The new request takes
+the next free tracker and writes its CAM key in the same cycle. Stage 1 compares the line address
+with all 192 keys and registers the match vector. Stage 2 masks the matches with the token holders:
+with no holder the request becomes active at once, otherwise it joins the holder's waiter set.
+Because the key is written in stage 0, a request one cycle behind on the same line sees it in its
+own stage 1, so two back-to-back requests to one line always see each other.
 
-A request searches the CAM in two stages. The first compares its line address with all 192 keys
-and registers the match vector. The second reduces the vector, finds the line's active tracker
-and allocates. The allocation of the request in the second stage is forwarded to the request in
-the first, so two back-to-back requests to one line always see each other. Inbound snoops search
-the CAM through a second port with the same two stages.
+Allocation is accounted per port. Each port keeps one write tracker and four read trackers of the
+slice in reserve, and no port holds more than 24 write trackers or 64 read trackers. A port may take
+a tracker when it is below its cap, a tracker is free, and taking it leaves enough free trackers for
+the reserves of the other ports. One read and one write tracker return to the pool per cycle.
 
-Trackers of one line form its waiter set. When the active tracker leaves (it is freed, it is a read
-that holds its data, or it yields), the election (bhm_trk_elect) picks the next in a tree of
-four-way reductions: the oldest among the waiting reads and the waiting writes that are their
-port's commit head, and otherwise the oldest waiting write. Age is a stamp taken when the request
-reached the slice and kept across a refetch or a release. A replay queue feeds the elected
-trackers into snoop issue and memory issue.
+A second search port serves four kinds of lookups, taken round-robin and alternated with the
+inbound snoops: an election after the active tracker leaves, the marking of fetched reads as stale
+when a write gains ownership, the yield check of a waiting write that is its port's commit head, and
+inbound snoop lookups. It has the same two CAM stages. A write that gains ownership of a line on
+which reads have been seen first marks those reads stale and only then reports OWNED, so the mark
+always precedes the commit.
 
-A read tracker issues SR and, when speculation is on, its memory read in the cycle after the
-snoop unit reports ISSUED. A write tracker issues SI or SRI, or is owned at once when it skips its
-snoop. The tracker sends OWNED, DONE and FAILED to bhm_ord, ready reports to bhm_dat, and release
-requests for inbound snoops and for the yield to a waiting commit head.
+The election (bhm_trk_elect) reduces the waiter set of a line in a tree of four-way comparisons, one
+level per cycle, four levels for 192 trackers. Reads and writes that are their port's commit head
+rank first, then the older 16-bit arrival stamp wins. A read that is fetched again and a write that
+was released keep their stamp. Round-robin pickers then hand the active trackers to snoop issue,
+memory read issue, refresh issue and ready reporting.
+
+A read tracker issues SR. When speculation is on it issues its memory read on the ISSUED result of
+the snoop unit, otherwise after MISS or CLEAN. A non-snooped read issues the memory read at once.
+The tracker keeps the read's watch and stale mark, reports ready (with SLVERR for poison under the
+fatal policy, timeouts and memory errors) and answers the pull in one step with the watch. A read
+whose memory read is still outstanding when it is pulled or fails waits in a drain state until the
+data returns, so its ARID is never reused early. The tracker logs RPOISON when it reports a poisoned
+line ready.
 
 Owned lines
 -----------
 
-bhm_own holds the line buffers. Write trackers own a write buffer (device bytes and strobes) and a
-refresh buffer (a CPU line and its poison) each. Read trackers own a read buffer each. At commit
-the write-back is built from the two buffers: the device line alone for a full line, the merged
-line for a partial line with a CPU line held, and the strobed device bytes otherwise. A release,
-an abort or a failure writes a held CPU line as a refresh. Poison marks are merged like the data.
+bhm_own keeps the ownership substate of the write trackers (owned, release pending, released with a
+write-back, committed, aborted, failed, finished) and the line buffers (bhm_own_buf). The read
+buffer (128 lines), the write buffer (64 lines of device bytes and strobes) and the refresh buffer
+(64 CPU lines with poison) are RAM wrappers of 576 bits per line. Snoop data has the write port of
+the read buffer, and memory data waits one cycle for the decision whether to keep it, so a MODIFIED
+line always wins over memory data of the same tracker.
 
-The inbound snoop queue holds 16 entries. Each snoop is looked up in the CAM and answered at once,
-held until an outbound answer or a memory data handshake, or turned into a release request. A
-write-back that an inbound snoop waits for is marked urgent. The pull of a read is answered from
-its buffer, or with refetch when the read's watch has fired, in one step with the watch so that an
-INVALIDATE cannot fall between them.
+At commit the write-back is built from the write and refresh buffers: the device line alone for a
+full line, the merged line for a partial line with a CPU line held, and the strobed device bytes
+otherwise. A granted release, an abort or a late MODIFIED writes the held CPU line as a refresh.
+Writes wait for memory issue in two round-robin pickers, the urgent one (an inbound snoop waits on
+the write) ahead of the normal one, alternated with the refresh writes of read trackers. Pull
+answers and memory writes each have two output slots.
+
+The inbound snoop queue (bhm_own_isnp) holds 16 entries, and its ready is registered from the free
+count. Each entry is looked up in the CAM and gets one of three results. MISS is answered in the
+next cycle, ahead of queued answers, so it always precedes a later outbound snoop to the line. WAIT
+parks the entry until the active tracker changes state, and the entry is then looked up again. HOLD
+attaches the entry to an owned write, which asks bhm_ord for a release, and the answer follows the
+write-back or refresh data handshake, or comes at once.
+
+The tracker is freed at the data handshake of its write-back. Its completion then waits in a
+256-entry queue (bhm_own_cpl) for the memory B, in issue order, and leaves as wcpl.
 
 Snoop unit
 ----------
@@ -399,10 +428,14 @@ Storage
      - 256 entries
      - bhm_snp
      - flops
-   * - write completion queue
+   * - memory write completion queue
      - 256 entries
      - bhm_mem
      - RAM wrapper
+   * - write line completions
+     - 256 entries
+     - bhm_own
+     - flops
    * - read error queue and read line by tracker
      - 256 entries, 192 x 42
      - bhm_mem
