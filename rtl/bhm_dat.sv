@@ -304,13 +304,14 @@ module bhm_dat
     pdata_data    = i_pdata_valid && !i_pdata.refetch;
   end
 
-  // dispatch stage: one line per cycle into the output queue, in per-ID order
+  // dispatch stage: one line per cycle into the output queue, in per-ID order. a line without
+  // data leaves only after its pull turn has passed, so the pull turn is never freed with it
   always_comb begin
     pop      = o_deliver_valid && i_deliver_ready;
     out_room = !ram_push_r && (!skid_valid_r || pop);
     ram_room = (2'(out_valid_r) + 2'(skid_valid_r) + 2'(ram_push_r) - 2'(pop)) <= 2'd1;
     for (int i = 0; i < RD_LINES; i++) begin
-      disp_ok[i] = valid_r[i] && dfront_r[i] && !ddone_r[i] && passed_r[i] && (have_r[i] || zero_r[i]);
+      disp_ok[i] = valid_r[i] && dfront_r[i] && !ddone_r[i] && pdone_r[i] && (have_r[i] || zero_r[i]);
     end
 
     bypass_disp = pdata_data && dfront_r[pdata_idx] && out_room;
