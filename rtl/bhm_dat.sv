@@ -28,7 +28,7 @@ module bhm_dat
     output rd_deliver_t o_deliver
 );
 
-  localparam int SLOTS = 8;
+  localparam int SLOTS = 16;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int SLOT_CNT_W = $clog2(SLOTS + 1);
   localparam int BUF_W = STRB_W + DATA_W;
@@ -141,6 +141,9 @@ module bhm_dat
   logic                           pact_pull;
   logic        [     SLICE_W-1:0] pact_slice;
   trk_idx_t                       pact_trk;
+  logic                           pact_front;
+  logic                           pact_has_next;
+  idx_t                           pact_next;
   logic        [PICK_GROUP_W-1:0] ppick_start_r;
 
   // pulled data
@@ -164,6 +167,9 @@ module bhm_dat
   logic                           disp;
   idx_t                           disp_idx;
   logic                           disp_ram;
+  logic                           disp_has_next;
+  idx_t                           disp_next;
+  logic        [      SLOT_W-1:0] disp_slot;
   logic                           disp_now;
   logic        [PICK_GROUP_W-1:0] dpick_start_r;
 
@@ -281,6 +287,21 @@ module bhm_dat
     pact_pull = rrdy_bypass || !zero_r[pact_idx];
     pact_slice = rrdy_bypass ? i_rrdy.slice : slice_r[pact_idx];
     pact_trk = rrdy_bypass ? i_rrdy.trk : trk_r[pact_idx];
+
+    // list successor read per source, ahead of the selection
+    if (rrdy_bypass) begin
+      pact_front    = pfront_r[i_rrdy.rd_idx];
+      pact_has_next = has_next_r[i_rrdy.rd_idx];
+      pact_next     = next_r[i_rrdy.rd_idx];
+    end else if (chain_go) begin
+      pact_front    = pfront_r[chain_idx_r];
+      pact_has_next = has_next_r[chain_idx_r];
+      pact_next     = next_r[chain_idx_r];
+    end else begin
+      pact_front    = pfront_r[pcand_idx];
+      pact_has_next = has_next_r[pcand_idx];
+      pact_next     = next_r[pcand_idx];
+    end
   end
 
   bhm_ord_pick #(
@@ -324,8 +345,22 @@ module bhm_dat
     disp = bypass_disp || dchain_go || dcand_go;
     disp_idx = bypass_disp ? pdata_idx : dchain_go ? dchain_idx_r : dcand_idx;
     disp_ram = (dchain_go || dcand_go) && !zero_r[disp_idx];
+
+    if (bypass_disp) begin
+      disp_has_next = has_next_r[pdata_idx];
+      disp_next     = next_r[pdata_idx];
+      disp_slot     = pdata_slot;
+    end else if (dchain_go) begin
+      disp_has_next = has_next_r[dchain_idx_r];
+      disp_next     = next_r[dchain_idx_r];
+      disp_slot     = slot_r[dchain_idx_r];
+    end else begin
+      disp_has_next = has_next_r[dcand_idx];
+      disp_next     = next_r[dcand_idx];
+      disp_slot     = slot_r[dcand_idx];
+    end
     disp_now = disp && !disp_ram;
-    ram_wr = pdata_data && !bypass_disp;
+    ram_wr   = pdata_data && !bypass_disp;
   end
 
   bhm_ord_pick #(
@@ -389,10 +424,10 @@ module bhm_dat
     end
 
     if (pact) begin
-      if (pfront_r[pact_idx]) begin
+      if (pact_front) begin
         pfront_nxt[pact_idx] = 1'b0;
         pdone_nxt[pact_idx]  = 1'b1;
-        if (has_next_r[pact_idx]) pfront_nxt[next_r[pact_idx]] = 1'b1;
+        if (pact_has_next) pfront_nxt[pact_next] = 1'b1;
       end
       if (pact_pull) begin
         rdy_nxt[pact_idx]    = 1'b0;
@@ -411,13 +446,13 @@ module bhm_dat
       dfront_nxt[disp_idx] = 1'b0;
       ddone_nxt[disp_idx]  = 1'b1;
       have_nxt[disp_idx]   = 1'b0;
-      if (has_next_r[disp_idx]) dfront_nxt[next_r[disp_idx]] = 1'b1;
+      if (disp_has_next) dfront_nxt[disp_next] = 1'b1;
     end
 
     slot_busy_nxt = slot_busy_r;
     if (pact && pact_pull) slot_busy_nxt[slot_pick] = 1'b1;
     if (pdata_refetch || bypass_disp) slot_busy_nxt[pdata_slot] = 1'b0;
-    if (disp_ram) slot_busy_nxt[slot_r[disp_idx]] = 1'b0;
+    if (disp_ram) slot_busy_nxt[disp_slot] = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -456,8 +491,8 @@ module bhm_dat
       has_next_r     <= has_next_nxt;
       id_live_r      <= id_live_nxt;
       slot_busy_r    <= slot_busy_nxt;
-      chain_valid_r  <= pact && pfront_r[pact_idx] && has_next_r[pact_idx];
-      dchain_valid_r <= disp && has_next_r[disp_idx];
+      chain_valid_r  <= pact && pact_front && pact_has_next;
+      dchain_valid_r <= disp && disp_has_next;
       sweep_r        <= sweep_r + 1'b1;
       if (pcand_take) ppick_start_r <= ppick_start_r + 1'b1;
       if (dcand_take) dpick_start_r <= dpick_start_r + 1'b1;
@@ -465,8 +500,8 @@ module bhm_dat
   end
 
   always_ff @(posedge i_clk) begin
-    chain_idx_r  <= next_r[pact_idx];
-    dchain_idx_r <= next_r[disp_idx];
+    chain_idx_r  <= pact_next;
+    dchain_idx_r <= disp_next;
     if (alloc_fire) begin
       id_r[new_idx]     <= new_id;
       burst_r[new_idx]  <= i_alloc.burst;
@@ -528,7 +563,7 @@ module bhm_dat
       .i_wr_addr(pdata_slot),
       .i_wr_data({i_pdata.poison, i_pdata.data}),
       .i_rd_en  (disp_ram),
-      .i_rd_addr(slot_r[disp_idx]),
+      .i_rd_addr(disp_slot),
       .o_rd_data(ram_rd_data)
   );
 
