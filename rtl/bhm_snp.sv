@@ -45,7 +45,7 @@ module bhm_snp
   // between the fabric pins and this unit
   localparam int QUAR_END = RESP_BOUND + 4;
 
-  // result queue: room for one result per live snoop is reserved at issue
+  // result queue: room for the answer of every live snoop is reserved at issue
   localparam int RES_DEPTH = 256;
   localparam int RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam int RES_PUSHES = 4;
@@ -66,6 +66,7 @@ module bhm_snp
     logic rsp;
     logic modified;
     logic data;
+    logic owed;
   } entry_t;
 
   typedef struct packed {
@@ -136,6 +137,7 @@ module bhm_snp
   logic [GROUP_W-1:0]     scan_group_r;
   logic [SCAN_W-1:0]      scan_timeout;
   logic [SCAN_W-1:0]      scan_quar;
+  logic [SCAN_W-1:0]      scan_owed;
   logic [SCAN_W-1:0]      scan_hit;
   logic                   scan_found;
   logic [LANE_W-1:0]      scan_lane;
@@ -143,10 +145,16 @@ module bhm_snp
   logic                   t2_valid_r;
   trk_idx_t               t2_trk_r;
   logic                   t2_quar_r;
+  logic                   t2_owed_r;
   entry_t                 t_base;
+  logic                   t_clash;
   entry_t                 t_next;
   logic                   t_late_done;
   logic                   t_timeout;
+  logic                   t_declare;
+  logic                   t_owed_push;
+  logic                   t_late_push;
+  logic                   t_write;
   logic                   t_quar_done;
   logic                   t_data_stray;
   res_t                   t_res;
@@ -154,6 +162,9 @@ module bhm_snp
   // result queue and output
   logic [RES_PUSHES-1:0]  res_push;
   res_t [RES_PUSHES-1:0]  res_in;
+  logic [RES_PUSHES-1:0]  res_push_r;
+  res_t [RES_PUSHES-1:0]  res_in_r;
+  logic [2:0]             res_inflight;
   logic                   res_pop;
   res_t                   res_head;
   logic                   res_empty;
@@ -162,6 +173,7 @@ module bhm_snp
   logic                   p1_valid_r;
   res_t                   p1_r;
   logic                   p1_data_r;
+  logic                   p1_go;
   logic [DATA_RAM_W-1:0]  data_q;
   line_addr_t             addr_q;
   logic                   rsp_valid_r;
@@ -223,7 +235,7 @@ module bhm_snp
   end
 
   // one result per live snoop is reserved in the queue; timer results take free room
-  assign credit_used = CREDIT_W'(res_count) + resv_r;
+  assign credit_used = CREDIT_W'(res_count) + CREDIT_W'(res_inflight) + resv_r;
   assign issue_room  = credit_used + CREDIT_W'(ISSUE_MARGIN) <= CREDIT_W'(RES_DEPTH);
   assign timer_room  = credit_used + CREDIT_W'(TIMER_MARGIN) <= CREDIT_W'(RES_DEPTH);
 
@@ -288,7 +300,7 @@ module bhm_snp
           c_next    = '0;
         end
       end else if (c_base.data) begin
-        c_push = 1'b1;
+        c_push = !c_base.owed;
         if (c_base.quar) begin
           c_res.kind = SRES_LATE_MOD;
         end else begin
@@ -315,7 +327,7 @@ module bhm_snp
     if (d_take) begin
       d_next.data = 1'b1;
       if (d_base.rsp) begin
-        d_push = 1'b1;
+        d_push = !d_base.owed;
         if (d_base.quar) begin
           d_res.kind = SRES_LATE_MOD;
         end else begin
@@ -335,20 +347,26 @@ module bhm_snp
       elapsed = '0;
       scan_timeout[lane] = 1'b0;
       scan_quar[lane]    = 1'b0;
+      scan_owed[lane]    = 1'b0;
       if (idx < NUM_TRK) begin
         elapsed = now_r - stamp_r[idx];
         scan_timeout[lane] = entry_r[idx].live && !entry_r[idx].quar
                              && (elapsed >= STAMP_W'(tmo_r[idx]));
-        scan_quar[lane] = entry_r[idx].quar && (elapsed >= STAMP_W'(QUAR_END));
+        scan_quar[lane] = entry_r[idx].quar && !entry_r[idx].owed
+                          && (elapsed >= STAMP_W'(QUAR_END))
+                          && (timer_room || !(entry_r[idx].rsp && entry_r[idx].modified
+                                              && entry_r[idx].data));
+        scan_owed[lane] = entry_r[idx].owed && timer_room;
         if (t2_valid_r && (32'(t2_trk_r) == idx)) begin
           scan_timeout[lane] = 1'b0;
           scan_quar[lane]    = 1'b0;
+          scan_owed[lane]    = 1'b0;
         end
       end
     end
   end
 
-  assign scan_hit   = scan_timeout | scan_quar;
+  assign scan_hit   = scan_timeout | scan_quar | scan_owed;
   assign scan_found = (scan_hit != '0);
   assign scan_more  = ((scan_hit & (scan_hit - 1'b1)) != '0);
 
@@ -367,7 +385,8 @@ module bhm_snp
     end else begin
       now_r      <= now_r + 1'b1;
       t2_valid_r <= scan_found;
-      // stay on a group while it holds more than one expired entry
+      // stay on a group while it holds more than one entry to serve; entries that wait for
+      // queue room do not count, so a full queue cannot hold the scan on one group
       if (!scan_more) begin
         scan_group_r <= (scan_group_r == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_r + 1'b1;
       end
@@ -377,27 +396,38 @@ module bhm_snp
   always_ff @(posedge i_clk) begin
     t2_trk_r  <= TRK_W'(int'(scan_group_r) * SCAN_W + int'(scan_lane));
     t2_quar_r <= scan_quar[scan_lane];
+    t2_owed_r <= scan_owed[scan_lane];
   end
 
-  // timer events, after the responses of the same cycle; a complete answer beats a timeout.
-  // an entry picked by the scan cannot be freed and issued again before this stage, so its
-  // live and quarantine bits identify the same snoop
-  always_comb begin
-    if (d_take && (d_idx == t2_trk_r)) t_base = d_next;
-    else if (c_take && (c_idx == t2_trk_r)) t_base = c_next;
-    else t_base = entry_r[t2_trk_r];
-  end
+  // timer events. an entry picked by the scan cannot be freed and issued again before this
+  // stage, so its live and quarantine bits identify the same snoop. a timer event that meets
+  // a response or data beat of its tracker is dropped and found again by the next scan, so a
+  // complete answer in that cycle beats the timeout.
+  // a timeout is declared whether or not the result queue has room. without room its result
+  // is owed and queued by a later scan, together with a late MODIFIED that completed meanwhile,
+  // so a stalled error channel never delays the declaration
+  assign t_base  = entry_r[t2_trk_r];
+  assign t_clash = (c_take && (c_idx == t2_trk_r)) || (d_take && (d_idx == t2_trk_r));
 
-  assign t_late_done = t_base.rsp && t_base.modified && t_base.data;
-  assign t_timeout   = t2_valid_r && !t2_quar_r && t_base.live && !t_base.quar && timer_room;
-  assign t_quar_done = t2_valid_r && t2_quar_r && t_base.quar && (timer_room || !t_late_done);
+  assign t_late_done  = t_base.rsp && t_base.modified && t_base.data;
+  assign t_declare    = t2_valid_r && !t_clash && !t2_quar_r && !t2_owed_r && t_base.live
+                        && !t_base.quar;
+  assign t_owed_push  = t2_valid_r && !t_clash && t2_owed_r && t_base.owed && timer_room;
+  assign t_timeout    = (t_declare && timer_room) || t_owed_push;
+  assign t_late_push  = t_owed_push && t_late_done;
+  assign t_quar_done  = t2_valid_r && !t_clash && t2_quar_r && t_base.quar && !t_base.owed
+                        && (timer_room || !t_late_done);
   assign t_data_stray = t_quar_done && t_base.data && !t_base.rsp;
+  assign t_write      = t_declare || t_owed_push || t_quar_done;
 
   always_comb begin
     t_next = t_base;
     t_res  = '{trk: t2_trk_r, kind: SRES_TIMEOUT, err: 1'b1};
-    if (t_timeout) begin
+    if (t_declare) begin
       t_next.quar = 1'b1;
+      t_next.owed = !timer_room;
+    end else if (t_owed_push) begin
+      t_next.owed = 1'b0;
     end else if (t_quar_done) begin
       t_next = '0;
       t_res  = '{trk: t2_trk_r, kind: SRES_QUAR_DONE, err: 1'b0};
@@ -421,7 +451,7 @@ module bhm_snp
         if (handshake && (32'(hs_trk) == i)) entry_r[i].live <= 1'b1;
         if (c_take && (32'(c_idx) == i)) entry_r[i] <= c_next;
         if (d_take && (32'(d_idx) == i)) entry_r[i] <= d_next;
-        if ((t_timeout || t_quar_done) && (32'(t2_trk_r) == i)) entry_r[i] <= t_next;
+        if (t_write && (32'(t2_trk_r) == i)) entry_r[i] <= t_next;
       end
     end
   end
@@ -466,14 +496,25 @@ module bhm_snp
 
   // result queue, lanes in the order results must reach the tracker
 
-  assign res_push[0] = handshake;
-  assign res_in[0]   = '{trk: hs_trk, kind: SRES_ISSUED, err: 1'b0};
-  assign res_push[1] = c_push;
-  assign res_in[1]   = c_res;
-  assign res_push[2] = d_push;
-  assign res_in[2]   = d_res;
-  assign res_push[3] = t_timeout || t_quar_done;
-  assign res_in[3]   = t_res;
+  assign res_push[0] = c_push;
+  assign res_in[0]   = c_res;
+  assign res_push[1] = d_push;
+  assign res_in[1]   = d_res;
+  assign res_push[2] = t_timeout || t_quar_done;
+  assign res_in[2]   = t_res;
+  assign res_push[3] = t_late_push;
+  assign res_in[3]   = '{trk: t2_trk_r, kind: SRES_LATE_MOD, err: 1'b0};
+  assign res_inflight = 3'(res_push_r[0]) + 3'(res_push_r[1]) + 3'(res_push_r[2])
+                        + 3'(res_push_r[3]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) res_push_r <= '0;
+    else res_push_r <= res_push;
+  end
+
+  always_ff @(posedge i_clk) begin
+    res_in_r <= res_in;
+  end
 
   bhm_snp_resq #(
     .WIDTH ($bits(res_t)),
@@ -482,8 +523,8 @@ module bhm_snp
   ) u_resq (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_push (res_push),
-    .i_data (res_in),
+    .i_push (res_push_r),
+    .i_data (res_in_r),
     .i_pop  (res_pop),
     .o_data (res_head),
     .o_empty(res_empty),
@@ -492,8 +533,8 @@ module bhm_snp
 
   always_comb begin
     resv_nxt = resv_r;
-    if (accept) resv_nxt = resv_nxt + CREDIT_W'(2);
-    resv_nxt = resv_nxt - CREDIT_W'(handshake) - CREDIT_W'(c_push) - CREDIT_W'(d_push)
+    if (accept) resv_nxt = resv_nxt + 1'b1;
+    resv_nxt = resv_nxt - CREDIT_W'(c_push) - CREDIT_W'(d_push) - CREDIT_W'(t_late_push)
                - CREDIT_W'(t_quar_done && !t_late_done);
   end
 
@@ -502,18 +543,21 @@ module bhm_snp
     else resv_r <= resv_nxt;
   end
 
-  // a result with an error record leaves only when the event fifo has room for it
+  // ISSUED skips the queue and goes out in the cycle after the handshake; a queued result
+  // meeting it waits in its stage, where the RAM outputs hold because no new read is issued.
+  // a result with an error record leaves the queue only when the event fifo has room for it
   assign err_room  = (err_count <= ERR_CNT_W'(ERR_DEPTH - 2));
   assign head_data = (res_head.kind == SRES_MODIFIED) || (res_head.kind == SRES_LATE_MOD);
-  assign res_pop   = !res_empty && (!res_head.err || err_room);
+  assign p1_go     = p1_valid_r && !handshake;
+  assign res_pop   = !res_empty && (!p1_valid_r || p1_go) && (!res_head.err || err_room);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_valid_r  <= 1'b0;
       rsp_valid_r <= 1'b0;
     end else begin
-      p1_valid_r  <= res_pop;
-      rsp_valid_r <= p1_valid_r;
+      if (!p1_valid_r || p1_go) p1_valid_r <= res_pop;
+      rsp_valid_r <= handshake || p1_valid_r;
     end
   end
 
@@ -522,7 +566,12 @@ module bhm_snp
       p1_r      <= res_head;
       p1_data_r <= head_data;
     end
-    if (p1_valid_r) begin
+    if (handshake) begin
+      rsp_r.trk    <= hs_trk;
+      rsp_r.kind   <= SRES_ISSUED;
+      rsp_r.poison <= '0;
+      rsp_r.data   <= '0;
+    end else if (p1_valid_r) begin
       rsp_r.trk    <= p1_r.trk;
       rsp_r.kind   <= p1_r.kind;
       rsp_r.poison <= p1_data_r ? data_q[DATA_RAM_W-1-:STRB_W] : '0;
@@ -541,7 +590,7 @@ module bhm_snp
                          && (illegal_pend_r != '0);
   assign drain_stray   = !(p1_valid_r && p1_r.err) && !err_for_head && !err_full
                          && (illegal_pend_r == '0) && (stray_pend_r != '0);
-  assign err_push      = (p1_valid_r && p1_r.err) || drain_illegal || drain_stray;
+  assign err_push      = (p1_go && p1_r.err) || drain_illegal || drain_stray;
   assign stray_new     = 2'(c_stray) + 2'(c_data_stray) + 2'(d_stray) + 2'(t_data_stray);
 
   always_comb begin
@@ -553,7 +602,7 @@ module bhm_snp
       id: '0,
       addr: '0
     };
-    if (p1_valid_r && p1_r.err) begin
+    if (p1_go && p1_r.err) begin
       err_in.code = (p1_r.kind == SRES_TIMEOUT) ? ERR_TIMEOUT : ERR_CLEAN_INV;
       err_in.addr = {addr_q, LINE_OFFSET_W'(0)};
     end else if (drain_illegal) begin
@@ -606,8 +655,9 @@ module bhm_snp
     end else begin
       perf_snoop_r   <= handshake ? onehot3(out_r.kind) : '0;
       perf_cresp_r   <= c_take ? onehot3(cin_r.resp) : '0;
-      perf_timeout_r <= t_timeout;
-      idle_r <= !any_busy && !out_valid_r && !skid_valid_r && res_empty && !p1_valid_r
+      perf_timeout_r <= t_declare;
+      idle_r <= !any_busy && !out_valid_r && !skid_valid_r && res_empty && (res_push_r == '0)
+                && !p1_valid_r
                 && !rsp_valid_r && err_empty && (stray_pend_r == '0) && (illegal_pend_r == '0)
                 && !cin_valid_r && !din_valid_r;
     end

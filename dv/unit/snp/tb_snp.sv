@@ -4,6 +4,7 @@ module tb_snp;
   localparam int SLICE = 2;
   localparam int LATE_GAP = 48;
   localparam int MAX_LATE = 40;
+  localparam int DECLARE_BOUND = 256;
   localparam int IN_TIME_MARGIN = 2;
   localparam int WATCHDOG = 400000;
 
@@ -68,8 +69,9 @@ module tb_snp;
   int          fault_pct;
   int          stray_pct;
   int          max_delay;
+  int          late_span;
+  int          err_period;
   bit          late_check;
-  bit          no_late;
 
   // stimulus bookkeeping
   typedef struct {
@@ -86,6 +88,7 @@ module tb_snp;
     line_mask_t poison;
     int         lo;
     int         hi;
+    int         hs_at;
   } expect_t;
 
   typedef struct {
@@ -142,8 +145,20 @@ module tb_snp;
   int          worst_late;
   int          results;
   int          pending;
+  int          handshakes;
+  int          declare_due[$];
+  int          declare_late;
+  int          due_before;
   bit          hold_req;
   bit          stop_faults;
+
+  // internal events counted for the summary line only
+  int owed_pushes;
+  int owed_late;
+  always @(posedge clk) begin
+    if (rst_n && dut.t_owed_push) owed_pushes++;
+    if (rst_n && dut.t_late_push) owed_late++;
+  end
 
   function automatic void fail(string why);
     $display("TEST FAILED: %s (cycle %0d)", why, cyc);
@@ -215,8 +230,6 @@ module tb_snp;
     // 0 in time, 1 late, 2 no answer
     category = 0;
     if (fault) category = urand(3);
-    // a stalled error channel delays timeouts, so late answers are left out there
-    if (no_late && category == 1) category = 2;
     if (category == 0) begin
       comp_lo = h + 1;
       comp_hi = h + tmo - IN_TIME_MARGIN;
@@ -226,6 +239,7 @@ module tb_snp;
       comp_lo = h + tmo + LATE_GAP;
       comp_hi = h + RESP_BOUND;
       comp = comp_lo + urand(comp_hi - comp_lo + 1);
+      if (comp > comp_lo + late_span) comp = comp_lo + urand(late_span + 1);
     end
 
     case (urand(
@@ -305,7 +319,7 @@ module tb_snp;
 
   function automatic void expect_result(trk_idx_t trk, snp_res_e kind, int lo, int hi);
     exp_q[trk].push_back('{kind: kind, data: data_of[trk], poison: poison_of[trk], lo: lo,
-                         hi: hi});
+                         hi: hi, hs_at: handshakes});
     pending++;
   endfunction
 
@@ -362,6 +376,7 @@ module tb_snp;
       if (!live[t]) continue;
       if (!timed_out[t] && cyc - hs_cycle[t] == tmo_of[t]) begin
         timed_out[t] = 1'b1;
+        declare_due.push_back(cyc);
         if ($test$plusargs("trace"))
           $display(
             "%0d timeout trk %0d hs %0d rsp %0d data %0d",
@@ -394,6 +409,10 @@ module tb_snp;
     if (e.kind != rsp.kind)
       fail($sformatf("tracker %0d result %s, expected %s", rsp.trk, rsp.kind.name(), e.kind.name()
            ));
+    // timer results may also wait behind every ISSUED report sent since, because ISSUED goes
+    // out ahead of the result queue
+    if (late_check && (e.kind == SRES_TIMEOUT || e.kind == SRES_QUAR_DONE))
+      e.hi += handshakes - e.hs_at;
     if (cyc < e.lo || cyc > e.hi)
       fail(
         $sformatf(
@@ -459,8 +478,10 @@ module tb_snp;
     if (!$value$plusargs("fault_pct=%d", fault_pct)) fault_pct = 0;
     if (!$value$plusargs("stray_pct=%d", stray_pct)) stray_pct = 0;
     if (!$value$plusargs("max_delay=%d", max_delay)) max_delay = 40;
+    if (!$value$plusargs("late_span=%d", late_span)) late_span = RESP_BOUND;
+    if (!$value$plusargs("err_period=%d", err_period)) err_period = 0;
     late_check = !$test$plusargs("no_late_check");
-    no_late = $test$plusargs("no_late");
+
 
     begin
       int order[NUM_TRK];
@@ -513,6 +534,7 @@ module tb_snp;
         if (osnp.kind != a.kind || osnp.addr != a.addr || osnp.tag.trk != a.trk || osnp.tag.gen != a.gen)
           fail("osnp does not match the oldest request");
         t = a.trk;
+        handshakes++;
         if ($test$plusargs("trace")) $display("%0d osnp trk %0d", cyc, t);
         live[t]      = 1'b1;
         timed_out[t] = 1'b0;
@@ -524,7 +546,7 @@ module tb_snp;
         kind_of[t]   = a.kind;
         addr_of[t]   = a.addr;
         exp_perf_snoop[a.kind]++;
-        expect_result(t, SRES_ISSUED, cyc + 1, cyc + 1000000);
+        expect_result(t, SRES_ISSUED, cyc + 1, cyc + 1);
         plan_answer(t, cyc);
       end
 
@@ -533,6 +555,7 @@ module tb_snp;
       if (sdata_valid) ref_sdata(sdata_at[cyc]);
       if (cresp_at.exists(cyc)) cresp_at.delete(cyc);
       if (sdata_at.exists(cyc)) sdata_at.delete(cyc);
+      due_before = declare_due.size();
       ref_timers();
 
       // outputs
@@ -543,6 +566,12 @@ module tb_snp;
         got_perf_cresp[k] += int'(perf_cresp[k]);
       end
       got_perf_timeout += int'(perf_timeout);
+
+      // every timeout is declared within its window after T cycles
+      if (got_perf_timeout > due_before) fail("timeout declared before its snoop timed out");
+      while (declare_late < declare_due.size() && declare_due[declare_late] + DECLARE_BOUND <= cyc)
+      declare_late++;
+      if (got_perf_timeout < declare_late) fail("timeout not declared within its window");
 
       // end of test
       if (issued >= num_snoops) stop_faults = 1'b1;
@@ -581,7 +610,10 @@ module tb_snp;
           poison: sdata_at[cyc+1].poison
         };
       osnp_ready <= chance(osnp_ready_pct);
-      err_ready <= stop_faults && issued >= num_snoops && finished == issued ? 1'b1 : chance(err_ready_pct);
+      // error channel: random, or stalled for three quarters of each period
+      if (stop_faults && finished == issued) err_ready <= 1'b1;
+      else if (err_period != 0) err_ready <= (cyc % err_period) >= (err_period * 3 / 4);
+      else err_ready <= chance(err_ready_pct);
     end
 
     // final accounting
@@ -599,8 +631,10 @@ module tb_snp;
     if (got_perf_timeout != exp_perf_timeout) fail("timeout count wrong");
     for (int t = 0; t < NUM_TRK; t++)
     if (exp_q[t].size() != 0) fail($sformatf("tracker %0d results missing", t));
-    $display("snoops %0d results %0d timeouts %0d strays %0d illegal %0d worst timer lateness %0d",
-             issued, results, exp_perf_timeout, exp_stray, exp_illegal, worst_late);
+    $display(
+      "snoops %0d results %0d timeouts %0d (%0d owed, %0d with late data) strays %0d illegal %0d worst timer lateness %0d",
+      issued, results, exp_perf_timeout, owed_pushes, owed_late, exp_stray, exp_illegal,
+      worst_late);
     $display("TEST PASSED");
     $finish;
   end
