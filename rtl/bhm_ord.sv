@@ -44,6 +44,8 @@ module bhm_ord
   // entry state
   vec_t                                                  alloc_r;
   vec_t                                                  owned_r;
+  vec_t                                                  owned_now;
+  vec_t                                                  owned_arrive;
   vec_t                                                  valid_r;
   vec_t                                                  abort_r;
   vec_t                                                  sent_r;
@@ -146,10 +148,21 @@ module bhm_ord
     end
   end
 
+  // an owned report takes part in the decisions of the cycle it arrives in, so the commit and the
+  // release test of that cycle agree with the slice
+  always_comb begin
+    owned_arrive = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (i_evt_valid[s] && i_evt[s].kind == OEVT_OWNED)
+        owned_arrive[i_evt[s].seq[ORD_IDX_W-1:0]] = 1'b1;
+    end
+    owned_now = owned_r | owned_arrive;
+  end
+
   // head engine: the two aligned groups at the head give the next LOOK entries in one read
   always_comb begin
     pass_vec = alloc_r & counted_r;
-    ready_vec = alloc_r & owned_r & ~sent_r & (valid_r | abort_r);
+    ready_vec = alloc_r & owned_now & ~sent_r & (valid_r | abort_r);
     count_vec = snoop_r | abort_r;
     look_group = head_r[ORD_IDX_W-1-:GROUP_W];
     look_next = look_group + 1'b1;
@@ -185,7 +198,7 @@ module bhm_ord
     end
     for (int i = 0; i < ORD_DEPTH; i++) begin
       at_class_head[i] = class_match[class_r[i]][i] && (gen_r[i] == class_head_r[class_r[i]][ORD_IDX_W]);
-      ooo_req[i] = alloc_r[i] && owned_r[i] && !sent_r[i] &&
+      ooo_req[i] = alloc_r[i] && owned_now[i] && !sent_r[i] &&
                    (abort_r[i] || (valid_r[i] && (wait_r[i] == WAIT_NONE ||
                                                   (wait_r[i] == WAIT_CLASS && at_class_head[i]))));
     end
@@ -216,7 +229,7 @@ module bhm_ord
   // release test-and-clear, refused for a write that commits in this cycle
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
-      rel_grant[s] = i_rel_valid[s] && owned_r[i_rel[s].seq[ORD_IDX_W-1:0]] &&
+      rel_grant[s] = i_rel_valid[s] && owned_now[i_rel[s].seq[ORD_IDX_W-1:0]] &&
                      !sent_r[i_rel[s].seq[ORD_IDX_W-1:0]] &&
                      !(fire && fire_idx == i_rel[s].seq[ORD_IDX_W-1:0]);
     end
@@ -239,6 +252,8 @@ module bhm_ord
           default: ;
         endcase
       end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
       if (rel_grant[s]) owned_nxt[i_rel[s].seq[ORD_IDX_W-1:0]] = 1'b0;
     end
 
@@ -374,6 +389,12 @@ module bhm_ord
     o_commit.slice <= slice_r[fire_idx];
     o_commit.trk   <= trk_r[fire_idx];
     for (int s = 0; s < NUM_SLICES; s++) begin
+      if (i_evt_valid[s] && i_evt[s].kind == OEVT_OWNED && i_evt[s].seq[ORD_IDX_W-1:0] == fire_idx) begin
+        o_commit.slice <= i_evt[s].slice;
+        o_commit.trk   <= i_evt[s].trk;
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
       o_rel_rsp[s].trk     <= i_rel[s].trk;
       o_rel_rsp[s].granted <= rel_grant[s];
     end
@@ -400,7 +421,7 @@ module bhm_ord
   else $error("burst validation for entries not waiting for it");
   a_fire_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fire |-> alloc_r[fire_idx] && owned_r[fire_idx] && !sent_r[fire_idx] &&
+    fire |-> alloc_r[fire_idx] && owned_now[fire_idx] && !sent_r[fire_idx] &&
              (valid_r[fire_idx] || abort_r[fire_idx]))
   else $error("commit of a write not owned or not validated");
 
@@ -438,6 +459,10 @@ module bhm_ord
         slice_r[i_rel[s].seq[ORD_IDX_W-1:0]] == i_rel[s].slice &&
         trk_r[i_rel[s].seq[ORD_IDX_W-1:0]] == i_rel[s].trk)
     else $error("release request from a tracker that does not own the write");
+    a_rel_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_valid[s] |-> owned_now[i_rel[s].seq[ORD_IDX_W-1:0]] || sent_r[i_rel[s].seq[ORD_IDX_W-1:0]])
+    else $error("release request for a write that is neither owned nor committed");
     a_rel_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rel_valid[s] |-> i_rel[s].port == PORT_W'(PORT) && alloc_r[i_rel[s].seq[ORD_IDX_W-1:0]])

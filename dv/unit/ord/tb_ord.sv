@@ -102,6 +102,7 @@ module tb_ord;
   bit    s_fail           [      ORD_DEPTH];
   int    s_done_at        [      ORD_DEPTH];
   bit    s_rel_out        [      ORD_DEPTH];
+  bit    granted_now      [      ORD_DEPTH];
   int    trk_of           [      ORD_DEPTH];
   int    slot_of_trk      [            256];
 
@@ -194,6 +195,15 @@ module tb_ord;
     return m_valid[s] && order_met(s);
   endfunction
 
+  // an owned report driven in the last cycle takes part in that cycle's decisions
+  function automatic bit owned_then(int s);
+    if (m_owned[s]) return 1'b1;
+    for (int l = 0; l < NUM_SLICES; l++) begin
+      if (last_evt_slot[l] == s && evt_valid[l] && evt[l].kind == OEVT_OWNED) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // the commit decided in the last cycle, against the state of that cycle
   function automatic int check_commit();
     int s;
@@ -201,7 +211,7 @@ module tb_ord;
     s = slot_of_trk[commit.trk];
     if (s < 0 || m_abs[s] < 0) fail("commit for an unknown tracker");
     if (int'(commit.slice) != m_slice[s]) fail("commit sent to the wrong slice");
-    if (!m_owned[s]) fail($sformatf("commit of seq %0d that is not owned", m_abs[s]));
+    if (!owned_then(s)) fail($sformatf("commit of seq %0d that is not owned", m_abs[s]));
     if (m_sent[s]) fail($sformatf("second commit or abort for seq %0d", m_abs[s]));
     if (commit.kind == CMT_ABORT) begin
       if (!m_abort[s]) fail($sformatf("abort of seq %0d that was validated", m_abs[s]));
@@ -219,6 +229,7 @@ module tb_ord;
   endfunction
 
   function automatic void check_releases(int committed_slot);
+    for (int s = 0; s < ORD_DEPTH; s++) granted_now[s] = 1'b0;
     for (int l = 0; l < NUM_SLICES; l++) begin
       int s;
       bit expected;
@@ -226,7 +237,7 @@ module tb_ord;
       if ((s >= 0) != rel_rsp_valid[l]) fail("release answer missing or unexpected");
       if (s < 0) continue;
       if (int'(rel_rsp[l].trk) != trk_of[s]) fail("release answer for the wrong tracker");
-      expected = m_owned[s] && !m_sent[s] && s != committed_slot;
+      expected = owned_then(s) && !m_sent[s] && s != committed_slot;
       if (rel_rsp[l].granted != expected) begin
         fail($sformatf(
              "release of seq %0d %s, expected %s",
@@ -238,10 +249,11 @@ module tb_ord;
       s_rel_out[s] = 1'b0;
       if (rel_rsp[l].granted) begin
         grants++;
-        m_owned[s]  = 1'b0;
-        s_state[s]  = S_ACQUIRE;
+        granted_now[s] = 1'b1;
+        m_owned[s] = 1'b0;
+        s_state[s] = S_ACQUIRE;
         s_evt_at[s] = cycle + 1 + pick(own_delay + 1);
-        s_fail[s]   = chance(fail_pct);
+        s_fail[s] = chance(fail_pct);
       end else begin
         refusals++;
         if (!(m_sent[s] || s == committed_slot)) fail("release refused without a commit or abort");
@@ -315,7 +327,7 @@ module tb_ord;
       s = last_evt_slot[l];
       if (s < 0) continue;
       case (evt[l].kind)
-        OEVT_OWNED: m_owned[s] = 1'b1;
+        OEVT_OWNED: m_owned[s] = !granted_now[s];
         OEVT_FAILED: begin
           m_failed[s]  = 1'b1;
           m_counted[s] = 1'b1;
@@ -501,7 +513,8 @@ module tb_ord;
       count  = 0;
       chosen = -1;
       for (int s = 0; s < ORD_DEPTH; s++) begin
-        if (m_abs[s] >= 0 && m_slice[s] == l && s_state[s] == S_OWNED && !s_rel_out[s] && m_owned[s]) begin
+        if (m_abs[s] >= 0 && m_slice[s] == l && s_state[s] == S_OWNED && !s_rel_out[s] &&
+            (m_owned[s] || last_evt_slot[l] == s)) begin
           count++;
           if (pick(count) == 0) chosen = s;
         end
