@@ -143,7 +143,11 @@ module bhm_port
 
   // ordering heads through one register
   always_ff @(posedge i_clk) begin
-    heads_r <= i_ord_heads;
+    if (!i_rst_n) begin
+      heads_r <= '0;
+    end else begin
+      heads_r <= i_ord_heads;
+    end
   end
 
   bhm_port_aw #(
@@ -375,7 +379,8 @@ module bhm_port
     end
   end
 
-  assign o_err_valid = err_valid_r;
+  // valids are low for the whole reset, its first cycle included
+  assign o_err_valid = err_valid_r && i_rst_n;
   assign o_err       = err_r;
   assign o_perf      = perf_r;
   assign o_idle      = idle_r;

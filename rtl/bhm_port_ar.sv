@@ -349,7 +349,7 @@ module bhm_port_ar
     o_rd_alloc.rd_idx = i_rd_alloc_idx;
   end
 
-  assign o_rd_alloc_valid = rda_valid_r;
+  assign o_rd_alloc_valid = rda_valid_r && i_rst_n;
 
   // line queue, bypassed when empty
   always_comb begin
@@ -431,7 +431,7 @@ module bhm_port_ar
     end
   end
 
-  assign o_rline_valid = rline_valid_r;
+  assign o_rline_valid = rline_valid_r && i_rst_n;
   assign o_rline_slice = rline_slice_r;
   assign o_rline = rline_r;
   assign o_err_valid = err_valid_r;

@@ -268,7 +268,7 @@ module bhm_port_aw
     end
   end
 
-  assign o_ord_alloc_valid = alloc_valid_r;
+  assign o_ord_alloc_valid = alloc_valid_r && i_rst_n;
   assign o_ord_alloc       = alloc_r;
   assign o_aw_hs           = aw_hs;
   assign o_hs_count        = hs_count_r;

@@ -138,8 +138,7 @@ module bhm_port_b
         sent_r[b_tag] <= 1'b1;
         if (next_valid_r[b_tag]) begin
           pred_r[next_r[b_tag]] <= 1'b0;
-        end
-        if (last_valid_r[id_r[b_tag]] && last_tag_r[id_r[b_tag]] == b_tag) begin
+        end else begin
           last_valid_r[id_r[b_tag]] <= 1'b0;
         end
       end
@@ -208,7 +207,7 @@ module bhm_port_b
   assign o_tag      = tail_r;
   assign o_cpl_busy = count_r != '0;
   assign o_cpl_free = base_r[head_r];
-  assign o_bvalid   = bvalid_r;
+  assign o_bvalid   = bvalid_r && i_rst_n;
   assign o_bid      = bid_r;
   assign o_bresp    = bresp_r;
   assign o_idle     = (count_r == '0) && !bvalid_r;

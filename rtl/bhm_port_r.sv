@@ -164,7 +164,7 @@ module bhm_port_r
 
   assign o_tag_free_valid = emit && last;
   assign o_tag_free       = head.burst;
-  assign o_rvalid         = rvalid_r;
+  assign o_rvalid         = rvalid_r && i_rst_n;
   assign o_rid            = rid_r;
   assign o_rdata          = rdata_r;
   assign o_rresp          = rresp_r;

@@ -335,9 +335,9 @@ module bhm_port_w
     end
   end
 
-  assign o_ord_bval_valid = bval_valid_r;
+  assign o_ord_bval_valid = bval_valid_r && i_rst_n;
   assign o_ord_bval       = bval_r;
-  assign o_wline_valid    = wline_valid_r;
+  assign o_wline_valid    = wline_valid_r && i_rst_n;
   assign o_wline_slice    = wline_slice_r;
   assign o_wline          = wline_r;
   assign o_wdone_valid    = finish;

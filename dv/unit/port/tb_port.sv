@@ -252,6 +252,7 @@ module tb_port;
   int          credit_max;
   int          id_max;
   int          evt_pct;
+  int          full_pct;
   bit          poison_fatal;
   int          mode;
 
@@ -309,6 +310,13 @@ module tb_port;
   int          max_r_lat;
   bit          draining;
   int          drain_cycle;
+  int          reset_at;
+  int          rst_left;
+  int          first_cycle;
+  int          drain_at;
+  int          drain_len;
+  bit          drain_mid;
+  int          quiet;
 
   function automatic void fail(string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
@@ -554,7 +562,7 @@ module tb_port;
       b.id = (id_max > 8 && chance(20)) ? $urandom_range(255, 0) : $urandom_range(id_max - 1, 0);
       u = $urandom_range(99, 0);
       b.burst = (u < 70) ? 1 : (u < 85) ? 2 : 0;
-      b.size = chance(50) ? 6 : $urandom_range(6, 0);
+      b.size = chance(full_pct) ? 6 : $urandom_range(6, 0);
       if (b.burst == 2) b.len = (1 << $urandom_range(4, 1)) - 1;
       else if (b.burst == 0) b.len = $urandom_range(15, 0);
       else b.len = chance(70) ? $urandom_range(7, 0) : $urandom_range(63, 0);
@@ -930,7 +938,7 @@ module tb_port;
     // address handshakes; a read counts writes accepted in its own cycle
     if (aw_hs) begin
       burst_c b = aw_q.pop_front();
-      if (draining) fail("aw accepted while draining");
+      if (draining || (drain_mid && cycle >= drain_at + 2)) fail("aw accepted while draining");
       b.accepted = 1'b1;
       b.hs_cycle = cycle;
       b.alloc_cycle = -1;
@@ -950,7 +958,7 @@ module tb_port;
     end
     if (ar_hs) begin
       burst_c b = ar_q.pop_front();
-      if (draining) fail("ar accepted while draining");
+      if (draining || (drain_mid && cycle >= drain_at + 2)) fail("ar accepted while draining");
       b.accepted = 1'b1;
       b.hs_cycle = cycle;
       b.point = ref_tail;
@@ -1145,6 +1153,59 @@ module tb_port;
     err_ready <= chance(evt_pct);
   endtask
 
+  // reset abandons every outstanding transfer on both sides
+  task automatic clear_env();
+    aw_q.delete();
+    w_q.delete();
+    ar_q.delete();
+    exp_alloc.delete();
+    exp_bval.delete();
+    exp_wline.delete();
+    exp_wline_k.delete();
+    exp_rda.delete();
+    wr_out.delete();
+    rd_out.delete();
+    exp_err.delete();
+    cpl_pending.delete();
+    rd_entries.delete();
+    idx_map.delete();
+    head_hist.delete();
+    for (int i = 0; i < RD_LINES; i++) idx_busy[i] = 1'b0;
+    for (int i = 0; i < ORD_DEPTH; i++) seq_busy[i] = 1'b0;
+    for (int i = 0; i < MAX_BURSTS; i++) tag_live[i] = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      w_credit_due[s].delete();
+      r_credit_due[s].delete();
+      w_inflight[s] = 0;
+      r_inflight[s] = 0;
+    end
+    ref_tail = 0;
+    ord_tail = 0;
+    head = 0;
+    dlv_cur = null;
+    offer_valid = 1'b0;
+    n_aw = 0;
+    n_ar = 0;
+    n_wline = 0;
+    n_rline = 0;
+    perf_wr_burst = 0;
+    perf_rd_burst = 0;
+    perf_wr_line = 0;
+    perf_rd_line = 0;
+    awvalid <= 1'b0;
+    wvalid <= 1'b0;
+    arvalid <= 1'b0;
+    bready <= 1'b0;
+    rready <= 1'b0;
+    err_ready <= 1'b0;
+    rd_alloc_ready <= 1'b0;
+    rd_deliver_valid <= 1'b0;
+    wcpl_valid <= 1'b0;
+    wline_credit <= '0;
+    rline_credit <= '0;
+    ord_heads <= '0;
+  endtask
+
   // traffic generation keeps a few requests queued on each channel
   task automatic gen_traffic();
     while ((gen_writes + gen_reads < num_bursts) && (aw_q.size() < 4 || ar_q.size() < 4)) begin
@@ -1197,6 +1258,14 @@ module tb_port;
     evt_pct      = arg("evt", 60);
     poison_fatal = 1'(arg("fatal", 0));
     mode         = arg("mode", 0);
+    full_pct     = arg("full", 50);
+    reset_at     = arg("reset_at", 0);
+    drain_at     = arg("drain_at", 0);
+    drain_len    = arg("drain_len", 2000);
+    rst_left     = 0;
+    first_cycle  = -1;
+    drain_mid    = 1'b0;
+    quiet        = 0;
 
     cfg          = '0;
     set_windows();
@@ -1248,6 +1317,46 @@ module tb_port;
       @(posedge clk);
       cycle++;
       if (cycle > CYCLE_LIMIT) fail("cycle watchdog expired");
+
+      // reset in mid-traffic: nothing active while it lasts, ready in the first cycle after it
+      if (rst_left > 0) begin
+        if (awready || wready || arready || rd_deliver_ready || bvalid || rvalid || ord_alloc_valid ||
+            ord_bval_valid || wline_valid || rline_valid || rd_alloc_valid || err_valid)
+          fail("port output active in reset");
+        rst_left--;
+        if (rst_left == 0) begin
+          rst_n <= 1'b1;
+          first_cycle = cycle + 1;
+          gen_traffic();
+          tick();
+        end
+        continue;
+      end
+      if (reset_at > 0 && cycle == reset_at) begin
+        rst_n <= 1'b0;
+        rst_left = 3;
+        clear_env();
+        continue;
+      end
+      if (cycle == first_cycle && !(awready && wready && arready && rd_deliver_ready))
+        fail("port not ready in the first cycle after reset");
+
+      // drain window in mid-traffic
+      if (drain_at > 0 && cycle == drain_at) begin
+        cfg.drain_req <= 1'b1;
+        drain_mid = 1'b1;
+        quiet = 0;
+      end
+      if (drain_mid) begin
+        quiet = (wr_out.size() == 0 && rd_out.size() == 0) ? quiet + 1 : 0;
+        if (cycle == drain_at + drain_len) begin
+          if (quiet < 8) fail("drain window too short for the port to empty");
+          if (!idle) fail("port not idle while drained");
+          cfg.drain_req <= 1'b0;
+        end
+        if (cycle > drain_at + drain_len + 1) drain_mid = 1'b0;
+      end
+
       gen_traffic();
       tick();
       if (!draining && gen_writes + gen_reads >= num_bursts && aw_q.size() == 0 && ar_q.size() == 0 &&
