@@ -10,6 +10,10 @@ rtl/bhm_mem.sv
 rtl/bhm_mem_ramq.sv
 rtl/bhm_ord.sv
 rtl/bhm_ord_pick.sv
+rtl/bhm_own.sv
+rtl/bhm_own_buf.sv
+rtl/bhm_own_cpl.sv
+rtl/bhm_own_isnp.sv
 rtl/bhm_port.sv
 rtl/bhm_port_ar.sv
 rtl/bhm_port_aw.sv
