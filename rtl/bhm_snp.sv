@@ -34,7 +34,8 @@ module bhm_snp
   output logic                       o_idle
 );
 
-  // timer scan: SCAN_W entries per cycle, so a timeout is seen at most SCAN_GROUPS cycles late
+  // timer scan of SCAN_W entries per cycle. a timeout is declared at most SCAN_GROUPS + 2 cycles
+  // after it expires, plus one cycle for each other timer event served ahead of it in its group
   localparam int SCAN_W = 16;
   localparam int SCAN_GROUPS = (NUM_TRK + SCAN_W - 1) / SCAN_W;
   localparam int GROUP_W = $clog2(SCAN_GROUPS);
@@ -139,6 +140,7 @@ module bhm_snp
   logic [SCAN_W-1:0]      scan_quar;
   logic [SCAN_W-1:0]      scan_owed;
   logic [SCAN_W-1:0]      scan_hit;
+  logic [SCAN_W-1:0]      scan_pick;
   logic                   scan_found;
   logic [LANE_W-1:0]      scan_lane;
   logic                   scan_more;
@@ -370,10 +372,13 @@ module bhm_snp
   assign scan_found = (scan_hit != '0);
   assign scan_more  = ((scan_hit & (scan_hit - 1'b1)) != '0);
 
+  // declarations first, so queue work never delays a timeout
+  assign scan_pick = (scan_timeout != '0) ? scan_timeout : scan_hit;
+
   always_comb begin
     scan_lane = '0;
     for (int lane = SCAN_W - 1; lane >= 0; lane--) begin
-      if (scan_hit[lane]) scan_lane = LANE_W'(lane);
+      if (scan_pick[lane]) scan_lane = LANE_W'(lane);
     end
   end
 
