@@ -198,22 +198,22 @@ module bhm_dat
   assign refill     = !alloc_have_r || alloc_fire;
   assign fifo_pop   = refill && init_cnt_r[RD_IDX_W] && !fifo_empty;
 
+  // index 0 is offered from reset on, so a line can be taken in the first cycle after reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_cnt_r   <= '0;
-      alloc_have_r <= 1'b0;
+      init_cnt_r   <= (RD_IDX_W + 1)'(1);
+      alloc_have_r <= 1'b1;
+      alloc_idx_r  <= '0;
     end else if (refill) begin
       if (!init_cnt_r[RD_IDX_W]) begin
         init_cnt_r   <= init_cnt_r + 1'b1;
         alloc_have_r <= 1'b1;
+        alloc_idx_r  <= init_cnt_r[RD_IDX_W-1:0];
       end else begin
         alloc_have_r <= !fifo_empty;
+        alloc_idx_r  <= fifo_head;
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (refill) alloc_idx_r <= init_cnt_r[RD_IDX_W] ? fifo_head : init_cnt_r[RD_IDX_W-1:0];
   end
 
   assign o_alloc_ready = alloc_have_r;

@@ -65,6 +65,8 @@ module tb_dat;
   int write_pct;
   bit idle;
   bit stream;
+  int reset_at;
+  bit force_alloc;
 
   // write side seen by the reads: tail, head and class heads as unbounded sequence numbers
   int w_tail;
@@ -232,7 +234,7 @@ module tb_dat;
         ar_resp  = chance(50) ? RESP_SLVERR : RESP_DECERR;
       end
     end
-    if (ar_busy && alloc_ready && (stream || chance(80))) begin
+    if (ar_busy && alloc_ready && (stream || force_alloc || chance(80))) begin
       int s;
       s = int'(alloc_idx);
       if (l_state[s] != L_FREE) fail("table index handed out while in use");
@@ -409,6 +411,7 @@ module tb_dat;
     if (!$value$plusargs("write_pct=%d", write_pct)) write_pct = 30;
     idle   = $test$plusargs("idle");
     stream = $test$plusargs("stream");
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
 
     for (int s = 0; s < RD_LINES; s++) l_state[s] = L_FREE;
     for (int b = 0; b < MAX_BURSTS; b++) burst_used[b] = 1'b0;
@@ -437,6 +440,43 @@ module tb_dat;
       cycle++;
       if (cycle >= MAX_CYCLES - 1 || cycle > WATCHDOG || cycle - last_progress > 20000)
         fail("watchdog: no progress");
+
+      // reset in mid-traffic abandons every line, then a line is allocated in the first cycle
+      if (cycle == reset_at) begin
+        rst_n = 1'b0;
+        alloc_valid   <= 1'b0;
+        rrdy_valid    <= 1'b0;
+        pdata_valid   <= 1'b0;
+        pull_ready    <= 1'b0;
+        deliver_ready <= 1'b0;
+        for (int i = 0; i < RD_LINES; i++) begin
+          if (l_state[i] != L_FREE) issued--;
+          l_state[i] = L_FREE;
+        end
+        id_queue.delete();
+        for (int b = 0; b < MAX_BURSTS; b++) burst_used[b] = 1'b0;
+        ar_busy = 1'b0;
+        pull_seen_at = -1;
+        deliver_seen_at = -1;
+        w_tail = 0;
+        w_head = 0;
+        for (int c = 0; c < NUM_CLASSES; c++) w_class[c] = 0;
+        drive_heads();
+        repeat (3) begin
+          @(negedge clk);
+          cycle++;
+          drive_heads();
+          if (pull_valid || deliver_valid) fail("transfer offered during reset");
+        end
+        rst_n = 1'b1;
+        if (!alloc_ready) fail("no table entry offered in the first cycle after reset");
+        force_alloc = 1'b1;
+        drive_alloc();
+        force_alloc = 1'b0;
+        if (!last_alloc) fail("no allocation in the first cycle after reset");
+        last_progress = cycle;
+        continue;
+      end
 
       // handshakes of the edge just taken
       if (pull_valid && pull_seen_at < 0) pull_seen_at = cycle;

@@ -62,6 +62,8 @@ module tb_ord;
   int ido_pct;
   int bval_delay;
   bit stream;
+  int reset_at;
+  bit force_alloc;
 
   // reference model: one record per window slot, with unbounded sequence numbers
   typedef enum int {
@@ -432,7 +434,7 @@ module tb_ord;
 
     // new burst
     dut_head = abs_of(heads.head, abs_head);
-    if (lines_issued < lines_total && (stream || chance(60))) begin
+    if (lines_issued < lines_total && (stream || force_alloc || chance(60))) begin
       int lines;
       bit space;
       lines = stream ? 4 : 1 + pick(max_burst);
@@ -530,6 +532,34 @@ module tb_ord;
     end
   endtask
 
+  // a reset abandons every write: the model starts again from an empty window
+  function automatic void clear_model();
+    for (int s = 0; s < ORD_DEPTH; s++) begin
+      m_abs[s]     = -1;
+      s_state[s]   = S_FREE;
+      s_rel_out[s] = 1'b0;
+    end
+    for (int h = 0; h < HISTORY; h++) begin
+      head_hist[h] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) class_hist[h][c] = 0;
+    end
+    abs_tail = 0;
+    abs_head = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) class_head_abs[c] = 0;
+    expect_slot = -1;
+    starve_run  = 0;
+    burst_base.delete();
+    burst_lines.delete();
+    burst_at.delete();
+    burst_ok.delete();
+    for (int l = 0; l < NUM_SLICES; l++) begin
+      last_evt_slot[l] = -1;
+      last_rel_slot[l] = -1;
+    end
+    last_alloc = 1'b0;
+    last_bval  = 1'b0;
+  endfunction
+
   function automatic bit drained();
     if (lines_issued < lines_total || burst_base.size() != 0) return 1'b0;
     for (int s = 0; s < ORD_DEPTH; s++) if (m_abs[s] >= 0) return 1'b0;
@@ -551,6 +581,7 @@ module tb_ord;
     if (!$value$plusargs("ido_pct=%d", ido_pct)) ido_pct = 50;
     if (!$value$plusargs("bval_delay=%d", bval_delay)) bval_delay = 20;
     stream = $test$plusargs("stream");
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
 
     for (int s = 0; s < ORD_DEPTH; s++) begin
       m_abs[s]   = -1;
@@ -596,6 +627,27 @@ module tb_ord;
     forever begin
       @(negedge clk);
       cycle++;
+      if (cycle == reset_at) begin
+        rst_n = 1'b0;
+        alloc_valid <= 1'b0;
+        bval_valid  <= 1'b0;
+        evt_valid   <= '0;
+        rel_valid   <= '0;
+        clear_model();
+        repeat (3) begin
+          @(negedge clk);
+          cycle++;
+          if (commit_valid || rel_rsp_valid != '0) fail("message sent during reset");
+        end
+        rst_n = 1'b1;
+        if (heads.head != '0 || commit_valid) fail("state left over from before the reset");
+        force_alloc   = 1'b1;
+        last_progress = cycle;
+        drive();
+        force_alloc = 1'b0;
+        if (!last_alloc) fail("no allocation in the first cycle after reset");
+        continue;
+      end
       committed_slot = check_commit();
       check_releases(committed_slot);
       apply_commit(committed_slot);
