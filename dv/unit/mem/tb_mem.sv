@@ -127,6 +127,8 @@ module tb_mem;
   int berr_pct;
   int err_ready_pct;
   int min_rate_pct;
+  int reset_at;
+  int reset_len;
 
   typedef struct {
     line_data_t data;
@@ -186,7 +188,6 @@ module tb_mem;
   bit         hold_wr;
   bit         aw_prev_valid;
   bit         aw_prev_hs;
-  int         first_busy;
   int         ar_count;
   int         aw_total;
   int         taken;
@@ -251,6 +252,34 @@ module tb_mem;
     memory[w.req.addr] = l;
   endfunction
 
+  // everything outstanding is abandoned by a reset, and records in flight are lost; the
+  // slave memory keeps its contents
+  function automatic void clear_model();
+    for (int t = 0; t < NUM_TRK; t++) begin
+      rd_out[t]  = 1'b0;
+      ar_seen[t] = 1'b0;
+    end
+    r_pending.delete();
+    r_sent_v = 1'b0;
+    wq_normal.delete();
+    wq_urgent.delete();
+    aw_order.delete();
+    w_order.delete();
+    b_pending.delete();
+    b_sent.delete();
+    hs_expect.delete();
+    exp_err.delete();
+    got_err.delete();
+    reads_done    = reads_issued;
+    writes_done   = writes_issued;
+    hold_rd       = 1'b0;
+    hold_wr       = 1'b0;
+    aw_prev_valid = 1'b0;
+    aw_prev_hs    = 1'b0;
+    aw_total      = 0;
+    taken         = 0;
+  endfunction
+
   initial begin
     if (!$value$plusargs("reads=%d", num_reads)) num_reads = 3000;
     if (!$value$plusargs("writes=%d", num_writes)) num_writes = 3000;
@@ -266,6 +295,8 @@ module tb_mem;
     if (!$value$plusargs("berr_pct=%d", berr_pct)) berr_pct = 0;
     if (!$value$plusargs("err_ready_pct=%d", err_ready_pct)) err_ready_pct = 100;
     if (!$value$plusargs("min_rate_pct=%d", min_rate_pct)) min_rate_pct = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 2;
 
     for (int i = 0; i < LINES; i++) line_pool[i] = {$urandom, $urandom};
 
@@ -287,7 +318,6 @@ module tb_mem;
     ruser     = '0;
     err_ready = 1'b0;
     cyc       = 0;
-    first_busy = -1;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -300,7 +330,22 @@ module tb_mem;
                  writes_issued);
         fail("watchdog: test did not finish");
       end
-      if (cyc > 2 && !rready) fail("rready low after reset");
+      // reset in mid-traffic: every valid and ready output stays low while it is seen
+      if (reset_at != 0 && cyc == reset_at) rst_n <= 1'b0;
+      if (reset_at != 0 && cyc > reset_at && cyc <= reset_at + reset_len + 1) begin
+        if (cyc == reset_at + 1) clear_model();
+        if (cyc >= reset_at + 2 && (rd_ready || wr_ready || rd_rsp_valid || wr_hs_valid || wr_rsp_valid
+            || awvalid || wvalid || bready || arvalid || rready || err_valid))
+          fail("output valid or ready during reset");
+        if (cyc == reset_at + reset_len) rst_n <= 1'b1;
+        rd_valid <= 1'b0;
+        wr_valid <= 1'b0;
+        rvalid   <= 1'b0;
+        bvalid   <= 1'b0;
+        continue;
+      end
+      if (cyc > 2 && (reset_at == 0 || cyc > reset_at + reset_len + 2) && !rready)
+        fail("rready low after reset");
 
       // read requests and ar
       if (rd_valid && rd_ready) begin
@@ -533,7 +578,12 @@ module tb_mem;
     if (r_pending.size() != 0 || b_pending.size() != 0 || wq_normal.size() != 0 || wq_urgent.size() != 0
         || hs_expect.size() != 0 || aw_order.size() != 0 || w_order.size() != 0)
       fail("transactions left over");
-    $display("reads %0d writes %0d records %0d", reads_done, writes_done, exp_err.size());
+    begin
+      int records;
+      records = 0;
+      foreach (exp_err[k]) records += exp_err[k];
+      $display("reads %0d writes %0d error records %0d", reads_done, writes_done, records);
+    end
     $display("TEST PASSED");
     $finish;
   end

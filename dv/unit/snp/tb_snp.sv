@@ -71,6 +71,8 @@ module tb_snp;
   int          max_delay;
   int          late_span;
   int          err_period;
+  int          reset_at;
+  int          reset_len;
   bit          late_check;
 
   // stimulus bookkeeping
@@ -468,6 +470,49 @@ module tb_snp;
     endcase
   endfunction
 
+  // everything outstanding is abandoned by a reset, and records in flight are lost
+  function automatic void clear_model();
+    int order[NUM_TRK];
+    for (int t = 0; t < NUM_TRK; t++) begin
+      busy[t]      = 1'b0;
+      live[t]      = 1'b0;
+      timed_out[t] = 1'b0;
+      rsp_seen[t]  = 1'b0;
+      rsp_mod[t]   = 1'b0;
+      data_seen[t] = 1'b0;
+      gen_of[t]    = '0;
+      exp_q[t].delete();
+    end
+    pool.delete();
+    for (int i = 0; i < NUM_TRK; i++) order[i] = i;
+    order.shuffle();
+    for (int i = 0; i < pool_size && i < NUM_TRK; i++) pool.push_back(order[i]);
+    accepted_q.delete();
+    cresp_at.delete();
+    sdata_at.delete();
+    pending     = 0;
+    finished    = issued;
+    hold_req    = 1'b0;
+    exp_stray   = 0;
+    got_stray   = 0;
+    exp_illegal = 0;
+    got_illegal = 0;
+    exp_tmo_addr.delete();
+    got_tmo_addr.delete();
+    exp_cinv_addr.delete();
+    got_cinv_addr.delete();
+    for (int k = 0; k < 3; k++) begin
+      exp_perf_snoop[k] = 0;
+      got_perf_snoop[k] = 0;
+      exp_perf_cresp[k] = 0;
+      got_perf_cresp[k] = 0;
+    end
+    exp_perf_timeout = 0;
+    got_perf_timeout = 0;
+    declare_due.delete();
+    declare_late = 0;
+  endfunction
+
   initial begin
     if (!$value$plusargs("snoops=%d", num_snoops)) num_snoops = 3000;
     if (!$value$plusargs("tmo=%d", tmo_fixed)) tmo_fixed = 512;
@@ -480,16 +525,12 @@ module tb_snp;
     if (!$value$plusargs("max_delay=%d", max_delay)) max_delay = 40;
     if (!$value$plusargs("late_span=%d", late_span)) late_span = RESP_BOUND;
     if (!$value$plusargs("err_period=%d", err_period)) err_period = 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 2;
     late_check = !$test$plusargs("no_late_check");
 
 
-    begin
-      int order[NUM_TRK];
-      for (int i = 0; i < NUM_TRK; i++) order[i] = i;
-      order.shuffle();
-      for (int i = 0; i < pool_size && i < NUM_TRK; i++) pool.push_back(order[i]);
-    end
-    for (int t = 0; t < NUM_TRK; t++) gen_of[t] = '0;
+    clear_model();
 
     req_valid   = 1'b0;
     req         = '0;
@@ -511,6 +552,21 @@ module tb_snp;
         $display("issued %0d finished %0d pending %0d strays %0d/%0d idle %0d", issued, finished,
                  pending, got_stray, exp_stray, idle);
         fail("watchdog: test did not finish");
+      end
+
+      // reset in mid-traffic: every valid and ready output stays low while it is seen
+      if (reset_at != 0 && cyc == reset_at) rst_n <= 1'b0;
+      if (reset_at != 0 && cyc > reset_at && cyc <= reset_at + reset_len + 1) begin
+        if (cyc == reset_at + 1) clear_model();
+        if (cyc >= reset_at + 2 && (req_ready || osnp_valid || rsp_valid || err_valid))
+          fail("output valid or ready during reset");
+        if (cyc == reset_at + reset_len) rst_n <= 1'b1;
+        req_valid   <= 1'b0;
+        cresp_valid <= 1'b0;
+        sdata_valid <= 1'b0;
+        osnp_ready  <= chance(50);
+        err_ready   <= chance(50);
+        continue;
       end
 
       // requests and snoop issue
