@@ -32,8 +32,13 @@ module bhm_xbar_route #(
   // source side
   logic   [ N_IN-1:0]              src_full;
   logic   [ N_IN-1:0]              src_empty;
+  logic   [ N_IN-1:0]              src_taken;
+  logic   [ N_IN-1:0]              src_push;
   logic   [ N_IN-1:0]              src_pop;
   entry_t [ N_IN-1:0]              src_head;
+  entry_t [ N_IN-1:0]              src_in;
+  logic   [ N_IN-1:0]              cand_valid;
+  entry_t [ N_IN-1:0]              cand;
   logic   [ N_IN-1:0][COUNT_W-1:0] src_count;
 
   // destination side
@@ -45,12 +50,23 @@ module bhm_xbar_route #(
   logic   [N_OUT-1:0]              out_valid_r;
   logic   [N_OUT-1:0][  WIDTH-1:0] out_data_r;
 
-  // source skid buffers
+  // source skid buffers; an arriving item skips an empty buffer when its destination takes it
   for (genvar s = 0; s < N_IN; s++) begin : g_src
-    entry_t push_entry;
+    assign src_in[s].dest = i_dest[s];
+    assign src_in[s].data = i_data[s];
 
-    assign push_entry.dest = i_dest[s];
-    assign push_entry.data = i_data[s];
+    assign cand_valid[s]  = !src_empty[s] || (i_valid[s] && o_ready[s]);
+    assign cand[s]        = src_empty[s] ? src_in[s] : src_head[s];
+
+    always_comb begin
+      src_taken[s] = 1'b0;
+      for (int d = 0; d < N_OUT; d++) begin
+        src_taken[s] |= grant[d][s] && load[d];
+      end
+    end
+
+    assign src_pop[s]  = src_taken[s] && !src_empty[s];
+    assign src_push[s] = i_valid[s] && o_ready[s] && !(src_taken[s] && src_empty[s]);
 
     bhm_fifo #(
         .WIDTH(ENTRY_W),
@@ -58,8 +74,8 @@ module bhm_xbar_route #(
     ) u_skid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_valid[s] && o_ready[s]),
-      .i_data (push_entry),
+      .i_push (src_push[s]),
+      .i_data (src_in[s]),
       .o_full (src_full[s]),
       .i_pop  (src_pop[s]),
       .o_data (src_head[s]),
@@ -68,20 +84,13 @@ module bhm_xbar_route #(
     );
 
     assign o_ready[s] = !src_full[s];
-
-    always_comb begin
-      src_pop[s] = 1'b0;
-      for (int d = 0; d < N_OUT; d++) begin
-        src_pop[s] |= grant[d][s] && load[d];
-      end
-    end
   end
 
   // destination arbitration
   for (genvar d = 0; d < N_OUT; d++) begin : g_dst
     always_comb begin
       for (int s = 0; s < N_IN; s++) begin
-        request[d][s] = !src_empty[s] && (int'(src_head[s].dest) == d);
+        request[d][s] = cand_valid[s] && (int'(cand[s].dest) == d);
       end
     end
 
@@ -109,7 +118,7 @@ module bhm_xbar_route #(
 
     always_ff @(posedge i_clk) begin
       if (load[d] && grant_valid[d]) begin
-        out_data_r[d] <= src_head[grant_idx[d]].data;
+        out_data_r[d] <= cand[grant_idx[d]].data;
       end
     end
   end
@@ -125,9 +134,9 @@ module bhm_xbar_route #(
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(src_count[s]) <= SKID_DEPTH)
     else $error("skid count out of range");
-    a_pop_nonempty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) src_pop[s] |-> !src_empty[s])
-    else $error("pop from an empty skid buffer");
+    a_taken_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) src_taken[s] |-> cand_valid[s])
+    else $error("grant to a source with nothing to send");
   end
 
   for (genvar d = 0; d < N_OUT; d++) begin : g_dst_check

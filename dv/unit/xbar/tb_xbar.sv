@@ -486,6 +486,18 @@ module tb_xbar;
         end
       end
 
+      // uncontended routes take one cycle: at most the item handed over in this cycle is pending
+      if (mode == MODE_STREAM) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (exp_wcpl[s][p].size() > 1 || exp_rrdy[s][p].size() > 1 ||
+                exp_pdata[s][p].size() > 1 || exp_pull[p][s].size() > 1) begin
+              fail("route latency above one cycle");
+            end
+          end
+        end
+      end
+
       // sideband: exactly one register stage, routed by port and slice
       if (sideband_armed) begin
         sideband_checks++;
