@@ -624,6 +624,21 @@ module tb_csr;
     idle(4);
     expect_cnt(16, 0);
     expect_cnt(5, 0);
+
+    // the 48-bit value wraps to zero
+    force u_csr.u_cnt.lo_r[7] = 32'hFFFF_FFFF;
+    force u_csr.u_cnt.hi_r[7] = 16'hFFFF;
+    @(negedge clk);
+    release u_csr.u_cnt.lo_r[7];
+    release u_csr.u_cnt.hi_r[7];
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      port_perf[1].wr_burst = 1'b1;
+    end
+    @(negedge clk);
+    port_perf[1].wr_burst = 1'b0;
+    idle(4);
+    expect_cnt(7, 48'd2);
   endtask
 
   // first error, record queue, overflow and interrupts
@@ -780,6 +795,18 @@ module tb_csr;
     expect_cnt(32 + ERR_STRAY, 48'(code_count[ERR_STRAY] + 32 + 8 * 8200));
     rd(R_LOG_INFO, data);
     check(data[31] && data[3:0] == 4'(ERR_STRAY), "queue head after overflow");
+
+    // an event lost to the full queue still reaches the first error and the interrupt status
+    wr(R_FIRST_INFO, 32'h8000_0000);
+    wr(R_IRQ_STATUS, 32'h3);
+    evt = make_evt(ERR_WPOISON, 1'b1, 0, 2, 91);
+    send_evt(0, 2, evt);
+    idle(8);
+    expect_first(evt);
+    expect_rd(R_IRQ_STATUS, 32'h2);
+    expect_rd(R_LOG_OVERFLOW, 32'd65535);
+    rd(R_LOG_INFO, data);
+    check(data[3:0] == 4'(ERR_STRAY), "lost event entered the queue");
   endtask
 
   // an access in the first cycle after reset
@@ -787,10 +814,40 @@ module tb_csr;
     logic [31:0] data;
     bit err;
     test = "reset_first_cycle";
+
+    // state to be cleared: modes, windows, counters, log, first error and interrupts
     wr(R_TIMEOUT, 32'd100);
+    wr(R_ORD_MODE, 32'h55);
+    wr(R_IRQ_ENABLE, 32'h3);
+    wr(R_CTRL, 32'h6);
+    idle(3);
+    wr(win_reg(2, 4), 32'h1);
+    for (int i = 0; i < 5; i++) send_evt(1, 1, make_evt(ERR_TIMEOUT, 1'b1, 1, 1, i));
     @(negedge clk);
-    rst_n = 1'b0;
-    idle(2);
+    port_perf[0].rd_line = 1'b1;
+    idle(6);
+    check(irq_fatal, "fatal interrupt before reset");
+
+    // reset in the middle of a transfer, with events still arriving
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = R_TIMEOUT;
+    pwdata  = 32'd200;
+    pstrb   = 4'hF;
+    slice_err_valid[2] = 1'b1;
+    slice_err[2] = make_evt(ERR_STRAY, 1'b0, 1, 2, 9);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    penable = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    slice_err_valid = '0;
+    port_perf = '0;
+    check(!pready && !irq_fatal && !irq_nonfatal, "outputs high in reset");
+    idle(1);
+
     // setup phase in the first cycle with reset released
     rst_n   = 1'b1;
     psel    = 1'b1;
@@ -807,6 +864,19 @@ module tb_csr;
     psel    = 1'b0;
     penable = 1'b0;
     check(!err && data == 32'd512, "first read after reset");
+
+    expect_rd(R_CTRL, 32'h1);
+    expect_rd(R_ORD_MODE, 32'h0);
+    expect_rd(R_IRQ_ENABLE, 32'h0);
+    expect_rd(R_IRQ_STATUS, 32'h0);
+    expect_rd(win_reg(2, 4), 32'h0);
+    expect_rd(R_FIRST_INFO, 32'h0);
+    expect_rd(R_LOG_INFO, 32'h0);
+    expect_rd(R_LOG_OVERFLOW, 32'h0);
+    expect_cnt(0, 0);
+    expect_cnt(32 + ERR_TIMEOUT, 0);
+    check(cfg.spec_en && !cfg.drain_req && cfg.timeout == 10'd512 && !cfg.windows[2].enable,
+          "cfg after reset");
   endtask
 
   initial begin
