@@ -67,6 +67,7 @@ type
     strobe: boolean;
     watch: boolean;
     stale: boolean;
+    early: boolean;
   end;
 
   msg_kind_t: enum {M_SNOOP, M_INRSP};
@@ -237,6 +238,7 @@ begin
   undefine trk[r].buf;
   undefine trk[r].wval;
   undefine trk[r].strobe;
+  trk[r].early := false;
 end;
 
 procedure send(m: msg_t);
@@ -301,6 +303,7 @@ begin
   case K_READ:
     m.snp := SR;
     trk[r].mr := MR_PEND;
+    trk[r].early := trk[r].watch & !older_writes_done(r);
   case K_PART:
     m.snp := SRI;
   case K_FULL:
@@ -516,6 +519,7 @@ ruleset r: req_t do
   var l: line_t;
   begin
     l := line_of(r);
+    assert mem[l].d = gv[l].d & mem[l].c <= gv[l].c "memory read returns a line that never existed";
     trk[r].mr := MR_DONE;
     trk[r].mr_data := mem[l];
     if trk[r].st = T_MEMWAIT then
@@ -546,7 +550,8 @@ ruleset r: req_t do
       trk[r].watch := false;
       trk[r].stale := false;
     else
-      if trk[r].watch then
+      -- a read fetched ahead of its ordering point must still hold the current line
+      if trk[r].early then
         assert trk[r].buf.d = gv[l].d & trk[r].buf.c = gv[l].c "device read returns stale data";
       end;
       trk[r].st := T_DONE;

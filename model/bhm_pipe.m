@@ -359,6 +359,8 @@ ruleset ib: 0..2*NLINE do
     vacated: array[line_t] of boolean;
     free_before: rank_t;
     best: rank_t;
+    m_s1: match_t;
+    m_is1: match_t;
     in_pipe: 0..2;
     found: boolean;
   begin
@@ -378,6 +380,18 @@ ruleset ib: 0..2*NLINE do
       vacated[x] := false;
     end;
     free_before := free_count();
+
+    -- stage 1 of both cam ports compares against the table as registered at the cycle start
+    if s1.valid then
+      m_s1 := cam(line_of(s1.req));
+    else
+      undefine m_s1;
+    end;
+    if is1.valid then
+      m_is1 := cam(is1.line);
+    else
+      undefine m_is1;
+    end;
     in_pipe := (s1.valid ? 1 : 0) + (s2.valid ? 1 : 0);
 
     -- ordering units: owned reports, one commit per port, then release test-and-clear
@@ -628,7 +642,7 @@ ruleset ib: 0..2*NLINE do
       s1_line := line_of(s1.req);
       s2.valid := true;
       s2.req := s1.req;
-      s2.match := cam(s1_line);
+      s2.match := m_s1;
       if FWD_ALLOC & alloc_valid & line_of(trk[alloc_trk].req) = s1_line then
         s2.match[alloc_trk] := true;
       end;
@@ -642,7 +656,7 @@ ruleset ib: 0..2*NLINE do
       is2.valid := true;
       is2.line := is1.line;
       is2.k := is1.k;
-      is2.match := cam(is1.line);
+      is2.match := m_is1;
     else
       undefine is2;
       is2.valid := false;

@@ -1,0 +1,44 @@
+BUILD ?= ../build/model
+THREADS ?= 2
+TIME_LIMIT ?= 300
+CC ?= cc
+CFLAGS_MODEL = -O2 -mcx16
+
+MODELS = bhm_msg bhm_pipe
+deadlock_bhm_msg = off
+deadlock_bhm_pipe = stuttering
+
+.PHONY: all check-tool counterexamples $(MODELS)
+
+all: $(MODELS)
+
+check-tool:
+	@command -v rumur > /dev/null || { echo "rumur not found (apt-get install rumur)" >&2; exit 1; }
+
+$(BUILD)/%.c: %.m | check-tool
+	@mkdir -p $(BUILD)
+	rumur --threads $(THREADS) --pack-state off --deadlock-detection $(deadlock_$*) $< -o $@
+
+$(BUILD)/%: $(BUILD)/%.c
+	$(CC) $(CFLAGS_MODEL) -o $@ $< -lpthread
+
+# a run passes only when the verifier finishes in time and reports no error
+$(MODELS): %: $(BUILD)/%
+	@start=$$(date +%s); \
+	timeout $(TIME_LIMIT) $(BUILD)/$* > $(BUILD)/$*.log 2>&1; status=$$?; \
+	end=$$(date +%s); \
+	if [ $$status -eq 124 ]; then echo "$*: did not finish within $(TIME_LIMIT) s" >&2; exit 1; fi; \
+	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(BUILD)/$*.log; then \
+	  grep -v '^	 thread' $(BUILD)/$*.log | head -40 >&2; echo "$*: violation (log in $(BUILD)/$*.log)" >&2; exit 1; \
+	fi; \
+	states=$$(grep -A2 'State Space Explored' $(BUILD)/$*.log | grep -o '^[[:space:]]*[0-9]* states' | tr -dc 0-9); \
+	[ -n "$$states" ] || { echo "$*: no state count in the verifier output" >&2; exit 1; }; \
+	echo "$*: pass, $$states states, $$((end - start)) s"
+
+# each fabric rule and bypass switched off must produce a counterexample
+MSG_RULES = RULE_SNOOP_FIRST RULE_IN_ORDER RULE_CANCEL_WB RULE_SAMPLE_AFTER RULE_READ_KEEPS_SHARER
+PIPE_RULES = FWD_ALLOC MASK_LEFT FWD_INBOUND HOLD_FOR_ANSWER
+
+counterexamples: check-tool
+	@for c in $(MSG_RULES); do sh ./ablate.sh bhm_msg.m $$c false $(BUILD)/ablate off || exit 1; done
+	@for c in $(PIPE_RULES); do sh ./ablate.sh bhm_pipe.m $$c false $(BUILD)/ablate stuttering || exit 1; done
