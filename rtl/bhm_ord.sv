@@ -1,27 +1,27 @@
 module bhm_ord
   import bhm_pkg::*;
 #(
-    parameter int PORT = 0
+  parameter int PORT = 0
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
 
-    // port
-    input  logic       i_alloc_valid,
-    input  ord_alloc_t i_alloc,
-    input  logic       i_bval_valid,
-    input  ord_bval_t  i_bval,
-    output ord_heads_t o_heads,
+  // port
+  input  logic                       i_alloc_valid,
+  input  ord_alloc_t                 i_alloc,
+  input  logic                       i_bval_valid,
+  input  ord_bval_t                  i_bval,
+  output ord_heads_t                 o_heads,
 
-    // slice sideband, one lane per slice
-    input  logic     [NUM_SLICES-1:0] i_evt_valid,
-    input  own_evt_t [NUM_SLICES-1:0] i_evt,
-    input  logic     [NUM_SLICES-1:0] i_rel_valid,
-    input  rel_req_t [NUM_SLICES-1:0] i_rel,
-    output logic     [NUM_SLICES-1:0] o_rel_rsp_valid,
-    output rel_rsp_t [NUM_SLICES-1:0] o_rel_rsp,
-    output logic                      o_commit_valid,
-    output commit_t                   o_commit
+  // slice sideband, one lane per slice
+  input  logic [NUM_SLICES-1:0]      i_evt_valid,
+  input  own_evt_t [NUM_SLICES-1:0]  i_evt,
+  input  logic [NUM_SLICES-1:0]      i_rel_valid,
+  input  rel_req_t [NUM_SLICES-1:0]  i_rel,
+  output logic [NUM_SLICES-1:0]      o_rel_rsp_valid,
+  output rel_rsp_t [NUM_SLICES-1:0]  o_rel_rsp,
+  output logic                       o_commit_valid,
+  output commit_t                    o_commit
 );
 
   localparam int PICK_GROUP = 16;
@@ -33,6 +33,8 @@ module bhm_ord
 
   typedef logic [ORD_IDX_W-1:0] idx_t;
   typedef logic [ORD_DEPTH-1:0] vec_t;
+  typedef logic [NUM_GROUPS-1:0] group_vec_t;
+  typedef logic [NUM_GROUPS-1:0][SUB_W-1:0] group_first_t;
 
   // what a write waits for before it commits
   typedef enum logic [1:0] {
@@ -42,85 +44,85 @@ module bhm_ord
   } wait_e;
 
   // entry state
-  vec_t                                                  alloc_r;
-  vec_t                                                  owned_r;
-  vec_t                                                  owned_now;
-  vec_t                                                  owned_arrive;
-  vec_t                                                  valid_r;
-  vec_t                                                  abort_r;
-  vec_t                                                  sent_r;
-  vec_t                                                  counted_r;
-  vec_t                                                  alloc_nxt;
-  vec_t                                                  owned_nxt;
-  vec_t                                                  valid_nxt;
-  vec_t                                                  abort_nxt;
-  vec_t                                                  sent_nxt;
-  vec_t                                                  counted_nxt;
+  vec_t                           alloc_r;
+  vec_t                           owned_r;
+  vec_t                           owned_now;
+  vec_t                           owned_arrive;
+  vec_t                           valid_r;
+  vec_t                           abort_r;
+  vec_t                           sent_r;
+  vec_t                           counted_r;
+  vec_t                           alloc_nxt;
+  vec_t                           owned_nxt;
+  vec_t                           valid_nxt;
+  vec_t                           abort_nxt;
+  vec_t                           sent_nxt;
+  vec_t                           counted_nxt;
 
   // entry attributes and owner
-  vec_t                                                  snoop_r;
-  vec_t                                                  gen_r;
-  wait_e                                                 wait_r          [ORD_DEPTH];
-  logic     [    CLASS_W-1:0]                            class_r         [ORD_DEPTH];
-  logic     [    SLICE_W-1:0]                            slice_r         [ORD_DEPTH];
-  trk_idx_t                                              trk_r           [ORD_DEPTH];
+  vec_t                           snoop_r;
+  vec_t                           gen_r;
+  wait_e                          wait_r          [ORD_DEPTH];
+  logic         [    CLASS_W-1:0] class_r         [ORD_DEPTH];
+  logic         [    SLICE_W-1:0] slice_r         [ORD_DEPTH];
+  trk_idx_t                       trk_r           [ORD_DEPTH];
 
-  seq_t                                                  head_r;
-  seq_t                                                  tail_r;
-  seq_t                                                  head_nxt;
+  seq_t                           head_r;
+  seq_t                           tail_r;
+  seq_t                           head_nxt;
 
   // range writes
-  vec_t                                                  alloc_range;
-  vec_t                                                  bval_range;
-  vec_t                                                  pass_range;
-  wait_e                                                 alloc_wait;
+  vec_t                           alloc_range;
+  vec_t                           bval_range;
+  vec_t                           pass_range;
+  wait_e                          alloc_wait;
 
   // head engine
-  vec_t                                                  pass_vec;
-  vec_t                                                  ready_vec;
-  vec_t                                                  count_vec;
-  logic     [    GROUP_W-1:0]                            look_group;
-  logic     [    GROUP_W-1:0]                            look_next;
-  logic     [       LOOK-1:0]                            look_pass;
-  logic     [       LOOK-1:0]                            look_ready;
-  logic     [       LOOK-1:0]                            look_count;
-  logic     [     LOOK_W-1:0]                            lead;
-  logic                                                  head_fire;
-  idx_t                                                  head_fire_idx;
-  logic                                                  head_counts;
+  vec_t                           pass_vec;
+  vec_t                           ready_vec;
+  vec_t                           count_vec;
+  logic         [    GROUP_W-1:0] look_group;
+  logic         [    GROUP_W-1:0] look_next;
+  logic         [       LOOK-1:0] look_pass;
+  logic         [       LOOK-1:0] look_ready;
+  logic         [       LOOK-1:0] look_count;
+  logic         [     LOOK_W-1:0] lead;
+  logic                           head_fire;
+  idx_t                           head_fire_idx;
+  logic                           head_counts;
 
   // out-of-order candidates
-  vec_t     [NUM_CLASSES-1:0]                            class_match;
-  vec_t                                                  at_class_head;
-  vec_t                                                  ooo_req;
-  logic                                                  cand_valid;
-  idx_t                                                  cand_idx;
-  logic                                                  cand_fire;
-  logic                                                  cand_take;
+  vec_t         [NUM_CLASSES-1:0] class_match;
+  vec_t                           at_class_head;
+  vec_t                           ooo_req;
+  logic                           cand_valid;
+  idx_t                           cand_idx;
+  logic                           cand_fire;
+  logic                           cand_take;
 
   // the one message of the cycle
-  logic                                                  fire;
-  idx_t                                                  fire_idx;
-  logic                                                  fire_counts;
+  logic                           fire;
+  idx_t                           fire_idx;
+  logic                           fire_counts;
 
   // releases
-  logic     [ NUM_SLICES-1:0]                            rel_grant;
+  logic         [ NUM_SLICES-1:0] rel_grant;
 
   // class heads
-  vec_t                                                  pending;
-  vec_t                                                  upper;
-  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0]            upper_any_nxt;
-  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0]            lower_any_nxt;
-  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0][SUB_W-1:0] upper_first_nxt;
-  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0][SUB_W-1:0] lower_first_nxt;
-  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0]            upper_any_r;
-  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0]            lower_any_r;
-  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0][SUB_W-1:0] upper_first_r;
-  logic     [NUM_CLASSES-1:0][NUM_GROUPS-1:0][SUB_W-1:0] lower_first_r;
-  seq_t                                                  snap_head_r;
-  seq_t                                                  snap_tail_r;
-  seq_t     [NUM_CLASSES-1:0]                            class_head_nxt;
-  seq_t     [NUM_CLASSES-1:0]                            class_head_r;
+  vec_t                           pending;
+  vec_t                           upper;
+  group_vec_t   [NUM_CLASSES-1:0] upper_any_nxt;
+  group_vec_t   [NUM_CLASSES-1:0] lower_any_nxt;
+  group_first_t [NUM_CLASSES-1:0] upper_first_nxt;
+  group_first_t [NUM_CLASSES-1:0] lower_first_nxt;
+  group_vec_t   [NUM_CLASSES-1:0] upper_any_r;
+  group_vec_t   [NUM_CLASSES-1:0] lower_any_r;
+  group_first_t [NUM_CLASSES-1:0] upper_first_r;
+  group_first_t [NUM_CLASSES-1:0] lower_first_r;
+  seq_t                           snap_head_r;
+  seq_t                           snap_tail_r;
+  seq_t         [NUM_CLASSES-1:0] class_head_nxt;
+  seq_t         [NUM_CLASSES-1:0] class_head_r;
 
   function automatic vec_t range_mask(idx_t first, logic [BURST_LINES_W-1:0] count);
     idx_t last_excl;
