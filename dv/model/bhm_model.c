@@ -1,0 +1,1145 @@
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "../../sw/bhm_regs.h"
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define NUM_PORTS 4
+#define NUM_SLICES 4
+#define NUM_AGENTS 8
+#define LINE_BYTES 64
+#define NUM_WINDOWS 16
+#define NUM_VERSIONS 64
+#define MAX_IDS 256
+#define ORDER_REACH 1024
+#define MAX_ERRORS_SHOWN 20
+
+enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3 };
+enum { BURST_FIXED = 0, BURST_INCR = 1, BURST_WRAP = 2 };
+enum { WIN_COHERENT = 0, WIN_NONSNOOP = 1, WIN_BLOCKED = 2, WIN_NONE = 3 };
+enum { ORD_STRICT = 0, ORD_RO = 1, ORD_RO_IDO = 2 };
+enum { SNP_SR = 0, SNP_SRI = 1, SNP_SI = 2 };
+enum { CRESP_MISS = 0, CRESP_CLEAN = 1, CRESP_MODIFIED = 2 };
+enum { ST_I = 0, ST_S = 1, ST_E = 2, ST_M = 3 };
+enum { ACC_DONE = 0, ACC_NEED_READ = 1, ACC_NEED_INV = 2, ACC_BUSY = 3 };
+enum { OP_LOAD = 0, OP_STORE = 1, OP_EVICT = 2 };
+
+typedef struct {
+  uint64_t start;
+  uint32_t landed;
+  uint8_t data[LINE_BYTES];
+  uint64_t poison;
+} version_t;
+
+typedef struct line {
+  uint64_t addr;
+  struct line *next;
+  uint8_t mem[LINE_BYTES];
+  uint64_t mem_poison;
+  uint8_t val[LINE_BYTES];
+  uint64_t val_poison;
+  uint8_t state[NUM_AGENTS];
+  int bridge_holds;
+  int bridge_reader;
+  int isnp_pending;
+  int isnp_kind;
+  int regained;
+  int reader_again;
+  uint32_t landed;
+  version_t ver[NUM_VERSIONS];
+  int nver;
+  int *writes;
+  int nwrites;
+  int capwrites;
+  uint64_t mem_writes;
+} line_t;
+
+typedef struct {
+  int port;
+  int burst;
+  uint32_t idx;
+  uint64_t line;
+  uint64_t strb;
+  uint8_t data[LINE_BYTES];
+  int poison;
+  int cls;
+  int follow_all;
+  int follow_cls;
+  int lands;
+  int landed;
+  uint64_t t_land;
+  uint32_t land_ord;
+  int visible_due;
+  uint64_t t_due;
+} wline_t;
+
+typedef struct {
+  int slot;
+  uint64_t lanes;
+  uint64_t first;
+} beat_t;
+
+typedef struct {
+  int port;
+  int id;
+  int write;
+  uint64_t addr;
+  int len;
+  int size;
+  int kind;
+  int lock;
+  uint32_t user;
+  int exp_resp;
+  int port_err;
+  int wlast_fault;
+  int snoop;
+  int mode;
+  int ido;
+  int cls;
+  int follow_all;
+  int follow_cls;
+  int nslots;
+  uint64_t slot_line[64 * 4 + 1];
+  int first_wl;
+  beat_t *beats;
+  int nbeats;
+  int beat_next;
+  uint64_t t_issue;
+  int done;
+  uint32_t widx;
+  /* read collection of the current group */
+  int group_slot;
+  int group_first_beat;
+  uint64_t group_t;
+  uint8_t group_data[LINE_BYTES];
+  uint64_t group_mask;
+  int group_resp[256];
+  int group_ruser[256];
+  uint64_t group_lanes[256];
+  int group_n;
+} burst_t;
+
+typedef struct {
+  int enable;
+  int kind;
+  int ns_honour;
+  uint64_t base;
+  uint64_t limit;
+} window_t;
+
+static line_t **line_hash;
+#define HASH_SIZE (1u << 16)
+
+static wline_t *wl;
+static int nwl, capwl;
+static burst_t **bursts;
+static int nbursts, capbursts;
+
+/* per port, per id queues of outstanding burst handles */
+typedef struct {
+  int *h;
+  int n, cap, head;
+} queue_t;
+static queue_t wq[NUM_PORTS][MAX_IDS], rq[NUM_PORTS][MAX_IDS];
+static queue_t wdata_q[NUM_PORTS];
+static int *port_wl[NUM_PORTS];
+static int port_nwl[NUM_PORTS], port_capwl[NUM_PORTS];
+
+static window_t windows[NUM_WINDOWS];
+
+/* W beats that arrived ahead of their AW */
+typedef struct {
+  uint8_t data[LINE_BYTES];
+  uint64_t strb;
+  int last;
+} early_t;
+static early_t early[NUM_PORTS][1024];
+static int nearly[NUM_PORTS];
+
+static void w_beat(int port, const uint8_t *bytes, uint64_t strb, int last);
+static void drain_early(int port);
+
+static int ord_mode[NUM_PORTS];
+static int poison_fatal;
+static uint64_t now;
+static int errors;
+static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
+
+static uint64_t count_mem_writes, count_lands, count_refresh, count_reads_checked,
+    count_agent_obs, count_osnp[3], count_cresp[3], count_isnp;
+
+static void fail(const char *fmt, ...) {
+  va_list ap;
+  errors++;
+  if (errors > MAX_ERRORS_SHOWN) return;
+  fprintf(stdout, "MODEL ERROR @%llu: ", (unsigned long long)now);
+  va_start(ap, fmt);
+  vfprintf(stdout, fmt, ap);
+  va_end(ap);
+  fprintf(stdout, "\n");
+  fflush(stdout);
+}
+
+static uint64_t rnd64(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return rng_state;
+}
+
+static uint64_t mix(uint64_t x) {
+  x ^= x >> 33;
+  x *= 0xff51afd7ed558ccdull;
+  x ^= x >> 33;
+  x *= 0xc4ceb9fe1a85ec53ull;
+  x ^= x >> 33;
+  return x;
+}
+
+static void q_push(queue_t *q, int v) {
+  if (q->n == q->cap) {
+    int ncap = q->cap ? q->cap * 2 : 16;
+    int *nh = (int *)malloc(sizeof(int) * ncap);
+    for (int i = 0; i < q->n; i++) nh[i] = q->h[(q->head + i) % (q->cap ? q->cap : 1)];
+    free(q->h);
+    q->h = nh;
+    q->cap = ncap;
+    q->head = 0;
+  }
+  q->h[(q->head + q->n) % q->cap] = v;
+  q->n++;
+}
+
+static int q_front(queue_t *q) { return q->n ? q->h[q->head] : -1; }
+
+static void q_pop(queue_t *q) {
+  if (!q->n) return;
+  q->head = (q->head + 1) % q->cap;
+  q->n--;
+}
+
+static int slice_of(uint64_t line) {
+  int fold = 0;
+  for (int i = 0; i < 16; i++) fold ^= (int)((line >> (2 * i)) & 3);
+  return fold;
+}
+
+static int class_of(uint32_t req_id) {
+  int fold = 0;
+  for (int i = 0; i < 16; i++)
+    if (req_id >> i & 1) fold ^= 1 << (i % 3);
+  return fold;
+}
+
+static line_t *get_line(uint64_t addr) {
+  uint32_t h = (uint32_t)(mix(addr) & (HASH_SIZE - 1));
+  for (line_t *l = line_hash[h]; l; l = l->next)
+    if (l->addr == addr) return l;
+  line_t *l = (line_t *)calloc(1, sizeof(line_t));
+  l->addr = addr;
+  for (int b = 0; b < LINE_BYTES; b++) l->mem[b] = (uint8_t)mix(addr * LINE_BYTES + b);
+  memcpy(l->val, l->mem, LINE_BYTES);
+  l->ver[0].start = 0;
+  l->ver[0].landed = 0;
+  memcpy(l->ver[0].data, l->val, LINE_BYTES);
+  l->nver = 1;
+  l->next = line_hash[h];
+  line_hash[h] = l;
+  return l;
+}
+
+static void add_version(line_t *l) {
+  version_t *v = &l->ver[l->nver % NUM_VERSIONS];
+  v->start = now;
+  v->landed = l->landed;
+  memcpy(v->data, l->val, LINE_BYTES);
+  v->poison = l->val_poison;
+  l->nver++;
+}
+
+static int window_of(uint64_t byte_addr, int *ns_honour) {
+  uint64_t page = byte_addr >> 12;
+  for (int i = 0; i < NUM_WINDOWS; i++) {
+    window_t *w = &windows[i];
+    if (w->enable && page >= w->base && page <= w->limit) {
+      if (ns_honour) *ns_honour = w->ns_honour;
+      return w->kind;
+    }
+  }
+  return WIN_NONE;
+}
+
+static int line_is_coherent(uint64_t line) {
+  return window_of(line * LINE_BYTES, NULL) == WIN_COHERENT;
+}
+
+static void set_follow(int mode, int ro, int ido, int is_read, int *all, int *cls) {
+  *all = 0;
+  *cls = 0;
+  if (mode == ORD_STRICT) {
+    *all = 1;
+  } else if (mode == ORD_RO) {
+    *all = is_read ? 1 : !ro;
+  } else {
+    if (!is_read && ro)
+      ;
+    else if (ido)
+      *cls = 1;
+    else
+      *all = 1;
+  }
+}
+
+/* beat addresses of an AXI burst */
+static uint64_t beat_addr(uint64_t addr, int size, int len, int kind, int beat) {
+  uint64_t bytes = 1ull << size;
+  uint64_t aligned = addr & ~(bytes - 1);
+  if (kind == BURST_FIXED) return addr;
+  if (beat == 0) return addr;
+  if (kind == BURST_INCR) return aligned + (uint64_t)beat * bytes;
+  uint64_t total = bytes * (uint64_t)(len + 1);
+  uint64_t lower = addr & ~(total - 1);
+  uint64_t a = aligned + (uint64_t)beat * bytes;
+  if (a >= lower + total) a -= total;
+  return a;
+}
+
+static uint64_t beat_lanes(uint64_t a, int size) {
+  uint64_t bytes = 1ull << size;
+  uint64_t aligned = a & ~(bytes - 1);
+  uint64_t lanes = 0;
+  for (uint64_t x = a; x < aligned + bytes; x++) lanes |= 1ull << (x % LINE_BYTES);
+  return lanes;
+}
+
+static burst_t *new_burst(int port, int id, int write, uint64_t addr, int len, int size,
+                          int kind, int lock, uint32_t user) {
+  burst_t *b = (burst_t *)calloc(1, sizeof(burst_t));
+  b->port = port;
+  b->id = id;
+  b->write = write;
+  b->addr = addr;
+  b->len = len;
+  b->size = size;
+  b->kind = kind;
+  b->lock = lock;
+  b->user = user;
+  b->t_issue = now;
+  b->nbeats = len + 1;
+  b->beats = (beat_t *)calloc(b->nbeats, sizeof(beat_t));
+  b->group_slot = -1;
+  int ns_honour = 0;
+  int win = window_of(addr, &ns_honour);
+  int ns = (user >> 18) & 1;
+  int poison = (user >> 19) & 1;
+  b->ido = (user >> 17) & 1;
+  int ro = (user >> 16) & 1;
+  b->cls = class_of(user & 0xffff);
+  b->mode = ord_mode[port];
+  set_follow(b->mode, ro, b->ido, !write, &b->follow_all, &b->follow_cls);
+  uint64_t last_byte;
+  if (kind == BURST_INCR) {
+    uint64_t bytes = 1ull << size;
+    last_byte = (addr & ~(bytes - 1)) + bytes * (uint64_t)(len + 1) - 1;
+  } else {
+    last_byte = addr;
+  }
+  int beats = len + 1;
+  int illegal = kind == 3 || size > 6 ||
+                (kind == BURST_WRAP && ((beats != 2 && beats != 4 && beats != 8 && beats != 16) ||
+                                        (addr & ((1ull << size) - 1)) != 0)) ||
+                (kind == BURST_FIXED && beats > 16);
+  b->exp_resp = RESP_OKAY;
+  if (illegal)
+    b->exp_resp = RESP_SLVERR;
+  else if (kind == BURST_INCR && (addr >> 12) != (last_byte >> 12))
+    b->exp_resp = RESP_SLVERR;
+  else if (win == WIN_NONE || win == WIN_BLOCKED)
+    b->exp_resp = RESP_DECERR;
+  else if (win == WIN_COHERENT && (kind == BURST_FIXED || lock))
+    b->exp_resp = RESP_SLVERR;
+  b->port_err = b->exp_resp != RESP_OKAY;
+  if (!b->port_err && write && poison) b->exp_resp = RESP_SLVERR;
+  b->snoop = win == WIN_COHERENT && !(ns_honour && ns);
+  for (int i = 0; i < b->nbeats; i++) {
+    uint64_t a = beat_addr(addr, size, len, kind, i);
+    uint64_t line = a / LINE_BYTES;
+    int slot = -1;
+    if (b->nslots && b->slot_line[b->nslots - 1] == line && kind != BURST_FIXED) slot = b->nslots - 1;
+    if (kind == BURST_FIXED && b->nslots) slot = 0;
+    for (int s = 0; slot < 0 && s < b->nslots; s++)
+      if (b->slot_line[s] == line) slot = s;
+    if (slot < 0) {
+      slot = b->nslots++;
+      b->slot_line[slot] = line;
+    }
+    b->beats[i].slot = slot;
+    b->beats[i].lanes = beat_lanes(a, size);
+    b->beats[i].first = a;
+  }
+  if (nbursts == capbursts) {
+    capbursts = capbursts ? capbursts * 2 : 1024;
+    bursts = (burst_t **)realloc(bursts, sizeof(burst_t *) * capbursts);
+  }
+  bursts[nbursts++] = b;
+  return b;
+}
+
+/* configuration */
+
+void m_init(int seed) {
+  if (!line_hash) line_hash = (line_t **)calloc(HASH_SIZE, sizeof(line_t *));
+  rng_state = mix((uint64_t)seed + 1) | 1;
+  for (int p = 0; p < NUM_PORTS; p++) ord_mode[p] = ORD_STRICT;
+}
+
+void m_set_time(long long t) { now = (uint64_t)t; }
+
+void m_set_window(int idx, int enable, int kind, int ns_honour, long long base, long long limit) {
+  windows[idx].enable = enable;
+  windows[idx].kind = kind;
+  windows[idx].ns_honour = ns_honour;
+  windows[idx].base = (uint64_t)base;
+  windows[idx].limit = (uint64_t)limit;
+}
+
+void m_set_mode(int port, int mode) { ord_mode[port] = mode; }
+
+void m_set_policy(int fatal) { poison_fatal = fatal; }
+
+int m_errors(void) { return errors; }
+
+int m_slice_of(long long line) { return slice_of((uint64_t)line); }
+
+int m_window_of(long long addr) { return window_of((uint64_t)addr, NULL); }
+
+/* reset of the whole system: every outstanding transaction is abandoned */
+void m_reset(void) {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    for (int i = 0; i < MAX_IDS; i++) {
+      while (wq[p][i].n) {
+        bursts[q_front(&wq[p][i])]->done = 2;
+        q_pop(&wq[p][i]);
+      }
+      while (rq[p][i].n) {
+        bursts[q_front(&rq[p][i])]->done = 2;
+        q_pop(&rq[p][i]);
+      }
+    }
+    while (wdata_q[p].n) q_pop(&wdata_q[p]);
+    nearly[p] = 0;
+  }
+  /* unlanded writes may or may not have reached memory */
+  for (int i = 0; i < nwl; i++)
+    if (!wl[i].landed) wl[i].lands = -1;
+  for (uint32_t h = 0; h < HASH_SIZE; h++)
+    for (line_t *l = line_hash[h]; l; l = l->next) {
+      for (int a = 0; a < NUM_AGENTS; a++) {
+        if (l->state[a] == ST_M) {
+          memcpy(l->mem, l->val, LINE_BYTES);
+          l->mem_poison = l->val_poison;
+        }
+        l->state[a] = ST_I;
+      }
+      memcpy(l->val, l->mem, LINE_BYTES);
+      l->val_poison = l->mem_poison;
+      l->bridge_holds = l->bridge_reader = l->isnp_pending = l->regained = l->reader_again = 0;
+      add_version(l);
+    }
+}
+
+/* device requests, called at the handshakes */
+
+int m_aw(int port, int id, long long addr, int len, int size, int kind, int lock, int user) {
+  burst_t *b = new_burst(port, id, 1, (uint64_t)addr, len, size, kind, lock, (uint32_t)user);
+  int h = nbursts - 1;
+  int poison = (user >> 19) & 1;
+  int ro = (user >> 16) & 1;
+  b->first_wl = nwl;
+  for (int s = 0; s < b->nslots; s++) {
+    if (nwl == capwl) {
+      capwl = capwl ? capwl * 2 : 4096;
+      wl = (wline_t *)realloc(wl, sizeof(wline_t) * capwl);
+    }
+    wline_t *w = &wl[nwl];
+    memset(w, 0, sizeof(*w));
+    w->port = port;
+    w->burst = h;
+    w->line = b->slot_line[s];
+    w->poison = poison;
+    w->cls = b->cls;
+    set_follow(b->mode, ro, b->ido, 0, &w->follow_all, &w->follow_cls);
+    w->lands = !b->port_err && !(poison && poison_fatal);
+    if (port_nwl[port] == port_capwl[port]) {
+      port_capwl[port] = port_capwl[port] ? port_capwl[port] * 2 : 4096;
+      port_wl[port] = (int *)realloc(port_wl[port], sizeof(int) * port_capwl[port]);
+    }
+    w->idx = port_nwl[port];
+    port_wl[port][port_nwl[port]++] = nwl;
+    line_t *l = get_line(w->line);
+    if (l->nwrites == l->capwrites) {
+      l->capwrites = l->capwrites ? l->capwrites * 2 : 8;
+      l->writes = (int *)realloc(l->writes, sizeof(int) * l->capwrites);
+    }
+    l->writes[l->nwrites++] = nwl;
+    nwl++;
+  }
+  q_push(&wq[port][id], h);
+  q_push(&wdata_q[port], h);
+  drain_early(port);
+  return h;
+}
+
+/* pick write data that differs from the line's current value and from every pending write */
+void m_gen_beat(long long addr, int size, svBitVecVal *data) {
+  uint64_t a = (uint64_t)addr;
+  uint64_t lanes = beat_lanes(a, size);
+  line_t *l = get_line(a / LINE_BYTES);
+  uint8_t bytes[LINE_BYTES];
+  for (int b = 0; b < LINE_BYTES; b++) {
+    uint8_t v = (uint8_t)rnd64();
+    if (lanes >> b & 1) {
+      for (int tries = 0; tries < 256; tries++) {
+        int clash = v == l->val[b];
+        for (int k = l->nwrites - 1; !clash && k >= 0 && k >= l->nwrites - 64; k--) {
+          wline_t *w = &wl[l->writes[k]];
+          if (!w->landed && (w->strb >> b & 1) && w->data[b] == v) clash = 1;
+        }
+        if (!clash) break;
+        v++;
+      }
+    }
+    bytes[b] = v;
+  }
+  for (int i = 0; i < 16; i++)
+    data[i] = (uint32_t)bytes[4 * i] | (uint32_t)bytes[4 * i + 1] << 8 |
+              (uint32_t)bytes[4 * i + 2] << 16 | (uint32_t)bytes[4 * i + 3] << 24;
+}
+
+/* the burst's WLAST is misplaced on purpose: it is aborted and no line of it lands */
+void m_wlast_fault(int h) {
+  burst_t *b = bursts[h];
+  b->wlast_fault = 1;
+  if (b->port_err) return;
+  b->exp_resp = RESP_SLVERR;
+  for (int s = 0; s < b->nslots; s++) wl[b->first_wl + s].lands = 0;
+}
+
+static uint8_t byte_of(const svBitVecVal *v, int b) { return (uint8_t)(v[b / 4] >> (8 * (b % 4))); }
+
+
+void m_w_beat(int port, const svBitVecVal *data, long long strb, int last) {
+  uint8_t bytes[LINE_BYTES];
+  for (int i = 0; i < LINE_BYTES; i++) bytes[i] = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
+  if (q_front(&wdata_q[port]) < 0 || nearly[port]) {
+    if (nearly[port] == 1024) {
+      fail("port %d: more than 1024 W beats ahead of their AW", port);
+      return;
+    }
+    early_t *e = &early[port][nearly[port]++];
+    memcpy(e->data, bytes, LINE_BYTES);
+    e->strb = (uint64_t)strb;
+    e->last = last;
+    return;
+  }
+  w_beat(port, bytes, (uint64_t)strb, last);
+}
+
+static void drain_early(int port) {
+  int used = 0;
+  while (used < nearly[port] && q_front(&wdata_q[port]) >= 0) {
+    early_t *e = &early[port][used++];
+    w_beat(port, e->data, e->strb, e->last);
+  }
+  memmove(early[port], early[port] + used, sizeof(early_t) * (nearly[port] - used));
+  nearly[port] -= used;
+}
+
+static void w_beat(int port, const uint8_t *bytes, uint64_t strb_in, int last) {
+  long long strb = (long long)strb_in;
+  int h = q_front(&wdata_q[port]);
+  burst_t *b = bursts[h];
+  beat_t *bt = &b->beats[b->beat_next];
+  if (last != (b->beat_next == b->len) && !b->wlast_fault)
+    fail("port %d id %d: testbench WLAST placement differs from AWLEN (beat %d)", port, b->id,
+         b->beat_next);
+  wline_t *w = &wl[b->first_wl + bt->slot];
+  uint64_t m = bt->lanes & (uint64_t)strb;
+  for (int i = 0; i < LINE_BYTES; i++)
+    if (m >> i & 1) w->data[i] = bytes[i];
+  w->strb |= m;
+  b->beat_next++;
+  if (b->beat_next == b->nbeats) q_pop(&wdata_q[port]);
+}
+
+int m_ar(int port, int id, long long addr, int len, int size, int kind, int lock, int user) {
+  burst_t *b = new_burst(port, id, 0, (uint64_t)addr, len, size, kind, lock, (uint32_t)user);
+  b->widx = port_nwl[port];
+  int h = nbursts - 1;
+  q_push(&rq[port][id], h);
+  return h;
+}
+
+/* writes that a device write or read must follow, closed over the port's order */
+typedef void (*visit_fn)(wline_t *w, void *ctx);
+
+static void walk_required(int port, uint32_t below, int all, int cls_bit, int cls, visit_fn fn,
+                          void *ctx) {
+  int req_all = all;
+  uint8_t req_cls = cls_bit ? (uint8_t)(1u << cls) : 0;
+  if (!req_all && !req_cls) return;
+  for (int64_t i = (int64_t)below - 1; i >= 0 && i >= (int64_t)below - ORDER_REACH; i--) {
+    wline_t *w = &wl[port_wl[port][i]];
+    if (!(req_all || (req_cls >> w->cls & 1))) continue;
+    if (w->follow_all) req_all = 1;
+    if (w->follow_cls) req_cls |= (uint8_t)(1u << w->cls);
+    fn(w, ctx);
+  }
+}
+
+static void mark_due(wline_t *w, void *ctx) {
+  (void)ctx;
+  if (w->lands == 1 && !w->visible_due) {
+    w->visible_due = 1;
+    w->t_due = now;
+  }
+}
+
+/* a line observed by an agent must hold every write that has to be visible by now */
+static void check_fresh(line_t *l, const char *who) {
+  for (int k = 0; k < l->nwrites; k++) {
+    wline_t *w = &wl[l->writes[k]];
+    if (w->visible_due && !w->landed) {
+      fail("%s observed line 0x%llx without port %d write #%u, which had to be visible since "
+           "cycle %llu because a later write of its port landed",
+           who, (unsigned long long)l->addr, w->port, w->idx, (unsigned long long)w->t_due);
+      w->visible_due = 0;
+    }
+  }
+}
+
+/* home node */
+
+void m_mem_read(int slice, long long line, svBitVecVal *data, long long *poison) {
+  line_t *l = get_line((uint64_t)line);
+  if (slice_of((uint64_t)line) != slice)
+    fail("memory read of line 0x%llx on slice %d, its slice is %d", line, slice,
+         slice_of((uint64_t)line));
+  for (int i = 0; i < 16; i++)
+    data[i] = (uint32_t)l->mem[4 * i] | (uint32_t)l->mem[4 * i + 1] << 8 |
+              (uint32_t)l->mem[4 * i + 2] << 16 | (uint32_t)l->mem[4 * i + 3] << 24;
+  *poison = (long long)l->mem_poison;
+}
+
+static int write_may_land(wline_t *w) {
+  if (w->lands != 1 || w->landed) return 0;
+  burst_t *b = bursts[w->burst];
+  if (b->beat_next < b->nbeats) {
+    /* every beat of this line must be in */
+    for (int i = b->beat_next; i < b->nbeats; i++)
+      if (&wl[b->first_wl + b->beats[i].slot] == w) return 0;
+  }
+  line_t *l = get_line(w->line);
+  for (int k = 0; k < l->nwrites; k++) {
+    wline_t *u = &wl[l->writes[k]];
+    if (u == w) break;
+    if (u->port != w->port || u->landed || u->lands != 1 || u->burst == w->burst) continue;
+    if (w->follow_all || (w->follow_cls && u->cls == w->cls)) return 0;
+  }
+  return 1;
+}
+
+void m_mem_write(int slice, long long line, const svBitVecVal *data, long long strb_in,
+                 long long poison_in) {
+  uint64_t strb = (uint64_t)strb_in, poison = (uint64_t)poison_in;
+  line_t *l = get_line((uint64_t)line);
+  count_mem_writes++;
+  l->mem_writes++;
+  if (slice_of((uint64_t)line) != slice)
+    fail("memory write of line 0x%llx on slice %d, its slice is %d", line, slice,
+         slice_of((uint64_t)line));
+  int coherent = line_is_coherent((uint64_t)line);
+  wline_t *match = NULL;
+  for (int k = 0; k < l->nwrites && !match; k++) {
+    wline_t *w = &wl[l->writes[k]];
+    if (!write_may_land(w)) continue;
+    if ((w->strb & ~strb) != 0) continue;
+    int ok = 1;
+    for (int b = 0; b < LINE_BYTES && ok; b++) {
+      if (!(strb >> b & 1)) continue;
+      int pb = (int)(poison >> b & 1);
+      if (w->strb >> b & 1)
+        ok = byte_of(data, b) == w->data[b] && pb == w->poison;
+      else
+        ok = byte_of(data, b) == l->val[b] && pb == (int)(l->val_poison >> b & 1);
+    }
+    if (ok) match = w;
+  }
+  int refresh = 1;
+  if (!match)
+    for (int b = 0; b < LINE_BYTES && refresh; b++)
+      if (strb >> b & 1)
+        refresh = byte_of(data, b) == l->val[b] &&
+                  (poison >> b & 1) == (l->val_poison >> b & 1);
+  if (coherent) {
+    for (int a = 0; a < NUM_AGENTS; a++) {
+      if (l->state[a] == ST_M || l->state[a] == ST_E)
+        fail("memory write of line 0x%llx while agent %d holds it %s", line, a,
+             l->state[a] == ST_M ? "modified" : "exclusive");
+      else if (l->state[a] == ST_S && match)
+        fail("device write lands on line 0x%llx while agent %d holds a shared copy", line, a);
+    }
+  }
+  if (!match && !refresh) {
+    int k;
+    for (k = 0; k < LINE_BYTES; k++)
+      if (strb >> k & 1 && byte_of(data, k) != l->val[k]) break;
+    fail("memory write of line 0x%llx (strobes %016llx) matches no accepted device write and is "
+         "not the line's current value (first differing byte %d: written %02x, current %02x)",
+         line, (unsigned long long)strb, k, k < 64 ? byte_of(data, k) : 0,
+         k < 64 ? l->val[k] : 0);
+  }
+  for (int b = 0; b < LINE_BYTES; b++)
+    if (strb >> b & 1) {
+      l->mem[b] = byte_of(data, b);
+      l->mem_poison = (l->mem_poison & ~(1ull << b)) | ((poison >> b & 1) << b);
+    }
+  if (match) {
+    for (int b = 0; b < LINE_BYTES; b++)
+      if (match->strb >> b & 1) {
+        l->val[b] = match->data[b];
+        l->val_poison = (l->val_poison & ~(1ull << b)) | ((uint64_t)match->poison << b);
+      }
+    match->landed = 1;
+    match->t_land = now;
+    match->land_ord = l->landed++;
+    add_version(l);
+    count_lands++;
+    walk_required(match->port, wl[bursts[match->burst]->first_wl].idx, match->follow_all,
+                  match->follow_cls, match->cls, mark_due, NULL);
+  } else if (refresh) {
+    count_refresh++;
+  } else {
+    memcpy(l->val, l->mem, LINE_BYTES);
+    l->val_poison = l->mem_poison;
+    add_version(l);
+  }
+  if (coherent || window_of((uint64_t)line * LINE_BYTES, NULL) == WIN_NONSNOOP) {
+    if (memcmp(l->mem, l->val, LINE_BYTES) != 0 || l->mem_poison != l->val_poison) {
+      int k;
+      for (k = 0; k < LINE_BYTES; k++)
+        if (l->mem[k] != l->val[k]) break;
+      fail("after a memory write line 0x%llx differs from its coherent value at byte %d "
+           "(memory %02x, expected %02x): a held CPU line was not merged or written back",
+           line, k, k < 64 ? l->mem[k] : 0, k < 64 ? l->val[k] : 0);
+      memcpy(l->mem, l->val, LINE_BYTES);
+      l->mem_poison = l->val_poison;
+    }
+  }
+}
+
+long long m_line_writes(long long line) { return (long long)get_line((uint64_t)line)->mem_writes; }
+
+/* responses at the root ports */
+
+void m_b(int port, int id, int resp) {
+  int h = q_front(&wq[port][id]);
+  if (h < 0) {
+    fail("port %d: B with id %d but no write burst outstanding with that id", port, id);
+    return;
+  }
+  q_pop(&wq[port][id]);
+  burst_t *b = bursts[h];
+  b->done = 1;
+  if (resp != b->exp_resp)
+    fail("port %d id %d: B %d, expected %d (addr 0x%llx len %d size %d burst %d user %05x)", port,
+         id, resp, b->exp_resp, (unsigned long long)b->addr, b->len, b->size, b->kind, b->user);
+  if (b->beat_next < b->nbeats)
+    fail("port %d id %d: B before the last W beat", port, id);
+  for (int s = 0; s < b->nslots; s++) {
+    wline_t *w = &wl[b->first_wl + s];
+    if (w->lands == 1 && !w->landed && w->strb)
+      fail("port %d id %d: B before line 0x%llx of the burst reached memory", port, id,
+           (unsigned long long)w->line);
+  }
+}
+
+typedef struct {
+  uint64_t line;
+  uint32_t need;
+  int missing;
+  wline_t *miss_w;
+} read_ctx_t;
+
+static void read_need(wline_t *w, void *ctx) {
+  read_ctx_t *c = (read_ctx_t *)ctx;
+  if (w->line != c->line || w->lands != 1) return;
+  if (!w->landed) {
+    c->missing = 1;
+    c->miss_w = w;
+  } else if (w->land_ord + 1 > c->need) {
+    c->need = w->land_ord + 1;
+  }
+}
+
+static void check_group(burst_t *b) {
+  if (b->group_slot < 0 || b->group_n == 0) return;
+  uint64_t line = b->slot_line[b->group_slot];
+  line_t *l = get_line(line);
+  int exp_resp = b->exp_resp;
+  count_reads_checked++;
+  if (exp_resp != RESP_OKAY) {
+    for (int i = 0; i < b->group_n; i++)
+      if (b->group_resp[i] != exp_resp || b->group_ruser[i] != 0)
+        fail("port %d id %d: R beat %d resp %d ruser %d, expected resp %d ruser 0 (addr 0x%llx)",
+             b->port, b->id, b->group_first_beat + i, b->group_resp[i], b->group_ruser[i],
+             exp_resp, (unsigned long long)b->addr);
+    for (int x = 0; x < LINE_BYTES; x++)
+      if (b->group_mask >> x & 1 && b->group_data[x] != 0) {
+        fail("port %d id %d: failed read line 0x%llx returns nonzero data", b->port, b->id,
+             (unsigned long long)line);
+        break;
+      }
+    b->group_n = 0;
+    return;
+  }
+  read_ctx_t c = {line, 0, 0, NULL};
+  walk_required(b->port, b->widx, b->follow_all, b->follow_cls, b->cls, read_need, &c);
+  for (int k = 0; k < l->nwrites; k++) {
+    wline_t *w = &wl[l->writes[k]];
+    if (w->visible_due && w->t_due <= b->t_issue && w->lands == 1) {
+      if (!w->landed) {
+        c.missing = 1;
+        c.miss_w = w;
+      } else if (w->land_ord + 1 > c.need)
+        c.need = w->land_ord + 1;
+    }
+  }
+  if (c.missing) {
+    fail("port %d id %d: read of line 0x%llx returned before port %d write #%u that it must "
+         "follow reached memory",
+         b->port, b->id, (unsigned long long)line, c.miss_w->port, c.miss_w->idx);
+    b->group_n = 0;
+    return;
+  }
+  int first = l->nver > NUM_VERSIONS ? l->nver - NUM_VERSIONS : 0;
+  int found = -1;
+  for (int i = l->nver - 1; i >= first && found < 0; i--) {
+    version_t *v = &l->ver[i % NUM_VERSIONS];
+    uint64_t end = i == l->nver - 1 ? UINT64_MAX : l->ver[(i + 1) % NUM_VERSIONS].start;
+    if (v->start > b->group_t) continue;
+    if (end < b->t_issue && i != first) break;
+    if (v->landed < c.need) break;
+    int ok = 1;
+    for (int x = 0; x < LINE_BYTES && ok; x++)
+      if (b->group_mask >> x & 1) ok = b->group_data[x] == v->data[x];
+    if (!ok) continue;
+    for (int j = 0; j < b->group_n && ok; j++) {
+      int p = (v->poison & b->group_lanes[j]) != 0;
+      int er = p && poison_fatal ? RESP_SLVERR : RESP_OKAY;
+      if (b->group_resp[j] != er || b->group_ruser[j] != (p && !poison_fatal)) ok = 0;
+    }
+    if (ok) found = i;
+  }
+  if (found < 0) {
+    version_t *v = &l->ver[(l->nver - 1) % NUM_VERSIONS];
+    int x;
+    for (x = 0; x < LINE_BYTES; x++)
+      if (b->group_mask >> x & 1 && b->group_data[x] != v->data[x]) break;
+    fail("port %d id %d: read of line 0x%llx (AR at %llu, data at %llu) matches no value the "
+         "line held in that interval; first byte differing from the current value: %d (read %02x, "
+         "current %02x), resp %d ruser %d",
+         b->port, b->id, (unsigned long long)line, (unsigned long long)b->t_issue,
+         (unsigned long long)b->group_t, x, x < 64 ? b->group_data[x] : 0,
+         x < 64 ? v->data[x] : 0, b->group_resp[0], b->group_ruser[0]);
+  }
+  b->group_n = 0;
+}
+
+void m_r_beat(int port, int id, const svBitVecVal *data, int resp, int ruser, int last) {
+  int h = q_front(&rq[port][id]);
+  if (h < 0) {
+    fail("port %d: R with id %d but no read burst outstanding with that id", port, id);
+    return;
+  }
+  burst_t *b = bursts[h];
+  int i = b->beat_next;
+  beat_t *bt = &b->beats[i];
+  if (last != (i == b->len)) fail("port %d id %d: RLAST %d on beat %d of %d", port, id, last, i, b->len + 1);
+  if (b->group_slot != bt->slot || b->kind == BURST_FIXED || b->group_n == 256) {
+    check_group(b);
+    b->group_slot = bt->slot;
+    b->group_first_beat = i;
+    b->group_t = now;
+    b->group_mask = 0;
+  }
+  for (int x = 0; x < LINE_BYTES; x++)
+    if (bt->lanes >> x & 1) b->group_data[x] = byte_of(data, x);
+  b->group_mask |= bt->lanes;
+  b->group_resp[b->group_n] = resp;
+  b->group_ruser[b->group_n] = ruser;
+  b->group_lanes[b->group_n] = bt->lanes;
+  b->group_n++;
+  b->beat_next++;
+  if (b->beat_next == b->nbeats || last) {
+    check_group(b);
+    q_pop(&rq[port][id]);
+    b->done = 1;
+  }
+}
+
+/* fabric: outbound snoops, ordered at their handshake */
+
+int m_osnp(int slice, int kind, long long line_in, svBitVecVal *data, long long *poison) {
+  uint64_t line = (uint64_t)line_in;
+  line_t *l = get_line(line);
+  count_osnp[kind < 3 ? kind : 0]++;
+  if (slice_of(line) != slice)
+    fail("snoop of line 0x%llx on slice %d, its slice is %d", line_in, slice, slice_of(line));
+  if (!line_is_coherent(line))
+    fail("snoop of line 0x%llx outside every coherent window", line_in);
+  int owner = -1, sharers = 0;
+  for (int a = 0; a < NUM_AGENTS; a++) {
+    if (l->state[a] == ST_M) owner = a;
+    if (l->state[a] != ST_I) sharers++;
+  }
+  int resp;
+  for (int i = 0; i < 16; i++)
+    data[i] = (uint32_t)l->val[4 * i] | (uint32_t)l->val[4 * i + 1] << 8 |
+              (uint32_t)l->val[4 * i + 2] << 16 | (uint32_t)l->val[4 * i + 3] << 24;
+  *poison = (long long)l->val_poison;
+  if (kind == SNP_SR) {
+    if (owner >= 0) {
+      resp = CRESP_MODIFIED;
+      l->state[owner] = ST_S;
+      l->bridge_holds = 1;
+      if (l->isnp_pending) l->regained = 1;
+    } else {
+      resp = sharers ? CRESP_CLEAN : CRESP_MISS;
+    }
+    for (int a = 0; a < NUM_AGENTS; a++)
+      if (l->state[a] == ST_E) l->state[a] = ST_S;
+    l->bridge_reader = 1;
+    if (l->isnp_pending) l->reader_again = 1;
+  } else {
+    resp = owner >= 0 ? CRESP_MODIFIED : CRESP_MISS;
+    for (int a = 0; a < NUM_AGENTS; a++) l->state[a] = ST_I;
+    l->bridge_holds = 1;
+    l->bridge_reader = 1;
+    if (l->isnp_pending) {
+      l->regained = 1;
+      l->reader_again = 1;
+    }
+  }
+  count_cresp[resp]++;
+  return resp;
+}
+
+/* fabric: inbound snoop answered by the bridge */
+void m_isnp_answer(long long line_in, int resp) {
+  line_t *l = get_line((uint64_t)line_in);
+  if (!l->isnp_pending) {
+    fail("inbound answer for line 0x%llx with no inbound snoop outstanding", line_in);
+    return;
+  }
+  l->isnp_pending = 0;
+  if (!l->regained && (memcmp(l->mem, l->val, LINE_BYTES) != 0 || l->mem_poison != l->val_poison)) {
+    int k;
+    for (k = 0; k < LINE_BYTES; k++)
+      if (l->mem[k] != l->val[k]) break;
+    fail("inbound snoop to line 0x%llx answered %s while memory does not hold the line's current "
+         "value (byte %d: memory %02x, current %02x)",
+         line_in, resp ? "RELEASED" : "MISS", k, k < 64 ? l->mem[k] : 0, k < 64 ? l->val[k] : 0);
+  }
+  if (!l->regained) l->bridge_holds = 0;
+  if (l->isnp_kind == 1 && !l->reader_again) l->bridge_reader = 0;
+  l->regained = 0;
+  l->reader_again = 0;
+}
+
+static void fill_check(line_t *l, int agent) {
+  char who[32];
+  snprintf(who, sizeof who, "agent %d", agent);
+  count_agent_obs++;
+  if (memcmp(l->mem, l->val, LINE_BYTES) != 0) {
+    int k;
+    for (k = 0; k < LINE_BYTES; k++)
+      if (l->mem[k] != l->val[k]) break;
+    fail("agent %d filled line 0x%llx from memory holding a stale byte %d (memory %02x, current "
+         "value %02x)",
+         agent, (unsigned long long)l->addr, k, l->mem[k], l->val[k]);
+    memcpy(l->mem, l->val, LINE_BYTES);
+  }
+  check_fresh(l, who);
+}
+
+/* one agent access; returns ACC_DONE or what the fabric must do first */
+int m_agent_access(int agent, long long line_in, int op) {
+  uint64_t line = (uint64_t)line_in;
+  line_t *l = get_line(line);
+  int win = window_of(line * LINE_BYTES, NULL);
+  if (win != WIN_COHERENT) {
+    /* uncached load of a non-snooped line */
+    if (win == WIN_NONSNOOP && op == OP_LOAD) fill_check(l, agent);
+    return ACC_DONE;
+  }
+  if (op == OP_EVICT) {
+    if (l->state[agent] == ST_M) {
+      memcpy(l->mem, l->val, LINE_BYTES);
+      l->mem_poison = l->val_poison;
+    }
+    l->state[agent] = ST_I;
+    return ACC_DONE;
+  }
+  int st = l->state[agent];
+  if (op == OP_LOAD && st != ST_I) {
+    char who[32];
+    snprintf(who, sizeof who, "agent %d (cached)", agent);
+    count_agent_obs++;
+    check_fresh(l, who);
+    return ACC_DONE;
+  }
+  if (op == OP_STORE && (st == ST_M || st == ST_E)) {
+    l->state[agent] = ST_M;
+  } else {
+    if (l->isnp_pending) return ACC_BUSY;
+    if (l->bridge_holds || (op == OP_STORE && l->bridge_reader)) {
+      l->isnp_pending = 1;
+      l->isnp_kind = op == OP_STORE ? 1 : (l->bridge_holds ? 0 : 1);
+      l->regained = 0;
+      l->reader_again = 0;
+      count_isnp++;
+      return l->isnp_kind ? ACC_NEED_INV : ACC_NEED_READ;
+    }
+    int others = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) {
+      if (a == agent) continue;
+      if (l->state[a] == ST_M) {
+        memcpy(l->mem, l->val, LINE_BYTES);
+        l->mem_poison = l->val_poison;
+      }
+      if (op == OP_STORE) {
+        l->state[a] = ST_I;
+      } else if (l->state[a] != ST_I) {
+        l->state[a] = ST_S;
+        others++;
+      }
+    }
+    if (st == ST_I) fill_check(l, agent);
+    if (op == OP_STORE)
+      l->state[agent] = ST_M;
+    else
+      l->state[agent] = (others || l->bridge_reader) ? ST_S : ST_E;
+  }
+  if (op == OP_STORE) {
+    uint64_t r = rnd64();
+    int first = (int)(r % LINE_BYTES);
+    int count = 1 + (int)((r >> 8) % 16);
+    for (int i = 0; i < count && first + i < LINE_BYTES; i++) {
+      l->val[first + i] = (uint8_t)(r >> 16) + (uint8_t)i * 37 + 1;
+      l->val_poison &= ~(1ull << (first + i));
+    }
+    add_version(l);
+  }
+  return ACC_DONE;
+}
+
+int m_agent_state(int agent, long long line) { return get_line((uint64_t)line)->state[agent]; }
+
+/* outstanding requests older than the limit */
+int m_overdue(long long limit) {
+  int n = 0;
+  for (int h = nbursts - 1; h >= 0 && h >= nbursts - 4096; h--) {
+    burst_t *b = bursts[h];
+    if (!b->done && now - b->t_issue > (uint64_t)limit) {
+      if (n < 4)
+        fail("port %d %s id %d addr 0x%llx accepted at %llu has no response after %lld cycles",
+             b->port, b->write ? "write" : "read", b->id, (unsigned long long)b->addr,
+             (unsigned long long)b->t_issue, limit);
+      n++;
+      b->done = 3;
+    }
+  }
+  return n;
+}
+
+int m_outstanding(void) {
+  int n = 0;
+  for (int h = 0; h < nbursts; h++)
+    if (!bursts[h]->done) n++;
+  return n;
+}
+
+void m_final(void) {
+  for (int h = 0; h < nbursts; h++) {
+    burst_t *b = bursts[h];
+    if (!b->done)
+      fail("port %d %s id %d addr 0x%llx accepted at %llu never got its response", b->port,
+           b->write ? "write" : "read", b->id, (unsigned long long)b->addr,
+           (unsigned long long)b->t_issue);
+  }
+  for (int i = 0; i < nwl; i++) {
+    wline_t *w = &wl[i];
+    if (w->lands == 1 && !w->landed && w->strb && bursts[w->burst]->done == 1)
+      fail("port %d write #%u to line 0x%llx was accepted and answered but never reached memory",
+           w->port, w->idx, (unsigned long long)w->line);
+  }
+  printf("model: %d bursts, %d write lines, %llu memory writes (%llu device lines, %llu CPU "
+         "lines), %llu read lines checked, %llu agent observations\n",
+         nbursts, nwl, (unsigned long long)count_mem_writes, (unsigned long long)count_lands,
+         (unsigned long long)count_refresh, (unsigned long long)count_reads_checked,
+         (unsigned long long)count_agent_obs);
+  printf("model: snoops SR %llu SRI %llu SI %llu, responses MISS %llu CLEAN %llu MODIFIED %llu, "
+         "inbound snoops %llu\n",
+         (unsigned long long)count_osnp[0], (unsigned long long)count_osnp[1],
+         (unsigned long long)count_osnp[2], (unsigned long long)count_cresp[0],
+         (unsigned long long)count_cresp[1], (unsigned long long)count_cresp[2],
+         (unsigned long long)count_isnp);
+  fflush(stdout);
+}
+
+int m_mem_current(long long line) {
+  line_t *l = get_line((uint64_t)line);
+  return memcmp(l->mem, l->val, LINE_BYTES) == 0 && l->mem_poison == l->val_poison;
+}
+
+void m_fail(const char *msg) { fail("%s", msg); }
+
+/* register offsets as software sees them */
+int m_reg(const char *name, int n) {
+  if (!strcmp(name, "CTRL")) return BHM_CTRL;
+  if (!strcmp(name, "STATUS")) return BHM_STATUS;
+  if (!strcmp(name, "TIMEOUT")) return BHM_TIMEOUT;
+  if (!strcmp(name, "ORD_MODE")) return BHM_ORD_MODE;
+  if (!strcmp(name, "ERR_FIRST_INFO")) return BHM_ERR_FIRST_INFO;
+  if (!strcmp(name, "ERR_FIRST_ADDR_LO")) return BHM_ERR_FIRST_ADDR_LO;
+  if (!strcmp(name, "ERR_FIRST_ADDR_HI")) return BHM_ERR_FIRST_ADDR_HI;
+  if (!strcmp(name, "ERR_LOG_INFO")) return BHM_ERR_LOG_INFO;
+  if (!strcmp(name, "ERR_LOG_ADDR_LO")) return BHM_ERR_LOG_ADDR_LO;
+  if (!strcmp(name, "ERR_LOG_ADDR_HI")) return BHM_ERR_LOG_ADDR_HI;
+  if (!strcmp(name, "ERR_LOG_POP")) return BHM_ERR_LOG_POP;
+  if (!strcmp(name, "ERR_LOG_OVERFLOW")) return BHM_ERR_LOG_OVERFLOW;
+  if (!strcmp(name, "IRQ_STATUS")) return BHM_IRQ_STATUS;
+  if (!strcmp(name, "IRQ_ENABLE")) return BHM_IRQ_ENABLE;
+  if (!strcmp(name, "WIN_BASE_LO")) return BHM_WIN_BASE_LO(n);
+  if (!strcmp(name, "WIN_BASE_HI")) return BHM_WIN_BASE_HI(n);
+  if (!strcmp(name, "WIN_LIMIT_LO")) return BHM_WIN_LIMIT_LO(n);
+  if (!strcmp(name, "WIN_LIMIT_HI")) return BHM_WIN_LIMIT_HI(n);
+  if (!strcmp(name, "WIN_CTRL")) return BHM_WIN_CTRL(n);
+  if (!strcmp(name, "CNT_LO")) return BHM_CNT_LO(n);
+  if (!strcmp(name, "CNT_HI")) return BHM_CNT_HI(n);
+  if (!strcmp(name, "CNT_CTRL")) return BHM_CNT_CTRL;
+  fail("unknown register %s", name);
+  return 0xffc;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,170 @@
+module bhm_tb_mem
+  import bhm_tb_pkg::*;
+#(
+  parameter int SLICE = 0
+) (
+  input  logic         i_clk,
+  input  logic         i_rst_n,
+  input  longint       i_cycle,
+
+  input  logic         i_awvalid,
+  output logic         o_awready,
+  input  logic [7:0]   i_awid,
+  input  logic [47:0]  i_awaddr,
+  input  logic [7:0]   i_awlen,
+  input  logic [2:0]   i_awsize,
+  input  logic [1:0]   i_awburst,
+
+  input  logic         i_wvalid,
+  output logic         o_wready,
+  input  logic [511:0] i_wdata,
+  input  logic [63:0]  i_wstrb,
+  input  logic         i_wlast,
+  input  logic [63:0]  i_wuser,
+
+  output logic         o_bvalid,
+  input  logic         i_bready,
+  output logic [7:0]   o_bid,
+  output logic [1:0]   o_bresp,
+
+  input  logic         i_arvalid,
+  output logic         o_arready,
+  input  logic [7:0]   i_arid,
+  input  logic [47:0]  i_araddr,
+  input  logic [7:0]   i_arlen,
+  input  logic [2:0]   i_arsize,
+  input  logic [1:0]   i_arburst,
+
+  output logic         o_rvalid,
+  input  logic         i_rready,
+  output logic [7:0]   o_rid,
+  output logic [511:0] o_rdata,
+  output logic [1:0]   o_rresp,
+  output logic         o_rlast,
+  output logic [63:0]  o_ruser
+);
+
+  typedef struct {
+    int         id;
+    longint     line;
+    longint     due;
+    bit [511:0] data;
+    bit [63:0]  poison;
+    int         resp;
+  } mrsp_t;
+
+  int     rd_latency = 160;
+  int     rd_jitter = 0;
+  int     b_latency = 20;
+  // percent of cycles with ready low
+  int     aw_stall = 0;
+  int     w_stall = 0;
+  int     ar_stall = 0;
+  // W held back while this line is addressed, for as long as hold_w is set
+  bit     hold_w = 1'b0;
+  longint hold_line = -1;
+  // error injection: every n-th read or write answers with the code, 0 is off
+  int     rd_err_every = 0;
+  int     wr_err_every = 0;
+  int     err_code = 2;
+
+  mrsp_t  aw_q[$];
+  mrsp_t  b_q[$];
+  mrsp_t  r_q[$];
+  int     r_cur;
+  bit     rready_seen;
+  longint writes;
+  longint reads;
+  longint line_reads[longint];
+
+  function automatic bit chance(int percent);
+    return percent > 0 && ($urandom % 100) < percent;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_awready <= 1'b0;
+      o_wready  <= 1'b0;
+      o_bvalid  <= 1'b0;
+      o_arready <= 1'b0;
+      o_rvalid  <= 1'b0;
+      aw_q.delete();
+      b_q.delete();
+      r_q.delete();
+      rready_seen = 1'b0;
+    end else begin
+      if (i_awvalid && o_awready) begin
+        mrsp_t m;
+        if (i_awid != 0) m_fail($sformatf("slice %0d memory AWID %0d, expected 0", SLICE, i_awid));
+        m.id = int'(i_awid);
+        m.line = longint'(i_awaddr) >> 6;
+        if (i_awlen != 0 || i_awsize != 6 || i_awburst != 1 || i_awaddr[5:0] != 0)
+          m_fail($sformatf("slice %0d memory AW is not one 64-byte INCR beat (addr %h len %0d size %0d burst %0d)",
+                   SLICE, i_awaddr, i_awlen, i_awsize, i_awburst));
+        aw_q.push_back(m);
+      end
+      if (i_wvalid && o_wready) begin
+        automatic mrsp_t m = aw_q.pop_front();
+        writes++;
+        if (!i_wlast) m_fail($sformatf("slice %0d memory W without WLAST", SLICE));
+        m_mem_write(SLICE, m.line, i_wdata, longint'(i_wstrb), longint'(i_wuser));
+        m.due = i_cycle + b_latency;
+        m.resp = (wr_err_every > 0 && writes % wr_err_every == 0) ? err_code : 0;
+        b_q.push_back(m);
+      end
+      if (o_bvalid && i_bready) void'(b_q.pop_front());
+      if (o_rvalid && i_rready) r_q.delete(r_cur);
+      if (i_arvalid && o_arready) begin
+        mrsp_t m;
+        m.id = int'(i_arid);
+        m.line = longint'(i_araddr) >> 6;
+        if (i_arlen != 0 || i_arsize != 6 || i_arburst != 1 || i_araddr[5:0] != 0)
+          m_fail($sformatf("slice %0d memory AR is not one 64-byte INCR beat (addr %h len %0d size %0d burst %0d)",
+                   SLICE, i_araddr, i_arlen, i_arsize, i_arburst));
+        for (int i = 0; i < r_q.size(); i++)
+          if (r_q[i].id == m.id)
+            m_fail($sformatf("slice %0d memory read with ARID %0d while one with that ARID is outstanding", SLICE, m.id));
+        if (m.id > 127) m_fail($sformatf("slice %0d memory ARID %0d is not a read tracker index", SLICE, m.id));
+        m_mem_read(SLICE, m.line, m.data, m.poison);
+        reads++;
+        if (line_reads.exists(m.line)) line_reads[m.line]++;
+        else line_reads[m.line] = 1;
+        m.due = i_cycle + rd_latency + (rd_jitter > 0 ? $urandom % rd_jitter : 0);
+        m.resp = (rd_err_every > 0 && reads % rd_err_every == 0) ? err_code : 0;
+        r_q.push_back(m);
+      end
+
+      if (!i_rready && rready_seen) m_fail($sformatf("slice %0d memory RREADY low outside reset", SLICE));
+      rready_seen = 1'b1;
+      o_awready <= !chance(aw_stall);
+      o_wready  <= aw_q.size() > 0 && !chance(w_stall) && !(hold_w && aw_q[0].line == hold_line);
+      o_arready <= !chance(ar_stall);
+      if (!(o_bvalid && !i_bready)) begin
+        if (b_q.size() > 0 && b_q[0].due <= i_cycle + 1) begin
+          o_bvalid <= 1'b1;
+          o_bid    <= 8'(b_q[0].id);
+          o_bresp  <= 2'(b_q[0].resp);
+        end else begin
+          o_bvalid <= 1'b0;
+        end
+      end
+      if (!(o_rvalid && !i_rready)) begin
+        automatic int pick = -1;
+        for (int i = 0; i < r_q.size(); i++)
+          if (r_q[i].due <= i_cycle + 1 && (pick < 0 || r_q[i].due < r_q[pick].due)) pick = i;
+        if (pick >= 0) begin
+          r_cur = pick;
+          o_rvalid <= 1'b1;
+          o_rid    <= 8'(r_q[pick].id);
+          o_rdata  <= r_q[pick].data;
+          o_ruser  <= r_q[pick].poison;
+          o_rresp  <= 2'(r_q[pick].resp);
+          o_rlast  <= 1'b1;
+        end else begin
+          o_rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+tb_BENCH := dv/tb/bhm_tb_pkg.sv dv/tb/bhm_tb_axi_master.sv dv/tb/bhm_tb_mem.sv \
+           dv/tb/bhm_tb_fabric.sv dv/tb/bhm_tb_apb.sv dv/tb/bhm_tb.sv
+
+BUILDS     += tb
+tb_TOP     := bhm_tb
+tb_SRCS    := $(RTL_SRCS) $(tb_BENCH)
+tb_CSRCS   := dv/model/bhm_model.c
+tb_VFLAGS  := -Idv/tb
+
+# the testbench run against a serial behavioural bridge, to check the environment itself
+BUILDS       += tb_loop
+tb_loop_TOP  := bhm_tb
+tb_loop_SRCS := rtl/bhm_pkg.sv dv/tb/bhm_tb_pkg.sv dv/tb/bhm_tb_loopback.sv $(filter-out dv/tb/bhm_tb_pkg.sv,$(tb_BENCH))
+tb_loop_CSRCS := dv/model/bhm_model.c
+tb_loop_VFLAGS := -Idv/tb +define+BHM_TB_DUT=bhm_tb_loopback
