@@ -148,7 +148,8 @@ package bhm_port_pkg;
     shape.illegal  = (int'(size) > MAX_SIZE) || (burst == 2'd3) ||
                      (burst == BURST_WRAP && (!len_wrap_ok || start != aligned)) ||
                      (burst == BURST_FIXED && int'(len) >= FIXED_BEATS_MAX);
-    shape.cross_4k = (burst == BURST_INCR) && (last_line[BURST_BYTES_W-LINE_OFFSET_W-1:PAGE_LINE_W] != '0);
+    shape.cross_4k = (burst == BURST_INCR) &&
+                     (last_line[BURST_BYTES_W-LINE_OFFSET_W-1:PAGE_LINE_W] != '0);
     shape.revisit = 1'b0;
     unique case (burst)
       BURST_FIXED: begin

@@ -92,6 +92,7 @@ module bhm_port_w
   logic                                        go;
   logic                                        last;
   page_line_t                                  line;
+  page_line_t                                  start_line;
   page_off_t                                   off_next;
   line_mask_t                                  lanes;
   line_mask_t                                  strb_eff;
@@ -186,7 +187,8 @@ module bhm_port_w
   assign wlast_ok = beat.last && !g_bad_last_r;
 
   // a wrap that starts inside a line parks that line until its last beats come back to it
-  assign use_hold  = !g_open_r && g_stashed_r && (line == g_ctx_r.start[PAGE_OFFSET_W-1:LINE_OFFSET_W]);
+  assign start_line = g_ctx_r.start[PAGE_OFFSET_W-1:LINE_OFFSET_W];
+  assign use_hold = !g_open_r && g_stashed_r && (line == start_line);
   assign stash = line_done && !last && g_ctx_r.revisit && !g_stashed_r;
   assign push = go && line_done && !stash && !g_ctx_r.failed;
   assign finish = go && last;

@@ -698,6 +698,7 @@ module tb_port;
       fail("ord_bval before its ord_alloc");
     if (int'(ord_bval.base) != b.base || int'(ord_bval.lines) != b.line_addr.size())
       fail("ord_bval burst");
+    if (b.beats_in != int'(b.len) + 1) fail("ord_bval before every W beat was taken");
     if (ord_bval.ok != b.wlast_ok)
       fail($sformatf("ord_bval ok %0d, expected %0d", ord_bval.ok, b.wlast_ok));
   endtask
