@@ -4,26 +4,34 @@ TIME_LIMIT ?= 300
 CC ?= cc
 CFLAGS_MODEL = -O2 -mcx16
 
-MODELS = bhm_msg bhm_pipe
-deadlock_bhm_msg = off
-deadlock_bhm_pipe = stuttering
+# the message model runs once per port program, so each run stays well inside the time limit
+MSG_RUNS = bhm_msg_v0 bhm_msg_v1 bhm_msg_v2
+RUNS = $(MSG_RUNS) bhm_pipe
 
-.PHONY: all check-tool counterexamples $(MODELS)
+.PHONY: all check-tool counterexamples $(RUNS)
 
-all: $(MODELS)
+all: $(RUNS)
 
 check-tool:
 	@command -v rumur > /dev/null || { echo "rumur not found (apt-get install rumur)" >&2; exit 1; }
 
-$(BUILD)/%.c: %.m | check-tool
+$(BUILD)/bhm_msg_v%.m: bhm_msg.m | check-tool
 	@mkdir -p $(BUILD)
-	rumur --threads $(THREADS) --pack-state off --deadlock-detection $(deadlock_$*) $< -o $@
+	sed 's/^ruleset v: variant_t do/ruleset v: $*..$* do/' $< > $@
+	@grep -q '^ruleset v: $*\.\.$* do' $@ || { echo "variant selection not found in $<" >&2; exit 1; }
+
+$(BUILD)/bhm_msg_v%.c: $(BUILD)/bhm_msg_v%.m
+	rumur --threads $(THREADS) --pack-state off --deadlock-detection off $< -o $@
+
+$(BUILD)/bhm_pipe.c: bhm_pipe.m | check-tool
+	@mkdir -p $(BUILD)
+	rumur --threads $(THREADS) --pack-state off --deadlock-detection stuttering $< -o $@
 
 $(BUILD)/%: $(BUILD)/%.c
 	$(CC) $(CFLAGS_MODEL) -o $@ $< -lpthread
 
 # a run passes only when the verifier finishes in time and reports no error
-$(MODELS): %: $(BUILD)/%
+$(RUNS): %: $(BUILD)/%
 	@start=$$(date +%s); \
 	timeout $(TIME_LIMIT) $(BUILD)/$* > $(BUILD)/$*.log 2>&1; status=$$?; \
 	end=$$(date +%s); \
