@@ -97,6 +97,9 @@ module bhm_xbar
   logic     [NUM_SLICES-1:0][    PORT_W-1:0] rrdy_dest;
   logic     [NUM_SLICES-1:0][    PORT_W-1:0] pdata_dest;
   logic     [ NUM_PORTS-1:0][   SLICE_W-1:0] pull_dest;
+  logic     [NUM_SLICES-1:0]                 pdata_refetch;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] refetch_pending;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] rrdy_hold;
 
   // per (slice, port) request queues
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
@@ -163,27 +166,44 @@ module bhm_xbar
   assign o_wline_credit = wline_credit_r;
   assign o_rline_credit = rline_credit_r;
 
-  // write completions to the ports
+  // destinations of the slice items
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_dest
-    assign wcpl_dest[s]  = i_slice_wcpl[s].port;
-    assign rrdy_dest[s]  = i_slice_rrdy[s].port;
+    assign wcpl_dest[s] = i_slice_wcpl[s].port;
+    assign rrdy_dest[s] = i_slice_rrdy[s].port;
     assign pdata_dest[s] = i_slice_pdata[s].port;
+    assign pdata_refetch[s] = i_slice_pdata[s].refetch;
   end
 
+  // a ready report never passes a refetch answer of its slice to its port
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        rrdy_hold[p][s] = refetch_pending[s][p];
+      end
+    end
+  end
+
+  // only the pulled data route orders another route, the other mark outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // write completions to the ports
   bhm_xbar_route #(
       .N_IN (NUM_SLICES),
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(wcpl_t))
   ) u_wcpl (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_slice_wcpl_valid),
     .o_ready(o_slice_wcpl_ready),
-    .i_dest (wcpl_dest),
-    .i_data (i_slice_wcpl),
+    .i_dest(wcpl_dest),
+    .i_mark('0),
+    .i_data(i_slice_wcpl),
     .o_valid(o_port_wcpl_valid),
     .i_ready('1),
-    .o_data (o_port_wcpl)
+    .o_data(o_port_wcpl),
+    .o_marked(),
+    .i_hold('0)
   );
 
   // read ready notifications to the ports
@@ -192,15 +212,18 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(rrdy_t))
   ) u_rrdy (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_slice_rrdy_valid),
     .o_ready(o_slice_rrdy_ready),
-    .i_dest (rrdy_dest),
-    .i_data (i_slice_rrdy),
+    .i_dest(rrdy_dest),
+    .i_mark('0),
+    .i_data(i_slice_rrdy),
     .o_valid(o_port_rrdy_valid),
     .i_ready('1),
-    .o_data (o_port_rrdy)
+    .o_data(o_port_rrdy),
+    .o_marked(),
+    .i_hold(rrdy_hold)
   );
 
   // pulled data to the ports
@@ -209,15 +232,18 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(pdata_t))
   ) u_pdata (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_slice_pdata_valid),
     .o_ready(o_slice_pdata_ready),
-    .i_dest (pdata_dest),
-    .i_data (i_slice_pdata),
+    .i_dest(pdata_dest),
+    .i_mark(pdata_refetch),
+    .i_data(i_slice_pdata),
     .o_valid(o_port_pdata_valid),
     .i_ready('1),
-    .o_data (o_port_pdata)
+    .o_data(o_port_pdata),
+    .o_marked(refetch_pending),
+    .i_hold('0)
   );
 
   // pulls to the slices
@@ -230,16 +256,20 @@ module bhm_xbar
       .N_OUT(NUM_SLICES),
       .WIDTH($bits(pull_t))
   ) u_pull (
-    .i_clk  (i_clk),
+    .i_clk(i_clk),
     .i_rst_n(i_rst_n),
     .i_valid(i_port_pull_valid),
     .o_ready(o_port_pull_ready),
-    .i_dest (pull_dest),
-    .i_data (i_port_pull),
+    .i_dest(pull_dest),
+    .i_mark('0),
+    .i_data(i_port_pull),
     .o_valid(o_slice_pull_valid),
     .i_ready(i_slice_pull_ready),
-    .o_data (o_slice_pull)
+    .o_data(o_slice_pull),
+    .o_marked(),
+    .i_hold('0)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ordering sideband, one register stage in each direction
   always_ff @(posedge i_clk) begin

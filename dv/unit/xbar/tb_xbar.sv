@@ -148,6 +148,8 @@ module tb_xbar;
   wcpl_t exp_wcpl[NUM_SLICES][NUM_PORTS][$];
   rrdy_t exp_rrdy[NUM_SLICES][NUM_PORTS][$];
   pdata_t exp_pdata[NUM_SLICES][NUM_PORTS][$];
+  int exp_rrdy_cycle[NUM_SLICES][NUM_PORTS][$];
+  int exp_pdata_cycle[NUM_SLICES][NUM_PORTS][$];
   pull_t exp_pull[NUM_PORTS][NUM_SLICES][$];
 
   // port credit state
@@ -245,7 +247,8 @@ module tb_xbar;
     pdata_t item;
     item.port      = PORT_W'(port);
     item.rd_idx    = RD_IDX_W'(item_count);
-    item.refetch   = 1'($urandom());
+    // a refetch answer holds back ready reports, so the latency run sends none
+    item.refetch   = (mode == MODE_STREAM) ? 1'b0 : 1'($urandom());
     item.poison    = {$urandom(), $urandom()};
     item.data      = random_line();
     item.data[1:0] = SLICE_W'(slice);
@@ -306,6 +309,8 @@ module tb_xbar;
         exp_wcpl[s][p].delete();
         exp_rrdy[s][p].delete();
         exp_pdata[s][p].delete();
+        exp_rrdy_cycle[s][p].delete();
+        exp_pdata_cycle[s][p].delete();
         exp_pull[p][s].delete();
         wcredit[p][s] = XQ_DEPTH;
         rcredit[p][s] = XQ_DEPTH;
@@ -419,9 +424,11 @@ module tb_xbar;
         end
         if (slice_rrdy_valid[s] && slice_rrdy_ready[s]) begin
           exp_rrdy[s][slice_rrdy[s].port].push_back(slice_rrdy[s]);
+          exp_rrdy_cycle[s][slice_rrdy[s].port].push_back(cycle);
         end
         if (slice_pdata_valid[s] && slice_pdata_ready[s]) begin
           exp_pdata[s][slice_pdata[s].port].push_back(slice_pdata[s]);
+          exp_pdata_cycle[s][slice_pdata[s].port].push_back(cycle);
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -455,7 +462,13 @@ module tb_xbar;
           if (port_rrdy[p].port != PORT_W'(p)) fail("ready delivered to the wrong port");
           if (exp_rrdy[s][p].size() == 0) fail("ready delivered twice or never sent");
           if (port_rrdy[p] !== exp_rrdy[s][p][0]) fail("ready out of order");
+          foreach (exp_pdata[s][p][j]) begin
+            if (exp_pdata[s][p][j].refetch && exp_pdata_cycle[s][p][j] < exp_rrdy_cycle[s][p][0]) begin
+              fail("ready report passed an earlier refetch answer");
+            end
+          end
           void'(exp_rrdy[s][p].pop_front());
+          void'(exp_rrdy_cycle[s][p].pop_front());
           delivered++;
           delivered_from[s]++;
         end
@@ -466,6 +479,7 @@ module tb_xbar;
           if (exp_pdata[s][p].size() == 0) fail("pulled data delivered twice or never sent");
           if (port_pdata[p] !== exp_pdata[s][p][0]) fail("pulled data out of order");
           void'(exp_pdata[s][p].pop_front());
+          void'(exp_pdata_cycle[s][p].pop_front());
           delivered++;
           delivered_from[s]++;
         end
