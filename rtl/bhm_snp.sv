@@ -87,6 +87,7 @@ module bhm_snp
   // issue
   logic                   req_ready_r;
   logic                   accept;
+  snp_tag_t               new_tag;
   osnp_t                  new_osnp;
   logic                   out_valid_r;
   osnp_t                  out_r;
@@ -211,7 +212,8 @@ module bhm_snp
 
   assign o_req_ready = req_ready_r;
   assign accept      = i_req_valid && req_ready_r;
-  assign new_osnp    = '{kind: i_req.kind, addr: i_req.addr, tag: '{gen: gen_r[i_req.trk] + 1'b1, trk: i_req.trk}};
+  assign new_tag     = '{gen: gen_r[i_req.trk] + 1'b1, trk: i_req.trk};
+  assign new_osnp    = '{kind: i_req.kind, addr: i_req.addr, tag: new_tag};
   assign handshake   = out_valid_r && i_osnp_ready;
   assign hs_trk      = out_r.tag.trk;
 
@@ -236,7 +238,7 @@ module bhm_snp
     end
   end
 
-  // one result per live snoop is reserved in the queue; timer results take free room
+  // the answer of every live snoop has a reserved slot, timer results need free room
   assign credit_used = CREDIT_W'(res_count) + CREDIT_W'(res_inflight) + resv_r;
   assign issue_room  = credit_used + CREDIT_W'(ISSUE_MARGIN) <= CREDIT_W'(RES_DEPTH);
   assign timer_room  = credit_used + CREDIT_W'(TIMER_MARGIN) <= CREDIT_W'(RES_DEPTH);
