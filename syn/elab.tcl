@@ -1,4 +1,3 @@
-yosys -import
 set files [list]
 set fh [open rtl/bhm.f r]
 foreach line [split [read $fh] "\n"] {
@@ -7,14 +6,14 @@ foreach line [split [read $fh] "\n"] {
 }
 close $fh
 
-read_slang --top bhm_top {*}$files
-hierarchy -check -top bhm_top
-proc
-flatten
-opt_clean
+yosys read_slang --top bhm_top {*}$files
+yosys hierarchy -check -top bhm_top
+yosys proc
+yosys flatten
+yosys opt_clean
 
 # no latch may be inferred anywhere
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 
 # undriven nets, multiple drivers and combinational loops fail the run
-check -assert -noinit
+yosys check -assert -noinit
