@@ -691,6 +691,8 @@ module tb_snp;
       "snoops %0d results %0d timeouts %0d (%0d owed, %0d with late data) strays %0d illegal %0d worst timer lateness %0d",
       issued, results, exp_perf_timeout, owed_pushes, owed_late, exp_stray, exp_illegal,
       worst_late);
+    $display("%0d cycles, %0d handshakes: %0d snoops per 100 cycles", cyc, handshakes,
+             handshakes * 100 / cyc);
     $display("TEST PASSED");
     $finish;
   end
