@@ -8,8 +8,10 @@ recomputed its budgets. Every fault that a case showed is listed below with the 
 the architecture. The rules that the fixes introduced are stated in the interface
 specification, and the section that states each one is named in the fix column.
 
-Rows DR-1 to DR-10 come from the first review and rows R2-1 to R2-6 from the second. A row whose
-covering test has not been written yet says so and names the planned test.
+Rows DR-1 to DR-10 come from the first review and rows R2-1 to R2-6 from the second. The protocol
+models (see *Protocol models*) found the cases of rows M1 and P1 to P4, and their findings M2 to M5
+repeat rows R2-2, R2-3 and R2-5. A row whose covering test has not been written yet says so and
+names the planned test.
 
 .. list-table::
    :header-rows: 1
@@ -134,6 +136,39 @@ covering test has not been written yet says so and names the planned test.
      - The election takes the oldest of the waiting reads and commit-head writes, and a read that is
        fetched again keeps its age (Requests that meet).
      - not yet covered, planned r2_read_election_starvation
+   * - M1
+     - A read fetched early held its data when an agent's read of the line got MISS from the bridge,
+       and the fabric stopped counting the bridge as a sharer. A later agent store then reached the
+       line without an INVALIDATE, and the read returned the old value after its ordering point.
+     - ordering violation
+     - The fabric keeps the bridge as a sharer after an answered inbound READ and sends an INVALIDATE
+       before it grants the line for writing (Fabric rules, rule 3).
+     - not yet covered, planned m1_read_keeps_sharer
+   * - P1
+     - A write at its port's commit head committed in the cycle its slice asked for a release, and its
+       tracker was freed before the refusal arrived, so the refusal found no write to refuse.
+     - protocol error
+     - A committed write is not freed while its release request is unanswered.
+     - not yet covered, planned p1_refusal_after_free
+   * - P2
+     - Two requests to one line reached the CAM in consecutive cycles, and the second compared before
+       the first was allocated, so the line had two active trackers.
+     - data corruption
+     - The second CAM stage sees the allocation of the request one stage ahead.
+     - not yet covered, planned p2_cam_back_to_back
+   * - P3
+     - A request matched the only tracker of its line in the first CAM stage, that tracker left the line
+       before the second stage, and the request joined a waiter set that nobody would elect from.
+     - deadlock
+     - The second CAM stage drops matches on trackers that have left the line since the first.
+     - not yet covered, planned p3_cam_holder_leaves
+   * - P4
+     - An inbound snoop compared while a request to the same idle line was being allocated, and was
+       answered MISS after the new tracker had issued its snoop, which left two owners.
+     - data corruption
+     - The inbound search sees allocations and snoop issues made since its first stage, and a MISS
+       always reaches the fabric before a later snoop of the slice to the line (Inbound snoops).
+     - not yet covered, planned p4_inbound_behind_alloc
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.

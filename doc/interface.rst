@@ -565,7 +565,9 @@ further snoops.
 Fabric rules
 ------------
 
-The bridge relies on these rules. The fabric model of the testbench must implement them.
+The bridge relies on these rules. The fabric model of the testbench must implement them. The
+document *Protocol models* names the rules that each protocol model needs and what the models leave
+out.
 
 1. A snoop is ordered at its snoop handshake against every agent request and write-back to its
    line. MISS and CLEAN mean that memory holds the line's current data. An agent that is writing
@@ -611,8 +613,11 @@ so a fabric model must accept MISS and RELEASED alike.
 
    * - State of the line in the slice
      - Answer
-   * - no active request, or an active request whose outbound snoop has not had its handshake
+   * - no active request (only waiting requests, or none)
      - MISS at once
+   * - active request that has not yet issued its outbound snoop
+     - MISS at once, or as the next row when the snoop is issued while the inbound snoop is looked
+       up. A MISS always reaches the fabric before that snoop.
    * - outbound snoop outstanding (from its handshake to its answer)
      - wait for the answer, then decide again
    * - read whose snoop has been answered, or that skips its snoop, no refresh outstanding
@@ -697,11 +702,11 @@ response, and poison in it is not reported.
 Requests that meet
 ==================
 
-Within a slice the requests to one line are served one at a time. When the active request of a
-line leaves it (it is freed, it is a read that holds its data, or it yields), the line's waiter set
-elects the next one: the oldest among the waiting reads and the waiting writes that are their
-port's commit head, and otherwise the oldest waiting write. Age is the order in which the requests
-reached the slice, and a read that is fetched again, or a write that was released, keeps its age.
+Within a slice the requests to one line are served one at a time. When the active request of a line
+leaves it (it is freed, it is a read that holds its data, or it yields), the line's waiter set
+elects the next one: the oldest among the waiting reads and the waiting writes that are their port's
+commit head, and otherwise the oldest waiting write. Age is the order in which the requests reached
+the slice, and a read that is fetched again, or a write that was released or yielded, keeps its age.
 An owned write that has not committed yields when a waiter of its line is its port's commit head.
 
 .. list-table::
