@@ -38,13 +38,11 @@ module bhm_mem_ramq #(
   logic [BUF_CNT_W-1:0] buf_count;
   logic [BUF_CNT_W:0] buf_after;
   logic             bypass;
-  logic             land_direct;
 
-  // a read landing on an empty buffer is handed out directly when popped in that cycle
-  assign o_valid     = !buf_empty || inflight_r;
-  assign o_data      = buf_empty ? ram_q : buf_head;
-  assign land_direct = buf_empty && inflight_r && i_pop;
-  assign buf_pop     = i_pop && !buf_empty;
+  // head always from the buffer, so the output is a flop
+  assign o_valid = !buf_empty;
+  assign o_data  = buf_head;
+  assign buf_pop = i_pop;
 
   assign bypass = i_push && (ram_count_r == '0) && !inflight_r
                   && ((BUF_CNT_W + 1)'(buf_count) - (BUF_CNT_W + 1)'(buf_pop) < (BUF_CNT_W + 1)'(BUF_DEPTH));
@@ -52,15 +50,15 @@ module bhm_mem_ramq #(
 
   // entries the buffer holds after this cycle, counting the read that lands now
   assign buf_after = (BUF_CNT_W + 1)'(buf_count) - (BUF_CNT_W + 1)'(buf_pop)
-                     + (BUF_CNT_W + 1)'(inflight_r && !land_direct);
+                     + (BUF_CNT_W + 1)'(inflight_r);
   assign ram_rd = (ram_count_r != '0) && (buf_after < (BUF_CNT_W + 1)'(BUF_DEPTH));
 
-  assign buf_push = (inflight_r && !land_direct) || bypass;
+  assign buf_push = inflight_r || bypass;
   assign buf_data = inflight_r ? ram_q : i_data;
 
   assign o_full      = (ram_count_r == CNT_W'(DEPTH));
   assign o_count     = ram_count_r + CNT_W'(inflight_r) + CNT_W'(buf_count);
-  assign o_valid_nxt = (buf_after != '0) || bypass || ram_rd;
+  assign o_valid_nxt = (buf_after != '0) || bypass;
 
   bhm_ram_1r1w #(
     .DEPTH(DEPTH),
