@@ -161,6 +161,7 @@ module bhm_mem
   wbeat_t                  w_r;
   logic                    aw_hs;
   logic                    w_hs;
+  logic                    handed_over;
   logic                    wr_hs_valid_r;
   mwr_hs_t                 wr_hs_r;
 
@@ -379,7 +380,7 @@ module bhm_mem
       else if (aw_hs) aw_valid_r <= 1'b0;
       if (issue) w_valid_r <= 1'b1;
       else if (w_hs) w_valid_r <= 1'b0;
-      wr_hs_valid_r <= w_hs;
+      wr_hs_valid_r <= handed_over;
     end
   end
 
@@ -394,8 +395,12 @@ module bhm_mem
         data: issue_req.data
       };
     end
-    if (w_hs) wr_hs_r <= '{trk: w_r.trk, kind: w_r.kind};
+    if (handed_over) wr_hs_r <= '{trk: w_r.trk, kind: w_r.kind};
   end
+
+  // the data handshake is reported once aw has passed too, because a home node that takes w
+  // first cannot order the write before it has the address
+  assign handed_over = (aw_hs || w_hs) && (aw_hs || !aw_valid_r) && (w_hs || !w_valid_r);
 
   assign o_m_awvalid   = aw_valid_r;
   assign o_m_awid      = WRITE_ID;

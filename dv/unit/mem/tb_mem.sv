@@ -177,6 +177,7 @@ module tb_mem;
   bbeat_t     b_pending  [$];
   bbeat_t     b_sent     [$];
   wreq_t      hs_expect  [$];
+  int         hs_due     [$];
 
   int         cyc;
   int         reads_issued;
@@ -268,6 +269,7 @@ module tb_mem;
     b_pending.delete();
     b_sent.delete();
     hs_expect.delete();
+    hs_due.delete();
     exp_err.delete();
     got_err.delete();
     reads_done    = reads_issued;
@@ -439,17 +441,18 @@ module tb_mem;
         if (wdata != w.req.data || wstrb != w.req.strb || wuser != w.req.poison || !wlast)
           fail($sformatf("w beat differs from write %0d", w.serial));
         w_order.push_back(w);
-        hs_expect.push_back(w);
       end
 
-      // data handshake reports, one cycle after w
+      // data handshake reports, one cycle after the later of aw and w
+      if (hs_expect.size() != 0 && hs_due[0] < cyc) fail("data handshake report missing");
       if (wr_hs_valid) begin
         wreq_t w;
-        if (hs_expect.size() == 0) fail("data handshake report without w");
+        if (hs_expect.size() == 0 || hs_due[0] != cyc)
+          fail("data handshake report without aw and w");
         w = hs_expect.pop_front();
+        void'(hs_due.pop_front());
         if (wr_hs.trk != w.req.trk || wr_hs.kind != w.req.kind)
           fail("data handshake report for the wrong write");
-        if (hs_expect.size() > 1) fail("data handshake report late");
       end
 
       // slave takes a write once its aw and w have both passed
@@ -465,6 +468,8 @@ module tb_mem;
         else if (w.req.kind == MWR_REFRESH) note_err(ERR_REFRESH, w.req.addr);
         else note_err((b.resp == RESP_DECERR) ? ERR_MEM_DECERR : ERR_MEM_SLVERR, w.req.addr);
         b_pending.push_back(b);
+        hs_expect.push_back(w);
+        hs_due.push_back(cyc + 1);
         taken++;
       end
 
