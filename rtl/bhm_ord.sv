@@ -44,97 +44,115 @@ module bhm_ord
   } wait_e;
 
   // entry state
-  vec_t                           alloc_r;
-  vec_t                           owned_r;
-  vec_t                           owned_now;
-  vec_t                           owned_arrive;
-  vec_t                           valid_r;
-  vec_t                           abort_r;
-  vec_t                           sent_r;
-  vec_t                           counted_r;
-  vec_t                           alloc_nxt;
-  vec_t                           owned_nxt;
-  vec_t                           valid_nxt;
-  vec_t                           abort_nxt;
-  vec_t                           sent_nxt;
-  vec_t                           counted_nxt;
+  vec_t                             alloc_r;
+  vec_t                             owned_r;
+  vec_t                             owned_now;
+  vec_t                             owned_arrive;
+  vec_t                             valid_r;
+  vec_t                             abort_r;
+  vec_t                             sent_r;
+  vec_t                             counted_r;
+  vec_t                             alloc_nxt;
+  vec_t                             owned_nxt;
+  vec_t                             valid_nxt;
+  vec_t                             abort_nxt;
+  vec_t                             sent_nxt;
+  vec_t                             counted_nxt;
 
   // entry attributes and owner
-  vec_t                           snoop_r;
-  vec_t                           gen_r;
-  wait_e                          wait_r          [ORD_DEPTH];
-  logic         [    CLASS_W-1:0] class_r         [ORD_DEPTH];
-  logic         [    SLICE_W-1:0] slice_r         [ORD_DEPTH];
-  trk_idx_t                       trk_r           [ORD_DEPTH];
+  vec_t                             snoop_r;
+  vec_t                             gen_r;
+  wait_e                            wait_r          [ORD_DEPTH];
+  logic         [      CLASS_W-1:0] class_r         [ORD_DEPTH];
+  logic         [      SLICE_W-1:0] slice_r         [ORD_DEPTH];
+  trk_idx_t                         trk_r           [ORD_DEPTH];
 
-  seq_t                           head_r;
-  seq_t                           tail_r;
-  seq_t                           head_nxt;
+  seq_t                             head_r;
+  seq_t                             tail_r;
+  seq_t                             head_nxt;
 
   // range writes
-  vec_t                           alloc_range;
-  vec_t                           bval_range;
-  vec_t                           pass_range;
-  wait_e                          alloc_wait;
+  vec_t                             alloc_range;
+  vec_t                             bval_range;
+  vec_t                             pass_range;
+  logic         [BURST_LINES_W-1:0] pass_count;
+  logic         [BURST_LINES_W-1:0] pass_count_r;
+  idx_t                             pass_first_r;
+  wait_e                            alloc_wait;
 
   // head engine
-  vec_t                           pass_vec;
-  vec_t                           ready_vec;
-  vec_t                           count_vec;
-  logic         [    GROUP_W-1:0] look_group;
-  logic         [    GROUP_W-1:0] look_next;
-  logic         [       LOOK-1:0] look_pass;
-  logic         [       LOOK-1:0] look_ready;
-  logic         [       LOOK-1:0] look_count;
-  logic         [     LOOK_W-1:0] lead;
-  logic                           head_fire;
-  idx_t                           head_fire_idx;
-  logic                           head_counts;
+  vec_t                             pass_vec;
+  vec_t                             ready_vec;
+  vec_t                             count_vec;
+  logic         [      GROUP_W-1:0] look_group;
+  logic         [      GROUP_W-1:0] look_next;
+  logic         [         LOOK-1:0] look_pass;
+  logic         [         LOOK-1:0] look_ready;
+  logic         [         LOOK-1:0] look_count;
+  logic         [       LOOK_W-1:0] lead;
+  logic                             head_fire;
+  idx_t                             head_fire_idx;
+  logic                             head_counts;
 
   // out-of-order candidates
-  vec_t         [NUM_CLASSES-1:0] class_match;
-  vec_t                           at_class_head;
-  vec_t                           ooo_req;
-  logic                           cand_valid;
-  idx_t                           cand_idx;
-  logic                           cand_fire;
-  logic                           cand_take;
+  vec_t         [  NUM_CLASSES-1:0] class_match;
+  vec_t                             at_class_head;
+  vec_t                             ooo_req;
+  logic                             cand_valid;
+  idx_t                             cand_idx;
+  logic                             cand_fire;
+  logic                             cand_take;
 
   // the one message of the cycle
-  logic                           fire;
-  idx_t                           fire_idx;
-  logic                           fire_counts;
+  logic                             fire;
+  idx_t                             fire_idx;
+  logic                             fire_counts;
 
   // releases
-  logic         [ NUM_SLICES-1:0] rel_grant;
+  logic         [   NUM_SLICES-1:0] rel_grant;
 
   // class heads
-  vec_t                           pending;
-  vec_t                           upper;
-  group_vec_t   [NUM_CLASSES-1:0] upper_any_nxt;
-  group_vec_t   [NUM_CLASSES-1:0] lower_any_nxt;
-  group_first_t [NUM_CLASSES-1:0] upper_first_nxt;
-  group_first_t [NUM_CLASSES-1:0] lower_first_nxt;
-  group_vec_t   [NUM_CLASSES-1:0] upper_any_r;
-  group_vec_t   [NUM_CLASSES-1:0] lower_any_r;
-  group_first_t [NUM_CLASSES-1:0] upper_first_r;
-  group_first_t [NUM_CLASSES-1:0] lower_first_r;
-  seq_t                           snap_head_r;
-  seq_t                           snap_tail_r;
-  seq_t         [NUM_CLASSES-1:0] class_head_nxt;
-  seq_t         [NUM_CLASSES-1:0] class_head_r;
+  vec_t                             pending;
+  vec_t                             upper;
+  group_vec_t   [  NUM_CLASSES-1:0] upper_any_nxt;
+  group_vec_t   [  NUM_CLASSES-1:0] lower_any_nxt;
+  group_first_t [  NUM_CLASSES-1:0] upper_first_nxt;
+  group_first_t [  NUM_CLASSES-1:0] lower_first_nxt;
+  group_vec_t   [  NUM_CLASSES-1:0] upper_any_r;
+  group_vec_t   [  NUM_CLASSES-1:0] lower_any_r;
+  group_first_t [  NUM_CLASSES-1:0] upper_first_r;
+  group_first_t [  NUM_CLASSES-1:0] lower_first_r;
+  seq_t                             snap_head_r;
+  seq_t                             snap_tail_r;
+  seq_t         [  NUM_CLASSES-1:0] class_head_nxt;
+  seq_t         [  NUM_CLASSES-1:0] class_head_r;
+
+  // entries from first on, decoded in two levels of four bits
+  function automatic vec_t from_index(idx_t first);
+    logic [15:0] above_high;
+    logic [15:0] at_high;
+    logic [15:0] from_low;
+    vec_t        mask;
+    for (int j = 0; j < 16; j++) begin
+      above_high[j] = (4'(j) > first[7:4]);
+      at_high[j]    = (4'(j) == first[7:4]);
+      from_low[j]   = (4'(j) >= first[3:0]);
+    end
+    for (int i = 0; i < ORD_DEPTH; i++) begin
+      mask[i] = above_high[i/16] || (at_high[i/16] && from_low[i%16]);
+    end
+    return mask;
+  endfunction
 
   function automatic vec_t range_mask(idx_t first, logic [BURST_LINES_W-1:0] count);
     idx_t last_excl;
     vec_t from_first;
-    vec_t below_end;
-    last_excl = first + idx_t'(count);
-    for (int i = 0; i < ORD_DEPTH; i++) begin
-      from_first[i] = (idx_t'(i) >= first);
-      below_end[i]  = (idx_t'(i) < last_excl);
-    end
+    vec_t from_last;
+    last_excl  = first + idx_t'(count);
+    from_first = from_index(first);
+    from_last  = from_index(last_excl);
     if (count == '0) return '0;
-    return (last_excl > first) ? (from_first & below_end) : (from_first | below_end);
+    return (last_excl > first) ? (from_first & ~from_last) : (from_first | ~from_last);
   endfunction
 
   // port requests
@@ -188,8 +206,7 @@ module bhm_ord
     end
     head_fire_idx = head_r[ORD_IDX_W-1:0] + idx_t'(lead);
     head_nxt = head_r + seq_t'(lead) + seq_t'(head_counts);
-    pass_range =
-        range_mask(head_r[ORD_IDX_W-1:0], BURST_LINES_W'(lead) + BURST_LINES_W'(head_counts));
+    pass_count = BURST_LINES_W'(lead) + BURST_LINES_W'(head_counts);
   end
 
   // writes that may commit away from the head: RO, IDO at its class head, and aborts
@@ -239,6 +256,9 @@ module bhm_ord
 
   // entry state update
   always_comb begin
+    // entries the head passed are freed a cycle later, off the head path. they are counted, so
+    // no decision reads them in between
+    pass_range  = range_mask(pass_first_r, pass_count_r);
     alloc_nxt   = (alloc_r & ~pass_range) | alloc_range;
     owned_nxt   = owned_r & ~alloc_range;
     valid_nxt   = (valid_r & ~alloc_range) | (i_bval.ok ? bval_range : '0);
@@ -274,6 +294,8 @@ module bhm_ord
       sent_r    <= '0;
       counted_r <= '0;
       head_r    <= '0;
+      pass_count_r <= '0;
+      pass_first_r <= '0;
       tail_r    <= '0;
     end else begin
       alloc_r   <= alloc_nxt;
@@ -283,6 +305,8 @@ module bhm_ord
       sent_r    <= sent_nxt;
       counted_r <= counted_nxt;
       head_r    <= head_nxt;
+      pass_count_r <= pass_count;
+      pass_first_r <= head_r[ORD_IDX_W-1:0];
       if (i_alloc_valid) tail_r <= i_alloc.base + seq_t'(i_alloc.lines);
     end
   end
@@ -412,7 +436,7 @@ module bhm_ord
   else $error("ord alloc not at the tail");
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> (alloc_range & alloc_r) == '0)
+    i_alloc_valid |-> (alloc_range & alloc_r & ~pass_range) == '0)
   else $error("ord alloc over a live entry");
   a_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_used <= seq_t'(ORD_DEPTH))
