@@ -103,6 +103,8 @@ module bhm_snp
   // credit
   logic [CREDIT_W-1:0]    resv_r;
   logic [CREDIT_W-1:0]    resv_nxt;
+  logic [2:0]             release_cnt;
+  logic [2:0]             release_r;
   logic [CREDIT_W-1:0]    credit_used;
   logic                   issue_room;
   logic                   timer_room;
@@ -196,6 +198,8 @@ module bhm_snp
   logic                   err_for_head;
   logic                   drain_illegal;
   logic [1:0]             stray_new;
+  logic [1:0]             stray_new_r;
+  logic                   illegal_new_r;
 
   // status
   logic [2:0]             perf_snoop_r;
@@ -539,15 +543,21 @@ module bhm_snp
   );
 
   always_comb begin
-    resv_nxt = resv_r;
-    if (accept) resv_nxt = resv_nxt + 1'b1;
-    resv_nxt = resv_nxt - CREDIT_W'(c_push) - CREDIT_W'(d_push) - CREDIT_W'(t_late_push)
-               - CREDIT_W'(t_quar_done && !t_late_done);
+    resv_nxt = resv_r + CREDIT_W'(accept) - CREDIT_W'(release_r);
   end
 
+  // released reservations are registered with the pushes, so for one cycle a result is counted
+  // both as reserved and as queued, which only errs toward less room
+  assign release_cnt = 3'(c_push) + 3'(d_push) + 3'(t_late_push) + 3'(t_quar_done && !t_late_done);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) resv_r <= '0;
-    else resv_r <= resv_nxt;
+    if (!i_rst_n) begin
+      resv_r    <= '0;
+      release_r <= '0;
+    end else begin
+      resv_r    <= resv_nxt;
+      release_r <= release_cnt;
+    end
   end
 
   // ISSUED skips the queue and goes out in the cycle after the handshake; a queued result
@@ -617,13 +627,19 @@ module bhm_snp
     end
   end
 
+  // new stray counts are registered ahead of the running sums, to keep the adders out of the
+  // decode stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      stray_new_r    <= '0;
+      illegal_new_r  <= 1'b0;
       stray_pend_r   <= '0;
       illegal_pend_r <= '0;
     end else begin
-      stray_pend_r   <= stray_pend_r + PEND_W'(stray_new) - PEND_W'(drain_stray);
-      illegal_pend_r <= illegal_pend_r + PEND_W'(c_illegal) - PEND_W'(drain_illegal);
+      stray_new_r    <= stray_new;
+      illegal_new_r  <= c_illegal;
+      stray_pend_r   <= stray_pend_r + PEND_W'(stray_new_r) - PEND_W'(drain_stray);
+      illegal_pend_r <= illegal_pend_r + PEND_W'(illegal_new_r) - PEND_W'(drain_illegal);
     end
   end
 
@@ -666,6 +682,7 @@ module bhm_snp
       idle_r <= !any_busy && !out_valid_r && !skid_valid_r && res_empty && (res_push_r == '0)
                 && !p1_valid_r
                 && !rsp_valid_r && err_empty && (stray_pend_r == '0) && (illegal_pend_r == '0)
+                && (stray_new_r == '0) && !illegal_new_r
                 && !cin_valid_r && !din_valid_r;
     end
   end
