@@ -32,8 +32,6 @@ module bhm_own
     output ilk_req_t                 o_ilk,
     input  logic                     i_ilk_rsp_valid,
     input  ilk_rsp_t                 i_ilk_rsp,
-    input  logic                     i_iwake_valid,
-    input  logic      [ INSNP_W-1:0] i_iwake_entry,
 
     // snoop and memory results
     input  logic     i_snp_rsp_valid,
@@ -139,8 +137,6 @@ module bhm_own
       .o_ilk          (o_ilk),
       .i_ilk_rsp_valid(i_ilk_rsp_valid),
       .i_ilk_rsp      (i_ilk_rsp),
-      .i_iwake_valid  (i_iwake_valid),
-      .i_iwake_entry  (i_iwake_entry),
       .o_hold_valid   (hold_valid),
       .o_hold_w       (hold_w),
       .o_hold_entry   (hold_entry),
@@ -522,7 +518,7 @@ module bhm_own
         ans_wait_nxt[w] = 1'b1;
       end
 
-      finish = ost_r[w] == O_FIN && ost_nxt[w] == O_FIN && !ins_v_r[w] &&
+      finish = ost_r[w] == O_FIN && ost_nxt[w] == O_FIN && !ins_v_r[w] && !ins_v_nxt[w] &&
                !ev_owned_r[w] && !ev_done_r[w] && !ev_failed_r[w] && !lc_pend_r[w];
       if (finish) begin
         ost_nxt[w] = O_IDLE;

@@ -18,8 +18,6 @@ module bhm_own_isnp
     output ilk_req_t               o_ilk,
     input  logic                   i_ilk_rsp_valid,
     input  ilk_rsp_t               i_ilk_rsp,
-    input  logic                   i_iwake_valid,
-    input  logic     [INSNP_W-1:0] i_iwake_entry,
 
     // owned writes
     output logic                   o_hold_valid,
@@ -133,7 +131,6 @@ module bhm_own_isnp
       endcase
       if (i_ilk_rsp.res != ILK_MISS) stalled_nxt[i_ilk_rsp.entry] = 1'b1;
     end
-    if (i_iwake_valid && st_r[i_iwake_entry] == E_WAIT) st_nxt[i_iwake_entry] = E_NEW;
     for (int e = 0; e < INSNP_DEPTH; e++) begin
       if (i_ans_rel[e] && st_r[e] == E_HOLD) begin
         st_nxt[e]  = E_ANS;
@@ -143,7 +140,7 @@ module bhm_own_isnp
         st_nxt[e]  = E_ANS;
         ans_nxt[e] = IRESP_MISS;
       end
-      if (i_retry[e] && st_r[e] == E_HOLD) st_nxt[e] = E_NEW;
+      if (i_retry[e]) st_nxt[e] = E_NEW;
     end
     if (ans_load) st_nxt[ans_idx] = E_FREE;
   end
@@ -208,7 +205,7 @@ module bhm_own_isnp
   else $error("inbound snoop accepted with a full queue");
   a_rsp_look :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ilk_rsp_valid |-> st_r[i_ilk_rsp.entry] == E_LOOK)
+    i_ilk_rsp_valid |-> st_r[i_ilk_rsp.entry] == E_LOOK || st_r[i_ilk_rsp.entry] == E_WAIT)
   else $error("lookup result for an entry that did not ask");
   a_ilk_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

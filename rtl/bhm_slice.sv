@@ -138,8 +138,6 @@ module bhm_slice
   bhm_trk_pkg::ilk_req_t                             ilk;
   logic                                              ilk_rsp_valid;
   bhm_trk_pkg::ilk_rsp_t                             ilk_rsp;
-  logic                                              iwake_valid;
-  logic                   [bhm_trk_pkg::INSNP_W-1:0] iwake_entry;
 
   // status from the units
   logic                   [                     2:0] err_valid;
@@ -212,8 +210,6 @@ module bhm_slice
       .i_ilk          (ilk),
       .o_ilk_rsp_valid(ilk_rsp_valid),
       .o_ilk_rsp      (ilk_rsp),
-      .o_iwake_valid  (iwake_valid),
-      .o_iwake_entry  (iwake_entry),
       .o_err_valid    (err_valid[0]),
       .i_err_ready    (err_ready[0]),
       .o_err          (err[0]),
@@ -251,8 +247,6 @@ module bhm_slice
       .o_ilk          (ilk),
       .i_ilk_rsp_valid(ilk_rsp_valid),
       .i_ilk_rsp      (ilk_rsp),
-      .i_iwake_valid  (iwake_valid),
-      .i_iwake_entry  (iwake_entry),
       .i_snp_rsp_valid(snp_rsp_valid),
       .i_snp_rsp      (snp_rsp),
       .i_mrd_rsp_valid(mrd_rsp_valid),

@@ -72,8 +72,6 @@ module bhm_trk
     input  ilk_req_t               i_ilk,
     output logic                   o_ilk_rsp_valid,
     output ilk_rsp_t               o_ilk_rsp,
-    output logic                   o_iwake_valid,
-    output logic     [INSNP_W-1:0] o_iwake_entry,
 
     // status
     output logic     o_err_valid,
@@ -125,6 +123,8 @@ module bhm_trk
   timeout_t                 tmo_nxt     [NT];
   logic       [INSNP_W-1:0] iwait_e_r   [NT];
   logic       [INSNP_W-1:0] iwait_e_nxt [NT];
+  isnp_type_e               iwait_k_r   [NT];
+  isnp_type_e               iwait_k_nxt [NT];
   trk_state_e               iwait_st_r  [NT];
   trk_state_e               iwait_st_nxt[NT];
 
@@ -261,9 +261,12 @@ module bhm_trk
   // per-cycle decisions
   logic s0_rejoin, s0_new, s0_new_wr;
   logic [PORT_W-1:0] s0_port;
-  logic p0_take_vec, p0_take_ilk;
+  logic p0_take_vec, p0_take_ilk, p0_take_wake;
   logic snp_hold;
   logic snp_load, mrd_load, rrf_load, rrdy_load, pull_take;
+  logic snp_fast, snp_go, mrd_fast_ok, mrd_fast, mrd_go;
+  logic [IDX_W-1:0] snp_sel;
+  logic [RI_W-1:0] mrd_fast_idx, mrd_sel;
   logic      [RI_W-1:0] pull_r;
   logic                 pull_refetch;
   axi_resp_e            rrdy_resp;
@@ -418,14 +421,19 @@ module bhm_trk
   );
 
   always_comb begin
-    p0_take_vec = 1'b0;
-    p0_take_ilk = 1'b0;
-    if (p2_pick_v && !ilk_empty) begin
-      p0_take_vec = !p2_toggle_r;
-      p0_take_ilk = p2_toggle_r;
-    end else begin
-      p0_take_vec = p2_pick_v;
-      p0_take_ilk = !ilk_empty;
+    // a woken inbound snoop looks its line up again at once, ahead of the other requests, so
+    // it is answered before the line's next fetch can start
+    p0_take_wake = wk_pick_v;
+    p0_take_vec  = 1'b0;
+    p0_take_ilk  = 1'b0;
+    if (!wk_pick_v) begin
+      if (p2_pick_v && !ilk_empty) begin
+        p0_take_vec = !p2_toggle_r;
+        p0_take_ilk = p2_toggle_r;
+      end else begin
+        p0_take_vec = p2_pick_v;
+        p0_take_ilk = !ilk_empty;
+      end
     end
   end
 
@@ -493,7 +501,7 @@ module bhm_trk
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (wk_req),
-      .i_advance  (1'b1),
+      .i_advance  (p0_take_wake),
       .o_grant    (wk_grant),
       .o_grant_idx(wk_pick),
       .o_valid    (wk_pick_v)
@@ -539,6 +547,15 @@ module bhm_trk
   assign snp_hold  = p2_v_r && p2_op_r == P2_INSNP && snp_match[sn_pick] && tok_r[sn_pick];
   assign snp_load  = sn_pick_v && (!o_snp_valid || i_snp_ready) && !snp_hold;
   assign mrd_load  = mr_pick_v && (!o_mrd_valid || i_mrd_ready);
+
+  // an idle slice hands a new request straight to the output register, one cycle earlier
+  assign snp_fast = s2_activate && snoop_r[s2_idx_r] && !sn_pick_v && (!o_snp_valid || i_snp_ready) &&
+                    !(p2_v_r && p2_op_r == P2_INSNP && snp_match[s2_idx_r]);
+  assign snp_go = snp_load || snp_fast;
+  assign snp_sel = snp_fast ? s2_idx_r : sn_pick;
+  assign mrd_fast_ok = !mr_pick_v && (!o_mrd_valid || i_mrd_ready);
+  assign mrd_go = mrd_load || mrd_fast;
+  assign mrd_sel = mrd_fast ? mrd_fast_idx : mr_pick;
   assign rrf_load  = rf_pick_v && (!o_rrf_valid || i_rrf_ready);
   assign pull_take = i_pull_valid && o_pull_ready;
   assign pull_r    = RI_W'(i_pull.trk);
@@ -676,6 +693,7 @@ module bhm_trk
     stamp_nxt        = stamp_r;
     tmo_nxt          = tmo_r;
     iwait_e_nxt      = iwait_e_r;
+    iwait_k_nxt      = iwait_k_r;
     iwait_st_nxt     = iwait_st_r;
     spec_nxt         = spec_r;
     pf_nxt           = pf_r;
@@ -699,6 +717,8 @@ module bhm_trk
     ychk_done_nxt    = ychk_done_r & is_head_r;
     seq_nxt          = seq_r;
     owned_nxt        = '0;
+    mrd_fast         = 1'b0;
+    mrd_fast_idx     = '0;
     activate         = 1'b0;
     handover         = 1'b0;
     ho_state         = TS_FREE;
@@ -773,9 +793,10 @@ module bhm_trk
       if (iwait_set[i]) begin
         iwait_nxt[i]    = 1'b1;
         iwait_e_nxt[i]  = p2_entry_r;
+        iwait_k_nxt[i]  = p2_kind_r;
         iwait_st_nxt[i] = state_r[i];
       end
-      if (wk_pick_v && wk_pick == IDX_W'(i)) iwait_nxt[i] = 1'b0;
+      if (p0_take_wake && wk_pick == IDX_W'(i)) iwait_nxt[i] = 1'b0;
 
       if (is_rd(i)) begin
         // memory read data
@@ -806,8 +827,13 @@ module bhm_trk
           unique case (i_snp_rsp.kind)
             SRES_ISSUED: begin
               if (spec_r[i] && state_r[i] == TS_SNOOP) begin
-                need_mrd_nxt[i] = 1'b1;
-                mrd_out_nxt[i]  = 1'b1;
+                mrd_out_nxt[i] = 1'b1;
+                if (mrd_fast_ok) begin
+                  mrd_fast     = 1'b1;
+                  mrd_fast_idx = RI_W'(i);
+                end else begin
+                  need_mrd_nxt[i] = 1'b1;
+                end
               end
             end
             SRES_MISS, SRES_CLEAN: begin
@@ -817,8 +843,13 @@ module bhm_trk
               end else begin
                 state_nxt[i] = TS_MEMWAIT;
                 if (!mrd_out_nxt[i]) begin
-                  need_mrd_nxt[i] = 1'b1;
-                  mrd_out_nxt[i]  = 1'b1;
+                  mrd_out_nxt[i] = 1'b1;
+                  if (mrd_fast_ok) begin
+                    mrd_fast     = 1'b1;
+                    mrd_fast_idx = RI_W'(i);
+                  end else begin
+                    need_mrd_nxt[i] = 1'b1;
+                  end
                 end
               end
             end
@@ -1002,7 +1033,9 @@ module bhm_trk
           qdone_nxt[i]    = 1'b0;
           poisoned_nxt[i] = 1'b0;
           resp_nxt[i]     = RESP_OKAY;
-          if (snoop_nxt[i]) begin
+          if (snoop_nxt[i] && snp_fast && s2_idx_r == IDX_W'(i)) begin
+            state_nxt[i] = TS_SNOOP;
+          end else if (snoop_nxt[i]) begin
             state_nxt[i]    = TS_ISSUE;
             need_snp_nxt[i] = 1'b1;
           end else begin
@@ -1010,6 +1043,8 @@ module bhm_trk
             need_mrd_nxt[i] = 1'b1;
             mrd_out_nxt[i]  = 1'b1;
           end
+        end else if (snoop_nxt[i] && snp_fast && s2_idx_r == IDX_W'(i)) begin
+          state_nxt[i] = TS_SNOOP;
         end else if (snoop_nxt[i]) begin
           state_nxt[i]    = TS_ISSUE;
           need_snp_nxt[i] = 1'b1;
@@ -1197,6 +1232,7 @@ module bhm_trk
     stamp_r   <= stamp_nxt;
     tmo_r     <= tmo_nxt;
     iwait_e_r <= iwait_e_nxt;
+    iwait_k_r <= iwait_k_nxt;
     spec_r    <= spec_nxt;
     pf_r      <= pf_nxt;
     watch_r   <= watch_nxt;
@@ -1236,7 +1272,7 @@ module bhm_trk
       p2_v_r      <= 1'b0;
       p2_toggle_r <= 1'b0;
     end else begin
-      p1_v_r <= p0_take_vec || p0_take_ilk;
+      p1_v_r <= p0_take_vec || p0_take_ilk || p0_take_wake;
       p2_v_r <= p1_v_r;
       if (p0_take_vec || p0_take_ilk) p2_toggle_r <= p0_take_vec;
     end
@@ -1247,13 +1283,17 @@ module bhm_trk
       p1_op_r   <= elect_pend_r[p2_pick] ? P2_ELECT : mark_pend_r[p2_pick] ? P2_MARK : P2_YCHK;
       p1_idx_r  <= p2_pick;
       p1_addr_r <= keys[p2_pick];
+    end else if (p0_take_wake) begin
+      p1_op_r   <= P2_INSNP;
+      p1_idx_r  <= wk_pick;
+      p1_addr_r <= keys[wk_pick];
     end else begin
       p1_op_r   <= P2_INSNP;
       p1_idx_r  <= '0;
       p1_addr_r <= ilk_head.addr;
     end
-    p1_entry_r <= ilk_head.entry;
-    p1_kind_r  <= ilk_head.kind;
+    p1_entry_r <= p0_take_wake ? iwait_e_r[wk_pick] : ilk_head.entry;
+    p1_kind_r  <= p0_take_wake ? iwait_k_r[wk_pick] : ilk_head.kind;
     p2_op_r    <= p1_op_r;
     p2_idx_r   <= p1_idx_r;
     p2_entry_r <= p1_entry_r;
@@ -1286,7 +1326,6 @@ module bhm_trk
       o_keep_valid    <= 1'b0;
       o_pd_valid      <= 1'b0;
       o_ilk_rsp_valid <= 1'b0;
-      o_iwake_valid   <= 1'b0;
       o_perf_refetch  <= 1'b0;
       o_perf_replay   <= 1'b0;
     end else begin
@@ -1303,7 +1342,6 @@ module bhm_trk
                           state_r[IDX_W'(i_mrd_rsp.trk)] == TS_MEMWAIT);
       o_pd_valid <= pull_take;
       o_ilk_rsp_valid <= ilk_rsp_v_nxt;
-      o_iwake_valid <= wk_pick_v;
       o_perf_refetch <= pull_take && pull_refetch;
       o_perf_replay <= e_apply_ok || (s2_valid_rejoin && s2_activate);
     end
@@ -1325,7 +1363,6 @@ module bhm_trk
     o_pd.rd_idx   <= i_pull.rd_idx;
     o_pd.refetch  <= pull_refetch;
     o_ilk_rsp     <= ilk_rsp_nxt;
-    o_iwake_entry <= iwait_e_r[wk_pick];
   end
 
   // snoop, memory read and ready outputs
@@ -1336,9 +1373,9 @@ module bhm_trk
       o_rrf_valid  <= 1'b0;
       o_rrdy_valid <= 1'b0;
     end else begin
-      if (snp_load) o_snp_valid <= 1'b1;
+      if (snp_go) o_snp_valid <= 1'b1;
       else if (i_snp_ready) o_snp_valid <= 1'b0;
-      if (mrd_load) o_mrd_valid <= 1'b1;
+      if (mrd_go) o_mrd_valid <= 1'b1;
       else if (i_mrd_ready) o_mrd_valid <= 1'b0;
       if (rrf_load) o_rrf_valid <= 1'b1;
       else if (i_rrf_ready) o_rrf_valid <= 1'b0;
@@ -1348,17 +1385,16 @@ module bhm_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (snp_load) begin
-      o_snp.trk <= trk_idx_t'(sn_pick);
-      o_snp.kind <= is_rd(
-          int'(sn_pick)
-      ) ? SNP_SR : full_r[WI_W'(sn_pick-IDX_W'(RD_TRK))] ? SNP_SI : SNP_SRI;
-      o_snp.addr <= keys[sn_pick];
-      o_snp.timeout <= tmo_r[sn_pick];
+    if (snp_go) begin
+      o_snp.trk     <= trk_idx_t'(snp_sel);
+      o_snp.kind    <= is_rd(int'(snp_sel)) ? SNP_SR :
+                       full_r[WI_W'(snp_sel - IDX_W'(RD_TRK))] ? SNP_SI : SNP_SRI;
+      o_snp.addr    <= keys[snp_sel];
+      o_snp.timeout <= tmo_r[snp_sel];
     end
-    if (mrd_load) begin
-      o_mrd.trk  <= trk_idx_t'(mr_pick);
-      o_mrd.addr <= keys[mr_pick];
+    if (mrd_go) begin
+      o_mrd.trk  <= trk_idx_t'(mrd_sel);
+      o_mrd.addr <= keys[IDX_W'(mrd_sel)];
     end
     if (rrf_load) begin
       o_rrf.trk    <= trk_idx_t'(rf_pick);

@@ -1,0 +1,1003 @@
+module tb_slice;
+  import bhm_pkg::*;
+
+  parameter int RD_TRK = 16;
+  parameter int WR_TRK = 8;
+  localparam int SLICE = 1;
+  localparam int WATCHDOG = 300000;
+  localparam int SEQ_MOD = 1 << SEQ_W;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // dut ports
+  logic        [NUM_PORTS-1:0] wq_valid;
+  wline_t      [NUM_PORTS-1:0] wq;
+  logic        [NUM_PORTS-1:0] wq_pop;
+  logic        [NUM_PORTS-1:0] rq_valid;
+  rline_t      [NUM_PORTS-1:0] rq;
+  logic        [NUM_PORTS-1:0] rq_pop;
+  logic                        wcpl_valid;
+  logic                        wcpl_ready;
+  wcpl_t                       wcpl;
+  logic                        rrdy_valid;
+  logic                        rrdy_ready;
+  rrdy_t                       rrdy;
+  logic                        pull_valid;
+  logic                        pull_ready;
+  pull_t                       pull;
+  logic                        pdata_valid;
+  logic                        pdata_ready;
+  pdata_t                      pdata;
+  logic                        evt_valid;
+  own_evt_t                    evt;
+  logic                        rel_valid;
+  rel_req_t                    rel;
+  logic        [NUM_PORTS-1:0] rel_rsp_valid;
+  rel_rsp_t    [NUM_PORTS-1:0] rel_rsp;
+  logic        [NUM_PORTS-1:0] commit_valid;
+  commit_t     [NUM_PORTS-1:0] commit;
+  seq_t        [NUM_PORTS-1:0] heads;
+  logic                        osnp_valid;
+  logic                        osnp_ready;
+  osnp_t                       osnp;
+  logic                        cresp_valid;
+  cresp_t                      cresp;
+  logic                        sdata_valid;
+  sdata_t                      sdata;
+  logic                        isnp_valid;
+  logic                        isnp_ready;
+  isnp_t                       isnp;
+  logic                        iresp_valid;
+  iresp_t                      iresp;
+  logic                        m_awvalid;
+  logic                        m_awready;
+  logic        [MEM_ID_W-1:0]  m_awid;
+  logic        [ADDR_W-1:0]    m_awaddr;
+  logic        [AXI_LEN_W-1:0] m_awlen;
+  logic        [AXI_SIZE_W-1:0] m_awsize;
+  logic        [1:0]           m_awburst;
+  logic                        m_wvalid;
+  logic                        m_wready;
+  logic        [DATA_W-1:0]    m_wdata;
+  logic        [STRB_W-1:0]    m_wstrb;
+  logic                        m_wlast;
+  logic        [STRB_W-1:0]    m_wuser;
+  logic                        m_bvalid;
+  logic                        m_bready;
+  logic        [MEM_ID_W-1:0]  m_bid;
+  logic        [1:0]           m_bresp;
+  logic                        m_arvalid;
+  logic                        m_arready;
+  logic        [MEM_ID_W-1:0]  m_arid;
+  logic        [ADDR_W-1:0]    m_araddr;
+  logic        [AXI_LEN_W-1:0] m_arlen;
+  logic        [AXI_SIZE_W-1:0] m_arsize;
+  logic        [1:0]           m_arburst;
+  logic                        m_rvalid;
+  logic                        m_rready;
+  logic        [MEM_ID_W-1:0]  m_rid;
+  logic        [DATA_W-1:0]    m_rdata;
+  logic        [1:0]           m_rresp;
+  logic                        m_rlast;
+  logic        [STRB_W-1:0]    m_ruser;
+  logic                        err_valid;
+  logic                        err_ready;
+  err_evt_t                    err;
+  slice_perf_t                 perf;
+  logic                        idle;
+
+  bhm_slice #(
+    .SLICE (SLICE),
+    .RD_TRK(RD_TRK),
+    .WR_TRK(WR_TRK)
+  ) dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_wq_valid     (wq_valid),
+    .i_wq           (wq),
+    .o_wq_pop       (wq_pop),
+    .i_rq_valid     (rq_valid),
+    .i_rq           (rq),
+    .o_rq_pop       (rq_pop),
+    .o_wcpl_valid   (wcpl_valid),
+    .i_wcpl_ready   (wcpl_ready),
+    .o_wcpl         (wcpl),
+    .o_rrdy_valid   (rrdy_valid),
+    .i_rrdy_ready   (rrdy_ready),
+    .o_rrdy         (rrdy),
+    .i_pull_valid   (pull_valid),
+    .o_pull_ready   (pull_ready),
+    .i_pull         (pull),
+    .o_pdata_valid  (pdata_valid),
+    .i_pdata_ready  (pdata_ready),
+    .o_pdata        (pdata),
+    .o_evt_valid    (evt_valid),
+    .o_evt          (evt),
+    .o_rel_valid    (rel_valid),
+    .o_rel          (rel),
+    .i_rel_rsp_valid(rel_rsp_valid),
+    .i_rel_rsp      (rel_rsp),
+    .i_commit_valid (commit_valid),
+    .i_commit       (commit),
+    .i_heads        (heads),
+    .o_osnp_valid   (osnp_valid),
+    .i_osnp_ready   (osnp_ready),
+    .o_osnp         (osnp),
+    .i_cresp_valid  (cresp_valid),
+    .i_cresp        (cresp),
+    .i_sdata_valid  (sdata_valid),
+    .i_sdata        (sdata),
+    .i_isnp_valid   (isnp_valid),
+    .o_isnp_ready   (isnp_ready),
+    .i_isnp         (isnp),
+    .o_iresp_valid  (iresp_valid),
+    .o_iresp        (iresp),
+    .o_m_awvalid    (m_awvalid),
+    .i_m_awready    (m_awready),
+    .o_m_awid       (m_awid),
+    .o_m_awaddr     (m_awaddr),
+    .o_m_awlen      (m_awlen),
+    .o_m_awsize     (m_awsize),
+    .o_m_awburst    (m_awburst),
+    .o_m_wvalid     (m_wvalid),
+    .i_m_wready     (m_wready),
+    .o_m_wdata      (m_wdata),
+    .o_m_wstrb      (m_wstrb),
+    .o_m_wlast      (m_wlast),
+    .o_m_wuser      (m_wuser),
+    .i_m_bvalid     (m_bvalid),
+    .o_m_bready     (m_bready),
+    .i_m_bid        (m_bid),
+    .i_m_bresp      (m_bresp),
+    .o_m_arvalid    (m_arvalid),
+    .i_m_arready    (m_arready),
+    .o_m_arid       (m_arid),
+    .o_m_araddr     (m_araddr),
+    .o_m_arlen      (m_arlen),
+    .o_m_arsize     (m_arsize),
+    .o_m_arburst    (m_arburst),
+    .i_m_rvalid     (m_rvalid),
+    .o_m_rready     (m_rready),
+    .i_m_rid        (m_rid),
+    .i_m_rdata      (m_rdata),
+    .i_m_rresp      (m_rresp),
+    .i_m_rlast      (m_rlast),
+    .i_m_ruser      (m_ruser),
+    .o_err_valid    (err_valid),
+    .i_err_ready    (err_ready),
+    .o_err          (err),
+    .o_perf         (perf),
+    .o_idle         (idle)
+  );
+
+  int cyc = 0;
+  string test;
+
+  function automatic void fail(string why);
+    $display("TEST FAILED: %s (cycle %0d, test %s)", why, cyc, test);
+    $fatal(1, why);
+  endfunction
+
+  // knobs
+  int osnp_ready_pct = 100;
+  int snp_lat_min = 8;
+  int snp_lat_max = 30;
+  int mem_rlat = 40;
+  int mem_w_pct = 100;
+  int mem_ar_pct = 100;
+  int wcpl_ready_pct = 100;
+  int isnp_lim = 64;
+  int spec = 1;
+  bit trace = 0;
+
+  // line values: the coherent value, memory, and the cpu cache of one agent group
+  line_data_t exp_d [line_addr_t];
+  line_mask_t exp_p [line_addr_t];
+  line_data_t mem_d [line_addr_t];
+  line_mask_t mem_p [line_addr_t];
+  int         cpu_st[line_addr_t];
+
+  // value history, for reads fetched again without a watch
+  typedef struct {
+    int         t;
+    line_data_t d;
+    line_mask_t p;
+  } hist_t;
+
+  hist_t hist[line_addr_t][$];
+
+  function automatic void set_exp(line_addr_t a, line_data_t d, line_mask_t p);
+    exp_d[a] = d;
+    exp_p[a] = p;
+    hist[a].push_back('{t: cyc, d: d, p: p});
+  endfunction
+
+  // a value the line held at some time from t0 to t1
+  function automatic bit held_between(line_addr_t a, int t0, int t1, line_data_t d, line_mask_t p);
+    for (int k = hist[a].size() - 1; k >= 0; k--) begin
+      if (hist[a][k].t <= t1 && hist[a][k].d == d && hist[a][k].p == p) return 1'b1;
+      if (hist[a][k].t <= t0) break;
+    end
+    return 1'b0;
+  endfunction
+
+  localparam int CPU_I = 0;
+  localparam int CPU_S = 1;
+  localparam int CPU_M = 2;
+
+  function automatic void touch(line_addr_t a);
+    if (!exp_d.exists(a)) begin
+      line_data_t v;
+      for (int k = 0; k < DATA_W / 32; k++) v[k*32+:32] = {a[15:0], 16'(k)} ^ 32'h3c5a_0000;
+      exp_d[a]  = v;
+      exp_p[a]  = '0;
+      hist[a].push_back('{t: cyc, d: v, p: '0});
+      mem_d[a]  = v;
+      mem_p[a]  = '0;
+      cpu_st[a] = CPU_I;
+    end
+  endfunction
+
+  function automatic line_data_t rand_line();
+    line_data_t v;
+    for (int k = 0; k < DATA_W / 32; k++) v[k*32+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic line_data_t merge(line_data_t old, line_data_t nw, line_mask_t strb);
+    line_data_t r;
+    r = old;
+    for (int b = 0; b < STRB_W; b++) if (strb[b]) r[b*8+:8] = nw[b*8+:8];
+    return r;
+  endfunction
+
+  // writes of each port, by serial number
+  typedef struct {
+    line_addr_t addr;
+    line_mask_t strb;
+    line_data_t data;
+    bit         poison;
+    bit         owned;
+    trk_idx_t   trk;
+    bit         committed;
+    bit         done;
+    bit         abort;
+    bit         cmt_sent;
+    bit         cpl;
+    int         owned_count;
+  } wr_t;
+
+  wr_t wr     [NUM_PORTS][SEQ_MOD];
+  int  wr_tail[NUM_PORTS];
+  int  wr_head[NUM_PORTS];
+  int  wr_cpl_count;
+  int  wr_total;
+
+  // reads of each port, by serial number
+  typedef struct {
+    line_addr_t addr;
+    int         point;
+    int         st;
+    trk_idx_t   trk;
+    int         refetches;
+    int         t_head;
+    int         t_refetch;
+    int         t_pull;
+    line_data_t pull_d;
+    line_mask_t pull_p;
+  } rd_t;
+
+  localparam int RD_ISSUED = 0;
+  localparam int RD_READY = 1;
+  localparam int RD_PULLING = 2;
+  localparam int RD_DONE = 3;
+
+  rd_t rd     [NUM_PORTS][RD_LINES];
+  int  rd_tail[NUM_PORTS];
+  int  rd_done_count;
+  int  rd_total;
+  int  refetch_count;
+
+  // queue heads as the crossbar shows them
+  wline_t wq_q[NUM_PORTS][$];
+  rline_t rq_q[NUM_PORTS][$];
+
+  task automatic put_write(int p, line_addr_t a, line_mask_t strb, line_data_t d);
+    int s;
+    wline_t l;
+    touch(a);
+    s = wr_tail[p];
+    if (s - wr_head[p] >= ORD_DEPTH) fail("testbench ordering window full");
+    wr[p][s%SEQ_MOD]       = '{default: '0};
+    wr[p][s%SEQ_MOD].addr  = a;
+    wr[p][s%SEQ_MOD].strb  = strb;
+    wr[p][s%SEQ_MOD].data  = d;
+    l = '0;
+    l.port    = PORT_W'(p);
+    l.addr    = a;
+    l.seq     = seq_t'(s);
+    l.snoop   = 1'b1;
+    l.timeout = timeout_t'(TIMEOUT_MAX);
+    l.strb    = strb;
+    l.data    = d;
+    wq_q[p].push_back(l);
+    wr_tail[p]++;
+    wr_total++;
+  endtask
+
+  task automatic put_read(int p, line_addr_t a);
+    int s;
+    rline_t l;
+    touch(a);
+    s = rd_tail[p];
+    rd[p][s%RD_LINES]       = '{default: '0};
+    rd[p][s%RD_LINES].addr  = a;
+    rd[p][s%RD_LINES].point = wr_tail[p];
+    rd[p][s%RD_LINES].st    = RD_ISSUED;
+    rd[p][s%RD_LINES].t_head = -1;
+    l = '0;
+    l.port    = PORT_W'(p);
+    l.addr    = a;
+    l.rd_idx  = RD_IDX_W'(s);
+    l.snoop   = 1'b1;
+    l.spec    = spec[0];
+    l.timeout = timeout_t'(TIMEOUT_MAX);
+    rq_q[p].push_back(l);
+    rd_tail[p]++;
+    rd_total++;
+  endtask
+
+  function automatic int find_wr(int p, seq_t s);
+    for (int k = wr_tail[p] - ORD_DEPTH; k < wr_tail[p]; k++) begin
+      if (k < 0) continue;
+      if (seq_t'(k) == s) return k;
+    end
+    return -1;
+  endfunction
+
+  // ordering unit model: strict mode, fixed two-cycle message latency both ways
+  typedef struct {
+    int      due;
+    int      port;
+    commit_t c;
+  } cmt_msg_t;
+
+  typedef struct {
+    int       due;
+    int       port;
+    rel_rsp_t r;
+  } rel_msg_t;
+
+  typedef struct {
+    int       due;
+    rel_req_t r;
+  } rel_in_t;
+
+  cmt_msg_t cmt_q[$];
+  rel_msg_t relr_q[$];
+  rel_in_t  rel_q[$];
+  int       rel_count;
+  int       rel_granted;
+  bit       ord_stop[NUM_PORTS];
+
+  // fabric model
+  typedef struct {
+    int         due;
+    line_addr_t addr;
+    cresp_t     c;
+    sdata_t     d;
+  } fab_rsp_t;
+
+  fab_rsp_t   fab_q[$];
+  int         osnp_out[line_addr_t];
+  int         osnp_count[line_addr_t];
+  line_addr_t fab_hold_addr;
+  bit         fab_hold;
+  bit         fab_hold_all;
+  int         last_cresp_cyc[line_addr_t];
+  int         wpops[NUM_PORTS];
+  int         rpops[NUM_PORTS];
+
+  // inbound snoops
+  typedef struct {
+    bit         busy;
+    line_addr_t addr;
+    isnp_type_e kind;
+    int         t_sent;
+    iresp_e     resp;
+    int         t_resp;
+    bit         answered;
+  } insnp_t;
+
+  insnp_t ins[256];
+  isnp_t  isnp_q[$];
+  int     isnp_lat_max;
+  int     ins_busy[line_addr_t];
+
+  // memory model
+  typedef struct {
+    int                  due;
+    logic [MEM_ID_W-1:0] id;
+    line_data_t          d;
+    line_mask_t          p;
+  } mem_r_t;
+
+  typedef struct {
+    int                  due;
+    logic [MEM_ID_W-1:0] id;
+  } mem_b_t;
+
+  mem_r_t     mr_q[$];
+  mem_b_t     mb_q[$];
+  line_addr_t maw_q[$];
+  int         mw_count;
+  int         last_w_cyc[line_addr_t];
+  int         first_ar_cyc;
+  int         first_r_cyc;
+  int         first_rrdy_cyc;
+  int         first_osnp_cyc;
+  int         first_osnp_hs_cyc;
+  int         first_snp_req_cyc;
+  int         first_mrd_req_cyc;
+
+  // read return model
+  bit         pull_busy;
+  int         pull_port;
+  int         pull_serial;
+
+  function automatic bit pct(int p);
+    return $urandom_range(99) < p;
+  endfunction
+
+  // one inbound snoop from the agent side
+  task automatic agent_snoop(line_addr_t a, isnp_type_e k);
+    isnp_t s;
+    int tag;
+    touch(a);
+    tag = -1;
+    for (int t = 0; t < 256; t++) begin
+      if (!ins[t].busy) begin
+        tag = t;
+        break;
+      end
+    end
+    if (tag < 0) fail("no free inbound tag");
+    ins[tag] = '{busy: 1'b1, addr: a, kind: k, t_sent: -1, resp: IRESP_MISS, t_resp: -1,
+                 answered: 1'b0};
+    ins_busy[a] = 1;
+    s.kind = k;
+    s.addr = a;
+    s.tag  = 8'(tag);
+    isnp_q.push_back(s);
+  endtask
+
+  // cycle model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wq_valid      <= '0;
+      rq_valid      <= '0;
+      commit_valid  <= '0;
+      rel_rsp_valid <= '0;
+      cresp_valid   <= 1'b0;
+      sdata_valid   <= 1'b0;
+      isnp_valid    <= 1'b0;
+      m_bvalid      <= 1'b0;
+      m_rvalid      <= 1'b0;
+      pull_valid    <= 1'b0;
+      osnp_ready    <= 1'b0;
+      m_awready     <= 1'b0;
+      m_wready      <= 1'b0;
+      m_arready     <= 1'b0;
+      wcpl_ready    <= 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) heads[p] <= '0;
+    end else begin
+      cyc <= cyc + 1;
+
+      // queue pops
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (wq_pop[p]) begin
+          if (wq_q[p].size() == 0) fail("pop of an empty write queue");
+          void'(wq_q[p].pop_front());
+          wpops[p]++;
+        end
+        if (rq_pop[p]) begin
+          if (rq_q[p].size() == 0) fail("pop of an empty read queue");
+          if (rd[p][rq_q[p][0].rd_idx].t_head < 0) rd[p][rq_q[p][0].rd_idx].t_head = cyc;
+          void'(rq_q[p].pop_front());
+          rpops[p]++;
+        end
+      end
+
+      // a pulled read holds the line's value at its pull
+      if (pull_valid && pull_ready) begin
+        pull_valid <= 1'b0;
+        rd[pull_port][pull_serial].t_pull = cyc;
+        rd[pull_port][pull_serial].pull_d = exp_d[rd[pull_port][pull_serial].addr];
+        rd[pull_port][pull_serial].pull_p = exp_p[rd[pull_port][pull_serial].addr];
+      end
+
+      // memory writes, ordered at the data handshake
+      if (m_awvalid && m_awready) begin
+        if (m_awlen != '0 || m_awsize != 3'd6 || m_awburst != 2'(BURST_INCR)) fail("bad memory AW");
+        maw_q.push_back(m_awaddr[ADDR_W-1:LINE_OFFSET_W]);
+      end
+      if (m_wvalid && m_wready) begin
+        line_addr_t a;
+        if (!m_wlast) fail("memory W without WLAST");
+        if (maw_q.size() == 0) fail("memory W before its AW");
+        a = maw_q.pop_front();
+        touch(a);
+        mem_d[a] = merge(mem_d[a], m_wdata, m_wstrb);
+        for (int b = 0; b < STRB_W; b++) if (m_wstrb[b]) mem_p[a][b] = m_wuser[b];
+        last_w_cyc[a] = cyc;
+        if (trace) $display("%0d W line %h data %h strb %h", cyc, a, m_wdata[63:0], m_wstrb);
+        mw_count++;
+        mb_q.push_back('{due: cyc + 3, id: m_awid});
+      end
+      if (m_bvalid && m_bready) void'(mb_q.pop_front());
+      if (!m_bvalid || m_bready) begin
+        m_bvalid <= 1'b0;
+        if (mb_q.size() > 0 && mb_q[0].due <= cyc) begin
+          m_bvalid <= 1'b1;
+          m_bid    <= mb_q[0].id;
+          m_bresp  <= 2'(RESP_OKAY);
+        end
+      end
+
+      // memory reads, sampled at the address handshake
+      if (m_arvalid && m_arready) begin
+        line_addr_t a;
+        a = m_araddr[ADDR_W-1:LINE_OFFSET_W];
+        touch(a);
+        if (first_ar_cyc < 0) first_ar_cyc = cyc;
+        mr_q.push_back('{due: cyc + mem_rlat, id: m_arid, d: mem_d[a], p: mem_p[a]});
+        if (trace) $display("%0d AR line %h id %0d data %h", cyc, a, m_arid, mem_d[a][63:0]);
+      end
+      if (m_rvalid && m_rready) begin
+        if (first_r_cyc < 0) first_r_cyc = cyc;
+        void'(mr_q.pop_front());
+      end
+      if (!m_rvalid || m_rready) begin
+        m_rvalid <= 1'b0;
+        if (mr_q.size() > 0 && mr_q[0].due <= cyc) begin
+          m_rvalid <= 1'b1;
+          m_rid    <= mr_q[0].id;
+          m_rdata  <= mr_q[0].d;
+          m_ruser  <= mr_q[0].p;
+          m_rresp  <= 2'(RESP_OKAY);
+          m_rlast  <= 1'b1;
+        end
+      end
+      m_awready <= pct(mem_w_pct);
+      m_wready  <= pct(mem_w_pct);
+      m_arready <= pct(mem_ar_pct);
+
+      // outbound snoops, ordered at the handshake
+      if (osnp_valid && osnp_ready) begin
+        line_addr_t a;
+        fab_rsp_t r;
+        a = osnp.addr;
+        touch(a);
+        if (first_osnp_hs_cyc < 0) first_osnp_hs_cyc = cyc;
+        if (osnp_out.exists(a) && osnp_out[a] != 0) fail("two outbound snoops outstanding on one line");
+        osnp_out[a] = 1;
+        osnp_count[a] = osnp_count.exists(a) ? osnp_count[a] + 1 : 1;
+        r = '{default: '0};
+        r.due      = cyc + $urandom_range(snp_lat_max, snp_lat_min);
+        r.addr     = a;
+        r.c.tag    = osnp.tag;
+        r.d.tag    = osnp.tag;
+        if (cpu_st[a] == CPU_M) begin
+          r.c.resp   = CRESP_MODIFIED;
+          r.d.data   = exp_d[a];
+          r.d.poison = exp_p[a];
+          cpu_st[a]  = (osnp.kind == SNP_SR) ? CPU_S : CPU_I;
+        end else if (cpu_st[a] == CPU_S && osnp.kind == SNP_SR) begin
+          r.c.resp = CRESP_CLEAN;
+        end else begin
+          r.c.resp = CRESP_MISS;
+          if (osnp.kind != SNP_SR) cpu_st[a] = CPU_I;
+        end
+        fab_q.push_back(r);
+        if (trace) $display("%0d osnp %s line %h tag %h -> %s", cyc, osnp.kind.name(), a, osnp.tag, r.c.resp.name());
+      end
+      if (osnp_valid && first_osnp_cyc < 0) first_osnp_cyc = cyc;
+      osnp_ready  <= pct(osnp_ready_pct);
+      cresp_valid <= 1'b0;
+      sdata_valid <= 1'b0;
+      for (int k = 0; k < fab_q.size(); k++) begin
+        if (!fab_hold_all && !(fab_hold && fab_q[k].addr == fab_hold_addr) &&
+            fab_q[k].due <= cyc) begin
+          cresp_valid <= 1'b1;
+          cresp       <= fab_q[k].c;
+          if (fab_q[k].c.resp == CRESP_MODIFIED) begin
+            sdata_valid <= 1'b1;
+            sdata       <= fab_q[k].d;
+          end
+          osnp_out[fab_q[k].addr] = 0;
+          last_cresp_cyc[fab_q[k].addr] = cyc;
+          fab_q.delete(k);
+          break;
+        end
+      end
+
+      // ordering model
+      if (evt_valid) begin
+        int s;
+        int p;
+        p = int'(evt.port);
+        s = find_wr(p, evt.seq);
+        if (s < 0) fail("ownership event for an unknown write");
+        if (evt.slice != SLICE_W'(SLICE)) fail("ownership event with a wrong slice");
+        unique case (evt.kind)
+          OEVT_OWNED: begin
+            if (wr[p][s%SEQ_MOD].owned || wr[p][s%SEQ_MOD].committed) fail("OWNED twice");
+            wr[p][s%SEQ_MOD].owned = 1'b1;
+            wr[p][s%SEQ_MOD].trk   = evt.trk;
+            wr[p][s%SEQ_MOD].owned_count++;
+          end
+          OEVT_FAILED: wr[p][s%SEQ_MOD].done = 1'b1;
+          default: fail("unexpected ownership event kind");
+        endcase
+      end
+      if (rel_valid) rel_q.push_back('{due: cyc + 1, r: rel});
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bit sent;
+        sent = 1'b0;
+        for (int k = wr_head[p]; k < wr_tail[p] && !sent; k++) begin
+          if (wr[p][k%SEQ_MOD].abort && wr[p][k%SEQ_MOD].owned && !wr[p][k%SEQ_MOD].cmt_sent) begin
+            commit_t c;
+            wr[p][k%SEQ_MOD].cmt_sent = 1'b1;
+            wr[p][k%SEQ_MOD].done     = 1'b1;
+            c.kind  = CMT_ABORT;
+            c.slice = SLICE_W'(SLICE);
+            c.trk   = wr[p][k%SEQ_MOD].trk;
+            cmt_q.push_back('{due: cyc + 2, port: p, c: c});
+            sent = 1'b1;
+          end
+        end
+        while (wr_head[p] < wr_tail[p] &&
+               (wr[p][wr_head[p]%SEQ_MOD].committed || wr[p][wr_head[p]%SEQ_MOD].done)) begin
+          wr_head[p]++;
+        end
+        if (!sent && !ord_stop[p] && wr_head[p] < wr_tail[p]) begin
+          int s;
+          s = wr_head[p];
+          if (wr[p][s%SEQ_MOD].owned && !wr[p][s%SEQ_MOD].cmt_sent && !wr[p][s%SEQ_MOD].abort) begin
+            commit_t c;
+            line_addr_t a;
+            a = wr[p][s%SEQ_MOD].addr;
+            wr[p][s%SEQ_MOD].cmt_sent  = 1'b1;
+            wr[p][s%SEQ_MOD].committed = 1'b1;
+            begin
+              line_mask_t np;
+              np = exp_p[a];
+              for (int b = 0; b < STRB_W; b++) if (wr[p][s%SEQ_MOD].strb[b]) np[b] = 1'b0;
+              set_exp(a, merge(exp_d[a], wr[p][s%SEQ_MOD].data, wr[p][s%SEQ_MOD].strb), np);
+            end
+            c.kind  = CMT_COMMIT;
+            c.slice = SLICE_W'(SLICE);
+            c.trk   = wr[p][s%SEQ_MOD].trk;
+            cmt_q.push_back('{due: cyc + 2, port: p, c: c});
+          end
+        end
+      end
+      while (rel_q.size() > 0 && rel_q[0].due <= cyc) begin
+        rel_in_t q;
+        int s;
+        int p;
+        rel_rsp_t r;
+        q = rel_q.pop_front();
+        p = int'(q.r.port);
+        s = find_wr(p, q.r.seq);
+        if (s < 0) fail("release of an unknown write");
+        rel_count++;
+        r.trk     = q.r.trk;
+        r.granted = wr[p][s%SEQ_MOD].owned && !wr[p][s%SEQ_MOD].cmt_sent;
+        if (r.granted) begin
+          wr[p][s%SEQ_MOD].owned = 1'b0;
+          rel_granted++;
+        end
+        relr_q.push_back('{due: cyc + 2, port: p, r: r});
+      end
+      commit_valid  <= '0;
+      rel_rsp_valid <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int k = 0; k < cmt_q.size(); k++) begin
+          if (cmt_q[k].port == p && cmt_q[k].due <= cyc) begin
+            commit_valid[p] <= 1'b1;
+            commit[p]       <= cmt_q[k].c;
+            cmt_q.delete(k);
+            break;
+          end
+        end
+        for (int k = 0; k < relr_q.size(); k++) begin
+          if (relr_q[k].port == p && relr_q[k].due <= cyc) begin
+            rel_rsp_valid[p] <= 1'b1;
+            rel_rsp[p]       <= relr_q[k].r;
+            relr_q.delete(k);
+            break;
+          end
+        end
+        heads[p] <= seq_t'(wr_head[p]);
+      end
+
+      // write completions
+      if (wcpl_valid && wcpl_ready) begin
+        int s;
+        int p;
+        p = int'(wcpl.port);
+        s = -1;
+        for (int k = wr_head[p] - ORD_DEPTH; k < wr_tail[p]; k++) begin
+          if (k >= 0 && seq_t'(k) == wcpl.seq && !wr[p][k%SEQ_MOD].cpl) begin
+            s = k;
+            break;
+          end
+        end
+        if (s < 0) fail("completion for an unknown or completed write");
+        if (!wr[p][s%SEQ_MOD].committed && !wr[p][s%SEQ_MOD].abort) fail("completion before commit");
+        if (wcpl.resp != (wr[p][s%SEQ_MOD].abort ? RESP_SLVERR : RESP_OKAY)) fail("completion code");
+        wr[p][s%SEQ_MOD].cpl = 1'b1;
+        wr_cpl_count++;
+      end
+      wcpl_ready <= pct(wcpl_ready_pct);
+
+      // read ready reports and pulls
+      if (trace && pdata_valid) $display("%0d pdata port %0d idx %0d refetch %0d data %h", cyc, pdata.port, pdata.rd_idx, pdata.refetch, pdata.data[63:0]);
+      if (trace && dut.ilk_rsp_valid) $display("%0d ilk_rsp entry %0d res %s w %0d", cyc, dut.ilk_rsp.entry, dut.ilk_rsp.res.name(), dut.ilk_rsp.w);
+      if (trace && dut.ilk_valid && dut.ilk_ready) $display("%0d ilk entry %0d", cyc, dut.ilk.entry);
+      if (trace && dut.u_own.hold_valid) $display("%0d hold w %0d entry %0d ost %0d", cyc, dut.u_own.hold_w, dut.u_own.hold_entry, dut.u_own.ost_r[dut.u_own.hold_w]);
+      if (trace && (dut.u_own.ans_rel != 0 || dut.u_own.ans_miss != 0 || dut.u_own.retry != 0)) $display("%0d ans rel %h miss %h retry %h", cyc, dut.u_own.ans_rel, dut.u_own.ans_miss, dut.u_own.retry);
+      if (trace && evt_valid) $display("%0d evt %s port %0d seq %0d trk %0d", cyc, evt.kind.name(), evt.port, evt.seq, evt.trk);
+      if (trace && dut.u_trk.p2_v_r) $display("%0d p2 op %s idx %0d line %h match %h", cyc, dut.u_trk.p2_op_r.name(), dut.u_trk.p2_idx_r, dut.u_trk.keys[dut.u_trk.p2_idx_r], dut.u_trk.snp_match);
+      if (trace && dut.u_trk.s2_v_r) $display("%0d s2 idx %0d new %0d line %h match %h", cyc, dut.u_trk.s2_idx_r, dut.u_trk.s2_new_r, dut.u_trk.keys[dut.u_trk.s2_idx_r], dut.u_trk.req_match);
+      if (trace && pull_valid && pull_ready) $display("%0d pull port %0d idx %0d trk %0d", cyc, pull.port, pull.rd_idx, pull.trk);
+      if (trace && iresp_valid) $display("%0d iresp tag %0d %s", cyc, iresp.tag, iresp.resp.name());
+      if (trace && isnp_valid && isnp_ready) $display("%0d isnp tag %0d %s line %h", cyc, isnp.tag, isnp.kind.name(), isnp.addr);
+      if (trace && rrdy_valid) $display("%0d rrdy port %0d idx %0d trk %0d", cyc, rrdy.port, rrdy.rd_idx, rrdy.trk);
+      if (trace && m_rvalid && m_rready) $display("%0d R id %0d data %h", cyc, m_rid, m_rdata[63:0]);
+      if (rrdy_valid && rrdy_ready) begin
+        int p;
+        int s;
+        p = int'(rrdy.port);
+        s = int'(rrdy.rd_idx);
+        if (first_rrdy_cyc < 0) first_rrdy_cyc = cyc;
+        if (rd[p][s].st != RD_ISSUED) fail("ready report for a read not in flight");
+        if (rrdy.resp != RESP_OKAY) fail("read failed");
+        if (rrdy.slice != SLICE_W'(SLICE)) fail("ready report with a wrong slice");
+        rd[p][s].st  = RD_READY;
+        rd[p][s].trk = rrdy.trk;
+      end
+      rrdy_ready <= 1'b1;
+      if (pdata_valid && pdata_ready) begin
+        int p;
+        int s;
+        p = int'(pdata.port);
+        s = int'(pdata.rd_idx);
+        if (!pull_busy || p != pull_port || s != pull_serial % RD_LINES) fail("answer without its pull");
+        pull_busy = 1'b0;
+        if (pdata.refetch) begin
+          rd[p][s].st = RD_ISSUED;
+          rd[p][s].refetches++;
+          rd[p][s].t_refetch = cyc;
+          refetch_count++;
+          if (rd[p][s].refetches > 1) fail("second refetch of one read");
+        end else begin
+          line_addr_t a;
+          a = rd[p][s].addr;
+          // a first fetch is watched, so it must hold the current value; a second fetch may
+          // hold any value the line had since the refetch
+          if (rd[p][s].refetches == 0 ? pdata.data != rd[p][s].pull_d :
+              !held_between(a, rd[p][s].t_refetch, rd[p][s].t_pull, pdata.data, pdata.poison)) begin
+            $display("read port %0d idx %0d line %h trk %0d refetches %0d: got %h exp %h mem %h", p, s, a,
+                     rd[p][s].trk, rd[p][s].refetches, pdata.data[63:0], exp_d[a][63:0],
+                     mem_d[a][63:0]);
+            fail("read data is not the line's value");
+          end
+          if (rd[p][s].refetches == 0 && pdata.poison != rd[p][s].pull_p) fail("read poison mismatch");
+          rd[p][s].st = RD_DONE;
+          rd_done_count++;
+        end
+      end
+      pdata_ready <= 1'b1;
+      if (!pull_busy) begin
+        for (int p = 0; p < NUM_PORTS && !pull_busy; p++) begin
+          for (int k = 0; k < RD_LINES && !pull_busy; k++) begin
+            if (rd[p][k].st == RD_READY && wr_head[p] >= rd[p][k].point) begin
+              pull_busy   = 1'b1;
+              pull_port   = p;
+              pull_serial = k;
+              rd[p][k].st = RD_PULLING;
+              pull_valid  <= 1'b1;
+              pull.port   <= PORT_W'(p);
+              pull.rd_idx <= RD_IDX_W'(k);
+              pull.slice  <= SLICE_W'(SLICE);
+              pull.trk    <= rd[p][k].trk;
+            end
+          end
+        end
+      end
+
+      // inbound snoops and their answers; memory must hold the line's value
+      if (isnp_valid && isnp_ready) begin
+        ins[isnp.tag].t_sent = cyc;
+        void'(isnp_q.pop_front());
+      end
+      if (iresp_valid) begin
+        int t;
+        line_addr_t a;
+        t = int'(iresp.tag);
+        if (!ins[t].busy || ins[t].t_sent < 0 || ins[t].answered) fail("inbound answer without a snoop");
+        a = ins[t].addr;
+        if (cyc - ins[t].t_sent > isnp_lat_max) isnp_lat_max = cyc - ins[t].t_sent;
+        if (cyc - ins[t].t_sent > isnp_lim) fail("inbound snoop answered late");
+        if (mem_d[a] != exp_d[a] || mem_p[a] != exp_p[a]) fail("memory stale at the inbound answer");
+        ins[t].answered = 1'b1;
+        ins[t].resp     = iresp.resp;
+        ins[t].t_resp   = cyc;
+        ins[t].busy     = 1'b0;
+        ins_busy[a]     = 0;
+        if (ins[t].kind == ISNP_INVALIDATE) begin
+          cpu_st[a] = CPU_M;
+        end else if (cpu_st[a] == CPU_I) begin
+          cpu_st[a] = CPU_S;
+        end
+      end
+      if (!isnp_valid || isnp_ready) begin
+        isnp_valid <= 1'b0;
+        if (isnp_q.size() > 0) begin
+          isnp_valid <= 1'b1;
+          isnp       <= isnp_q[0];
+        end
+      end
+
+      // queue heads
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        wq_valid[p] <= wq_q[p].size() > 0;
+        if (wq_q[p].size() > 0) wq[p] <= wq_q[p][0];
+        rq_valid[p] <= rq_q[p].size() > 0;
+        if (rq_q[p].size() > 0) rq[p] <= rq_q[p][0];
+      end
+
+      if (err_valid) fail("unexpected error event");
+    end
+  end
+
+  assign err_ready = 1'b1;
+
+  // the cpu writes a line it holds modified
+  task automatic cpu_store(line_addr_t a);
+    if (cpu_st[a] != CPU_M) fail("cpu store without ownership");
+    set_exp(a, rand_line(), '0);
+  endtask
+
+  // the cpu writes a modified line back
+  task automatic cpu_evict(line_addr_t a);
+    if (cpu_st[a] == CPU_M) begin
+      mem_d[a] = exp_d[a];
+      mem_p[a] = exp_p[a];
+    end
+    cpu_st[a] = CPU_I;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic bit all_done();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (wq_q[p].size() != 0 || rq_q[p].size() != 0) return 1'b0;
+    end
+    if (isnp_q.size() != 0) return 1'b0;
+    for (int t = 0; t < 256; t++) if (ins[t].busy) return 1'b0;
+    return wr_cpl_count == wr_total && rd_done_count == rd_total;
+  endfunction
+
+  task automatic drain(int limit);
+    int n;
+    n = 0;
+    while (!all_done()) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        $display("writes %0d/%0d reads %0d/%0d", wr_cpl_count, wr_total, rd_done_count, rd_total);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          $display("port %0d head %0d tail %0d queue w %0d r %0d", p, wr_head[p], wr_tail[p],
+                   wq_q[p].size(), rq_q[p].size());
+          for (int k = wr_head[p]; k < wr_tail[p]; k++) begin
+            $display("  write %0d line %h owned %0d trk %0d committed %0d cpl %0d", k,
+                     wr[p][k%SEQ_MOD].addr, wr[p][k%SEQ_MOD].owned, wr[p][k%SEQ_MOD].trk,
+                     wr[p][k%SEQ_MOD].committed, wr[p][k%SEQ_MOD].cpl);
+          end
+          for (int k = 0; k < RD_LINES; k++) begin
+            if (rd[p][k].st != RD_DONE) $display("  read %0d line %h st %0d trk %0d point %0d", k,
+                                                 rd[p][k].addr, rd[p][k].st, rd[p][k].trk, rd[p][k].point);
+          end
+        end
+        for (int t = 0; t < 256; t++) if (ins[t].busy) $display("  inbound %0d line %h sent %0d", t, ins[t].addr, ins[t].t_sent);
+        for (int e = 0; e < INSNP_DEPTH; e++) $display("  entry %0d state %0d tag %0d", e, dut.u_own.u_isnp.st_r[e], dut.u_own.u_isnp.req_r[e].tag);
+        for (int w = 0; w < WR_TRK; w++) $display("  own %0d state %0d ins %0d/%0d ans_wait %0d", w, dut.u_own.ost_r[w], dut.u_own.ins_v_r[w], dut.u_own.ins_e_r[w], dut.u_own.ans_wait_r[w]);
+        for (int i = 0; i < RD_TRK + WR_TRK; i++) begin
+          $display("  trk %0d state %s tok %0d hov %0d wait %0d line %h", i, dut.u_trk.state_r[i].name(),
+                   dut.u_trk.tok_r[i], dut.u_trk.hov_r[i], dut.u_trk.waiters_r[i], dut.u_trk.keys[i]);
+        end
+        fail("requests did not complete");
+      end
+    end
+    n = 0;
+    while (!idle) begin
+      @(posedge clk);
+      n++;
+      if (n > 200) fail("slice not idle after the last completion");
+    end
+  endtask
+
+  task automatic check_memory();
+    foreach (exp_d[a]) begin
+      if (cpu_st[a] != CPU_M && (mem_d[a] != exp_d[a] || mem_p[a] != exp_p[a])) begin
+        $display("line %h mem %h exp %h", a, mem_d[a][63:0], exp_d[a][63:0]);
+        fail("memory does not hold the line's value at the end");
+      end
+    end
+  endtask
+
+  function automatic line_addr_t line_of(int k);
+    // every line of the slice under test
+    line_addr_t a;
+    a = line_addr_t'(32'h0004_0000 + k * 4);
+    for (int j = 0; j < 4; j++) begin
+      if (slice_of(a) == SLICE_W'(SLICE)) return a;
+      a = a + 1'b1;
+    end
+    return a;
+  endfunction
+
+`include "tb_slice_tests.svh"
+
+  initial begin
+    int seed_dummy;
+    if (!$value$plusargs("test=%s", test)) test = "basic";
+    void'($value$plusargs("snp_lat_max=%d", snp_lat_max));
+    void'($value$plusargs("mem_rlat=%d", mem_rlat));
+    void'($value$plusargs("mem_w_pct=%d", mem_w_pct));
+    void'($value$plusargs("osnp_ready_pct=%d", osnp_ready_pct));
+    void'($value$plusargs("wcpl_ready_pct=%d", wcpl_ready_pct));
+    void'($value$plusargs("spec=%d", spec));
+    trace = $test$plusargs("trace");
+    seed_dummy        = $urandom;
+    first_ar_cyc      = -1;
+    first_r_cyc       = -1;
+    first_rrdy_cyc    = -1;
+    first_osnp_cyc    = -1;
+    first_osnp_hs_cyc = -1;
+    first_snp_req_cyc = -1;
+    first_mrd_req_cyc = -1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wr_tail[p] = 0;
+      wr_head[p] = 0;
+      rd_tail[p] = 0;
+      ord_stop[p] = 1'b0;
+      for (int k = 0; k < RD_LINES; k++) rd[p][k].st = RD_DONE;
+    end
+    for (int t = 0; t < 256; t++) ins[t].busy = 1'b0;
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    run_test();
+    check_memory();
+    $display("writes %0d reads %0d refetches %0d releases %0d/%0d inbound max %0d cycles",
+             wr_total, rd_total, refetch_count, rel_granted, rel_count, isnp_lat_max);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    wait (rst_n);
+    repeat (WATCHDOG) @(posedge clk);
+    fail("watchdog");
+  end
+
+endmodule

@@ -1,0 +1,343 @@
+// directed and random tests of one slice, selected by +test=
+
+function automatic line_mask_t rand_strb(bit full);
+  line_mask_t m;
+  if (full) return '1;
+  m = {$urandom, $urandom};
+  if (m == '1 || m == '0) m[0] = !m[0];
+  return m;
+endfunction
+
+task automatic wait_until_answered(int tag, int limit);
+  int n;
+  n = 0;
+  while (ins[tag].busy) begin
+    @(posedge clk);
+    n++;
+    if (n > limit) fail("inbound snoop not answered");
+  end
+endtask
+
+function automatic int last_tag(line_addr_t a);
+  for (int t = 255; t >= 0; t--) if (ins[t].busy && ins[t].addr == a) return t;
+  return -1;
+endfunction
+
+task automatic wait_for(ref int flag, input int limit, input string what);
+  int n;
+  n = 0;
+  while (flag == 0) begin
+    @(posedge clk);
+    n++;
+    if (n > limit) fail(what);
+  end
+endtask
+
+// cpu takes a line modified and stores a new value
+task automatic cpu_own(line_addr_t a);
+  int t;
+  agent_snoop(a, ISNP_INVALIDATE);
+  t = last_tag(a);
+  wait_until_answered(t, 500);
+  cpu_store(a);
+  if (trace) $display("%0d cpu store line %h %h", cyc, a, exp_d[a][63:0]);
+endtask
+
+// a few writes and reads to distinct lines
+task automatic t_basic();
+  for (int k = 0; k < 8; k++) begin
+    put_write(k % NUM_PORTS, line_of(k), rand_strb(k % 3 == 0), rand_line());
+    put_read((k + 1) % NUM_PORTS, line_of(k + 8));
+  end
+  for (int k = 0; k < 8; k++) put_read(k % NUM_PORTS, line_of(k));
+  drain(20000);
+endtask
+
+// idle read: cycles the slice spends from its queue head to the snoop and memory requests
+task automatic t_rd_idle();
+  int t_snp;
+  int t_issued;
+  int t_mrd;
+  int t_r;
+  int t_rrdy;
+  line_addr_t a;
+  a = line_of(3);
+  put_read(0, a);
+  t_snp    = -1;
+  t_issued = -1;
+  t_mrd    = -1;
+  t_r      = -1;
+  t_rrdy   = -1;
+  while (rd_done_count == 0) begin
+    @(posedge clk);
+    if (t_snp < 0 && dut.snp_req_valid) t_snp = cyc;
+    if (t_issued < 0 && dut.snp_rsp_valid && dut.snp_rsp.kind == SRES_ISSUED) t_issued = cyc;
+    if (t_mrd < 0 && dut.mrd_valid) t_mrd = cyc;
+    if (t_r < 0 && m_rvalid && m_rready) t_r = cyc;
+    if (t_rrdy < 0 && rrdy_valid) t_rrdy = cyc;
+    if (cyc > 2000) fail("idle read did not complete");
+  end
+  $display("head %0d snoop request %0d osnp %0d issued %0d memory request %0d AR %0d R %0d rrdy %0d",
+           rd[0][0].t_head, t_snp, first_osnp_cyc, t_issued, t_mrd, first_ar_cyc, t_r, t_rrdy);
+  if (t_snp - rd[0][0].t_head > 4) fail("queue head to snoop request over 4 cycles");
+  if (t_mrd - t_issued > 1) fail("snoop issued report to memory request over 1 cycle");
+  if (t_rrdy - t_r > 3) fail("memory R to ready report over 3 cycles");
+  drain(2000);
+endtask
+
+// back-to-back requests of every port to one line, then to two lines
+task automatic t_same_line();
+  line_addr_t a;
+  line_addr_t b;
+  a = line_of(1);
+  b = line_of(2);
+  for (int r = 0; r < 6; r++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      put_write(p, a, rand_strb(r == 2), rand_line());
+      if (r % 2 == 1) put_read(p, a);
+    end
+  end
+  drain(40000);
+  for (int r = 0; r < 8; r++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      put_write(p, (r + p) % 2 ? a : b, rand_strb(p == 1), rand_line());
+      put_read(p, (r + p) % 2 ? b : a);
+    end
+  end
+  drain(40000);
+  if (osnp_count[a] < 24) fail("same-line writes did not each take a snoop");
+endtask
+
+// allocation caps and per-port reservations with the snoops of port 0 held
+task automatic t_caps();
+  int wr_lim;
+  int rd_lim;
+  wr_lim = WR_TRK - (NUM_PORTS - 1) * WR_TRK_RSV;
+  if (wr_lim > WR_TRK_CAP) wr_lim = WR_TRK_CAP;
+  rd_lim = RD_TRK - (NUM_PORTS - 1) * RD_TRK_RSV;
+  if (rd_lim > RD_TRK_CAP) rd_lim = RD_TRK_CAP;
+  spec = 0;
+  fab_hold_all = 1'b1;
+  for (int k = 0; k < wr_lim + 6; k++) put_write(0, line_of(100 + k), rand_strb(0), rand_line());
+  for (int k = 0; k < rd_lim + 6; k++) put_read(0, line_of(400 + k));
+  wait_cycles(300);
+  $display("port 0 placed %0d writes (limit %0d) and %0d reads (limit %0d)", wpops[0], wr_lim,
+           rpops[0], rd_lim);
+  if (wpops[0] != wr_lim) fail("write trackers of one port beyond its share");
+  if (rpops[0] != rd_lim) fail("read trackers of one port beyond its share");
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    put_write(p, line_of(700 + p), rand_strb(0), rand_line());
+    put_read(p, line_of(710 + p));
+  end
+  wait_cycles(100);
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    if (wpops[p] != 1 || rpops[p] != 1) fail("a port could not use its reserved trackers");
+  end
+  fab_hold_all = 1'b0;
+  drain(60000);
+endtask
+
+// the answer in every state of a line
+task automatic t_insnp();
+  line_addr_t a;
+  line_addr_t b;
+  int t;
+  int t0;
+
+  // no tracker
+  a = line_of(11);
+  agent_snoop(a, ISNP_READ);
+  t = last_tag(a);
+  wait_until_answered(t, 100);
+  if (ins[t].resp != IRESP_MISS || ins[t].t_resp - ins[t].t_sent > 8) fail("no tracker: MISS at once");
+
+  // outbound snoop outstanding: answer after the response
+  snp_lat_min = 30;
+  snp_lat_max = 30;
+  a = line_of(12);
+  put_read(1, a);
+  while (!osnp_count.exists(a)) @(posedge clk);
+  wait_cycles(2);
+  agent_snoop(a, ISNP_READ);
+  t = last_tag(a);
+  wait_until_answered(t, 200);
+  if (ins[t].t_resp <= last_cresp_cyc[a]) fail("answered before the outbound snoop's response");
+  drain(2000);
+  snp_lat_min = 8;
+  snp_lat_max = 30;
+
+  // read waiting for memory: MISS at once, INVALIDATE forces a refetch
+  mem_rlat = 120;
+  a = line_of(13);
+  put_read(2, a);
+  while (!last_cresp_cyc.exists(a)) @(posedge clk);
+  wait_cycles(3);
+  agent_snoop(a, ISNP_INVALIDATE);
+  t = last_tag(a);
+  wait_until_answered(t, 100);
+  if (ins[t].resp != IRESP_MISS || ins[t].t_resp - ins[t].t_sent > 10) fail("read fetching: MISS at once");
+  cpu_store(a);
+  drain(4000);
+  if (refetch_count != 1) fail("the invalidated read was not fetched again");
+  mem_rlat = 40;
+
+  // write owned, not committed: released, then acquired again
+  a = line_of(14);
+  b = line_of(15);
+  fab_hold      = 1'b1;
+  fab_hold_addr = a;
+  put_write(0, a, rand_strb(0), rand_line());
+  put_write(0, b, rand_strb(0), rand_line());
+  wait_cycles(80);
+  agent_snoop(b, ISNP_INVALIDATE);
+  t = last_tag(b);
+  wait_until_answered(t, 100);
+  if (ins[t].resp != IRESP_RELEASED) fail("owned write: RELEASED");
+  cpu_store(b);
+  fab_hold = 1'b0;
+  drain(4000);
+  if (osnp_count[b] != 2) fail("released write did not acquire its line again");
+
+  // committed write: RELEASED after the write-back's data handshake
+  a = line_of(16);
+  isnp_lim  = 400;
+  mem_w_pct = 0;
+  put_write(1, a, rand_strb(0), rand_line());
+  wait_cycles(60);
+  agent_snoop(a, ISNP_READ);
+  t = last_tag(a);
+  wait_cycles(30);
+  if (!ins[t].busy) fail("committed write answered before its write-back");
+  mem_w_pct = 100;
+  wait_until_answered(t, 100);
+  if (ins[t].resp != IRESP_RELEASED || ins[t].t_resp <= last_w_cyc[a]) fail("committed write: RELEASED after write-back");
+  drain(2000);
+  isnp_lim = 64;
+
+  // full line answered MODIFIED, released before commit: the cpu line reaches memory first
+  a = line_of(17);
+  b = line_of(18);
+  cpu_own(b);
+  fab_hold      = 1'b1;
+  fab_hold_addr = a;
+  put_write(2, a, rand_strb(0), rand_line());
+  put_write(2, b, rand_strb(1), rand_line());
+  wait_cycles(80);
+  agent_snoop(b, ISNP_READ);
+  t = last_tag(b);
+  wait_until_answered(t, 100);
+  if (ins[t].resp != IRESP_RELEASED) fail("released full line: RELEASED");
+  fab_hold = 1'b0;
+  drain(4000);
+
+  // read with its refresh outstanding: answered after the refresh's data handshake
+  a = line_of(19);
+  cpu_own(a);
+  isnp_lim  = 400;
+  mem_w_pct = 0;
+  put_read(3, a);
+  while (!last_cresp_cyc.exists(a)) @(posedge clk);
+  wait_cycles(2);
+  agent_snoop(a, ISNP_INVALIDATE);
+  t = last_tag(a);
+  wait_cycles(20);
+  if (!ins[t].busy) fail("read answered before its refresh");
+  mem_w_pct = 100;
+  wait_until_answered(t, 100);
+  if (ins[t].t_resp <= last_w_cyc[a]) fail("read answered before its refresh's data handshake");
+  cpu_store(a);
+  if (trace) $display("%0d cpu store line %h %h", cyc, a, exp_d[a][63:0]);
+  drain(4000);
+  isnp_lim = 64;
+
+  // aborted partial write holding a cpu line: the cpu line is written back, SLVERR
+  a = line_of(20);
+  cpu_own(a);
+  put_write(3, a, rand_strb(0), rand_line());
+  wr[3][(wr_tail[3] - 1) % SEQ_MOD].abort = 1'b1;
+  drain(4000);
+endtask
+
+// an owned write yields to another port's commit head waiting on its line
+task automatic t_yield();
+  line_addr_t a;
+  line_addr_t b;
+  int s;
+  a = line_of(21);
+  b = line_of(22);
+  fab_hold      = 1'b1;
+  fab_hold_addr = a;
+  put_write(0, a, rand_strb(0), rand_line());
+  put_write(0, b, rand_strb(0), rand_line());
+  wait_cycles(80);
+  put_write(1, b, rand_strb(0), rand_line());
+  s = wr_tail[1] - 1;
+  for (int n = 0; n < 400 && !wr[1][s%SEQ_MOD].cpl; n++) @(posedge clk);
+  if (!wr[1][s%SEQ_MOD].cpl) fail("commit head of port 1 was not given the line");
+  fab_hold = 1'b0;
+  drain(4000);
+endtask
+
+// random traffic of four ports and the cpu side on a few lines
+task automatic t_random();
+  int ops;
+  int lines;
+  int issued;
+  ops   = 600;
+  lines = 6;
+  void'($value$plusargs("ops=%d", ops));
+  void'($value$plusargs("lines=%d", lines));
+  void'($value$plusargs("isnp_lim=%d", isnp_lim));
+  issued = 0;
+  while (issued < ops) begin
+    @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (pct(20) && wr_tail[p] - wr_head[p] < 16 && wq_q[p].size() < 4) begin
+        put_write(p, line_of($urandom_range(lines - 1)), rand_strb(pct(35)), rand_line());
+        issued++;
+      end
+      if (pct(12) && rq_q[p].size() < 4 && rd_tail[p] - rd_done_count < 64) begin
+        int open;
+        open = 0;
+        for (int k = 0; k < RD_LINES; k++) if (rd[p][k].st != RD_DONE) open++;
+        if (open < 8) begin
+          put_read(p, line_of($urandom_range(lines - 1)));
+          issued++;
+        end
+      end
+    end
+    if (pct(6)) begin
+      line_addr_t a;
+      a = line_of($urandom_range(lines - 1));
+      touch(a);
+      if (!(ins_busy.exists(a) && ins_busy[a] != 0)) begin
+        if (cpu_st[a] == CPU_M) begin
+          if (pct(70)) cpu_store(a);
+          else cpu_evict(a);
+        end else begin
+          agent_snoop(a, pct(50) ? ISNP_INVALIDATE : ISNP_READ);
+        end
+      end
+    end
+    for (int t = 0; t < 256; t++) begin
+      if (ins[t].answered && ins[t].kind == ISNP_INVALIDATE && cpu_st[ins[t].addr] == CPU_M) begin
+        cpu_store(ins[t].addr);
+        ins[t].answered = 1'b0;
+      end
+    end
+  end
+  drain(100000);
+endtask
+
+task automatic run_test();
+  case (test)
+    "basic":     t_basic();
+    "rd_idle":   t_rd_idle();
+    "same_line": t_same_line();
+    "caps":      t_caps();
+    "insnp":     t_insnp();
+    "yield":     t_yield();
+    "random":    t_random();
+    default:     fail("unknown test");
+  endcase
+endtask
