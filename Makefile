@@ -56,3 +56,50 @@ $(foreach b,$(BUILDS),$(eval $(call SIM_RULE,$(b))))
 
 clean:
 	rm -rf $(BUILD)
+
+# physical design, outside CI: full-size synthesis with timing, layout of the reduced blocks and
+# the gate-level reset check, all through the OpenROAD flow that FLOW_HOME points at
+PD         ?= $(BUILD)/pd
+PD_CORES   ?= 4
+PD_BLOCKS  ?= slice port_group
+PD_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PD)) NUM_CORES=$(PD_CORES)
+pd_results  = $(abspath $(PD))/results/asap7/bhm_$(1)/base
+pd_reports  = $(abspath $(PD))/reports/asap7/bhm_$(1)/base
+pd_logs     = $(abspath $(PD))/logs/asap7/bhm_$(1)/base
+GLS_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: synth pnr gls pd-flow $(addprefix pnr-,$(PD_BLOCKS))
+
+pd-flow:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+	mkdir -p $(PD)
+
+synth: pd-flow
+	start=$$(date +%s); \
+	$(PD_FLOW) BHM_BLOCK=top $(call pd_results,top)/1_2_yosys.v; \
+	echo "synthesis time: $$(( $$(date +%s) - start )) s" > $(PD)/bhm_top_synth_time.txt
+	BHM_TOP=bhm_top BHM_NETLIST=$(call pd_results,top)/1_2_yosys.v BHM_SDC=syn/bhm.sdc \
+	  BHM_OUT=$(PD) BHM_LIBS="$$($(PD_FLOW) -s BHM_BLOCK=top print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit syn/sta.tcl > $(PD)/bhm_top_sta.log
+	{ echo "bhm_top, ASAP7 slow corner, no wires"; \
+	  cat $(PD)/bhm_top_synth_time.txt; \
+	  grep -m1 -E "^ +[0-9]+ +cells$$|Number of cells" $(call pd_reports,top)/synth_stat.txt; \
+	  grep -m1 "Chip area" $(call pd_reports,top)/synth_stat.txt; \
+	  cat $(PD)/bhm_top_timing.txt; } > $(PD)/synth_summary.txt
+	cat $(PD)/synth_summary.txt
+
+pnr: $(addprefix pnr-,$(PD_BLOCKS))
+
+$(addprefix pnr-,$(PD_BLOCKS)): pnr-%: pd-flow
+	$(PD_FLOW) BHM_BLOCK=$*
+	$(PYTHON) syn/pnr_check.py $(call pd_logs,$*) | tee $(PD)/bhm_$*_pnr.txt
+
+gls: pd-flow
+	$(PD_FLOW) BHM_BLOCK=port_group $(call pd_results,port_group)/1_2_yosys.v
+	mkdir -p $(PD)/gls
+	iverilog -g2012 -o $(PD)/gls/sim -s bhm_gls_tb syn/bhm_gls_tb.sv \
+	  $(call pd_results,port_group)/1_2_yosys.v syn/models/*.v $(GLS_CELLS)
+	vvp -n $(PD)/gls/sim | tee $(PD)/gls/sim.log
+	grep -q "^TEST PASSED" $(PD)/gls/sim.log

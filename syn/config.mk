@@ -1,0 +1,46 @@
+# one configuration for every block, picked with BHM_BLOCK: top (full size, synthesis only),
+# slice (one slice at reduced tracker counts) or port_group (one root port with its ordering
+# and read return units)
+BHM_BLOCK ?= slice
+BHM_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+
+ifeq ($(BHM_BLOCK),top)
+  export DESIGN_NAME = bhm_top
+else ifeq ($(BHM_BLOCK),slice)
+  export DESIGN_NAME = bhm_slice
+  export VERILOG_TOP_PARAMS = RD_TRK 16 WR_TRK 8
+else ifeq ($(BHM_BLOCK),port_group)
+  export DESIGN_NAME = bhm_port_group
+else
+  $(error unknown BHM_BLOCK $(BHM_BLOCK))
+endif
+export DESIGN_NICKNAME = bhm_$(BHM_BLOCK)
+
+BHM_RTL := $(shell sed -e 's/\#.*//' $(BHM_ROOT)/rtl/bhm.f)
+BHM_RTL += $(filter-out $(BHM_RTL),$(if $(wildcard $(BHM_ROOT)/rtl/bhm_port_group.sv),rtl/bhm_port_group.sv))
+export VERILOG_FILES = $(addprefix $(BHM_ROOT)/,$(BHM_RTL))
+export VERILOG_DEFINES = -DBHM_ASAP7_MACROS
+export SDC_FILE = $(BHM_ROOT)/syn/bhm.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_MEMORY_MAX_BITS = 4096
+export ADDER_MAP_FILE :=
+
+# 1R1W register files behind bhm_ram_1r1w
+BHM_RF := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(BHM_RF),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(BHM_RF),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
+export NUM_CORES ?= 4
