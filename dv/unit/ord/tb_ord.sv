@@ -99,20 +99,20 @@ module tb_ord;
     S_FINISHED
   } side_e;
 
-  side_e s_state          [      ORD_DEPTH];
-  int    s_evt_at         [      ORD_DEPTH];
-  bit    s_fail           [      ORD_DEPTH];
-  int    s_done_at        [      ORD_DEPTH];
-  bit    s_rel_out        [      ORD_DEPTH];
-  bit    granted_now      [      ORD_DEPTH];
-  int    trk_of           [      ORD_DEPTH];
-  int    slot_of_trk      [            256];
+  side_e s_state            [      ORD_DEPTH];
+  int    s_evt_at           [      ORD_DEPTH];
+  bit    s_fail             [      ORD_DEPTH];
+  int    s_done_at          [      ORD_DEPTH];
+  bit    s_rel_out          [      ORD_DEPTH];
+  bit    granted_now        [      ORD_DEPTH];
+  int    trk_of             [      ORD_DEPTH];
+  int    slot_of_trk        [            256];
 
   // bursts waiting for their validation
-  int    burst_base       [              $];
-  int    burst_lines      [              $];
-  int    burst_at         [              $];
-  bit    burst_ok         [              $];
+  int    burst_base         [              $];
+  int    burst_lines        [              $];
+  int    burst_at           [              $];
+  bit    burst_ok           [              $];
 
   // inputs driven in the last cycle, applied to the model once the dut has taken them
   bit    last_alloc;
@@ -120,13 +120,13 @@ module tb_ord;
   rule_e last_alloc_rule;
   int    last_alloc_class;
   bit    last_alloc_snoop;
-  int    last_alloc_slice [BURST_LINES_MAX];
+  int    last_alloc_slice   [BURST_LINES_MAX];
   bit    last_bval;
   int    last_bval_base;
   int    last_bval_lines;
   bit    last_bval_ok;
-  int    last_evt_slot    [     NUM_SLICES];
-  int    last_rel_slot    [     NUM_SLICES];
+  int    last_evt_slot      [     NUM_SLICES];
+  int    last_rel_slot      [     NUM_SLICES];
 
   // statistics and checks
   int    cycle;
@@ -134,6 +134,8 @@ module tb_ord;
   int    aborts;
   int    fails;
   int    grants;
+  int    same_cycle;
+  int    same_cycle_refused;
   int    refusals;
   int    expect_slot;
   int    starve_run;
@@ -240,6 +242,10 @@ module tb_ord;
       if (s < 0) continue;
       if (int'(rel_rsp[l].trk) != trk_of[s]) fail("release answer for the wrong tracker");
       expected = owned_then(s) && !m_sent[s] && s != committed_slot;
+      if (!m_owned[s] && owned_then(s)) begin
+        same_cycle++;
+        if (!rel_rsp[l].granted) same_cycle_refused++;
+      end
       if (rel_rsp[l].granted != expected) begin
         fail($sformatf(
              "release of seq %0d %s, expected %s",
@@ -671,6 +677,8 @@ module tb_ord;
     $display(
         "lines %0d commits %0d aborts %0d failed %0d releases granted %0d refused %0d cycles %0d",
         lines_total, commits, aborts, fails, grants, refusals, cycle);
+    $display("releases in the cycle of their owned report %0d, refused for a commit %0d",
+             same_cycle, same_cycle_refused);
     $display("TEST PASSED");
     $finish;
   end
