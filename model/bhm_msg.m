@@ -58,7 +58,6 @@ type
     rsp: resp_t;
     rsp_data: val_t;
     ordered: boolean;
-    snapc: cver_t;
     mr: memrd_t;
     mr_data: val_t;
     buf_valid: boolean;
@@ -67,7 +66,9 @@ type
     strobe: boolean;
     watch: boolean;
     stale: boolean;
-    early: boolean;
+    lowv: boolean;
+    lowc: cver_t;
+    ok: boolean;
   end;
 
   msg_kind_t: enum {M_SNOOP, M_INRSP};
@@ -231,14 +232,15 @@ begin
   undefine trk[r].rsp_data;
   trk[r].rsp_valid := false;
   trk[r].ordered := false;
-  undefine trk[r].snapc;
   trk[r].mr := MR_NONE;
   undefine trk[r].mr_data;
   trk[r].buf_valid := false;
   undefine trk[r].buf;
   undefine trk[r].wval;
   undefine trk[r].strobe;
-  trk[r].early := false;
+  trk[r].lowv := false;
+  undefine trk[r].lowc;
+  trk[r].ok := false;
 end;
 
 procedure send(m: msg_t);
@@ -291,6 +293,41 @@ begin
   end;
 end;
 
+-- reference for reads: a read may return any value its line held at an instant after both its
+-- ordering point and the ordering of its last snoop
+function read_has_data(r: req_t): boolean;
+begin
+  return kind_of(r) = K_READ & trk[r].buf_valid & (trk[r].st = T_REFRESH | trk[r].st = T_READY);
+end;
+
+procedure sample_reads(l: line_t);
+begin
+  for r: req_t do
+    if line_of(r) = l & read_has_data(r) & trk[r].lowv &
+       trk[r].buf.d = gv[l].d & trk[r].buf.c = gv[l].c then
+      trk[r].ok := true;
+    end;
+  end;
+end;
+
+procedure open_window(r: req_t);
+begin
+  if !trk[r].lowv & trk[r].ordered & older_writes_done(r) then
+    trk[r].lowv := true;
+    trk[r].lowc := gv[line_of(r)].c;
+  end;
+end;
+
+procedure data_arrives(r: req_t);
+var l: line_t;
+begin
+  l := line_of(r);
+  assert trk[r].buf.d = gv[l].d & trk[r].buf.c <= gv[l].c "read data is a line value that never existed";
+  if trk[r].lowv & trk[r].buf.c >= trk[r].lowc then
+    trk[r].ok := true;
+  end;
+end;
+
 procedure issue_snoop(r: req_t);
 var m: msg_t;
 begin
@@ -303,7 +340,6 @@ begin
   case K_READ:
     m.snp := SR;
     trk[r].mr := MR_PEND;
-    trk[r].early := trk[r].watch & !older_writes_done(r);
   case K_PART:
     m.snp := SRI;
   case K_FULL:
@@ -365,7 +401,9 @@ begin
 
   assert !trk[m.trk].rsp_valid "second response for one snoop";
   trk[m.trk].ordered := true;
-  trk[m.trk].snapc := gv[l].c;
+  if kind_of(m.trk) = K_READ then
+    open_window(m.trk);
+  end;
   trk[m.trk].rsp_valid := true;
   trk[m.trk].rsp := r;
   if r = MODIFIED then
@@ -491,12 +529,14 @@ ruleset r: req_t do
         trk[r].buf_valid := true;
         trk[r].buf := data;
         trk[r].st := T_REFRESH;
+        data_arrives(r);
       elsif trk[r].mr = MR_DONE then
         trk[r].buf_valid := true;
         trk[r].buf := trk[r].mr_data;
         trk[r].mr := MR_NONE;
         undefine trk[r].mr_data;
         trk[r].st := T_READY;
+        data_arrives(r);
       else
         trk[r].st := T_MEMWAIT;
       end;
@@ -519,7 +559,6 @@ ruleset r: req_t do
   var l: line_t;
   begin
     l := line_of(r);
-    assert mem[l].d = gv[l].d & mem[l].c <= gv[l].c "memory read returns a line that never existed";
     trk[r].mr := MR_DONE;
     trk[r].mr_data := mem[l];
     if trk[r].st = T_MEMWAIT then
@@ -528,6 +567,7 @@ ruleset r: req_t do
       trk[r].mr := MR_NONE;
       undefine trk[r].mr_data;
       trk[r].st := T_READY;
+      data_arrives(r);
     end;
   end;
 
@@ -550,10 +590,8 @@ ruleset r: req_t do
       trk[r].watch := false;
       trk[r].stale := false;
     else
-      -- a read fetched ahead of its ordering point must still hold the current line
-      if trk[r].early then
-        assert trk[r].buf.d = gv[l].d & trk[r].buf.c = gv[l].c "device read returns stale data";
-      end;
+      assert trk[r].ok | (trk[r].buf.d = gv[l].d & trk[r].buf.c = gv[l].c)
+        "device read returns a value its line did not hold after the read's ordering point";
       trk[r].st := T_DONE;
     end;
     clear_trk(r);
@@ -567,6 +605,7 @@ ruleset r: req_t do
   var l: line_t;
   begin
     l := line_of(r);
+    sample_reads(l);
     lpos[l] := lpos[l] + 1;
     pos[r] := lpos[l];
     if kind_of(r) = K_FULL then
@@ -590,6 +629,14 @@ ruleset r: req_t do
     trk[r].buf_valid := false;
     undefine trk[r].buf;
     trk[r].st := T_COMMIT;
+    for o: req_t do
+      if kind_of(o) = K_READ & port_of(o) = port_of(r) then
+        open_window(o);
+      end;
+    end;
+    for x: line_t do
+      sample_reads(x);
+    end;
   end;
 
   rule "write-back data handshake"
@@ -727,6 +774,7 @@ ruleset a: agent_t do
       cache[a][l].st = C_M & stores > 0
     ==>
     begin
+      sample_reads(l);
       stores := stores - 1;
       cgen[l] := cgen[l] + 1;
       cache[a][l].v.c := cgen[l];
