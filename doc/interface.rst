@@ -11,7 +11,8 @@ are reached over APB4.
 The block runs on one clock (i_clk, 575 MHz) and has one synchronous active-low reset (i_rst_n). A
 line is 64 bytes and travels as one 512-bit beat on every data path. Byte i of a line is carried on
 data bits 8i+7 to 8i and by bit i of every strobe and poison mask. A line address is bits 47:6 of a
-byte address.
+byte address. The data handshake of a memory write is the cycle of its W handshake, or of its AW
+handshake when that comes later.
 
 Ports
 =====
@@ -574,8 +575,8 @@ out.
    the line back answers MODIFIED for it until the home node has accepted the write-back. Once an
    agent has answered MODIFIED from a pending write-back, that write-back is cancelled, or it was
    accepted by the home node before the answer reaches the bridge.
-2. A bridge memory write is ordered at the home node when its W data handshake completes, and every
-   later request to the line sees it. B only reports the outcome. A bridge memory read returns data
+2. A bridge memory write is ordered at the home node when its W data handshake completes (or its AW
+   handshake, if that comes later), and every later request to the line sees it. B only reports the outcome. A bridge memory read returns data
    no older than the line as ordered at the read's AR handshake.
 3. After the bridge gains a line with SRI or SI, or receives MODIFIED data for an SR, the fabric
    sends it an inbound snoop before it serves any agent's request for that line, and waits for the
