@@ -99,6 +99,7 @@ typedef struct {
   int exp_resp;
   int port_err;
   int wlast_fault;
+  uint64_t t_last_w;
   int snoop;
   int mode;
   int ido;
@@ -576,7 +577,10 @@ static void w_beat(int port, const uint8_t *bytes, uint64_t strb_in, int last) {
     if (m >> i & 1) w->data[i] = bytes[i];
   w->strb |= m;
   b->beat_next++;
-  if (b->beat_next == b->nbeats) q_pop(&wdata_q[port]);
+  if (b->beat_next == b->nbeats) {
+    q_pop(&wdata_q[port]);
+    b->t_last_w = now;
+  }
 }
 
 int m_ar(int port, int id, long long addr, int len, int size, int kind, int lock, int user) {
@@ -1058,7 +1062,9 @@ int m_overdue(long long limit) {
   int n = 0;
   for (int h = nbursts - 1; h >= 0 && h >= nbursts - 4096; h--) {
     burst_t *b = bursts[h];
-    if (!b->done && now - b->t_issue > (uint64_t)limit) {
+    if (b->write && b->beat_next < b->nbeats) continue;
+    uint64_t start = b->write && b->t_last_w > b->t_issue ? b->t_last_w : b->t_issue;
+    if (!b->done && now - start > (uint64_t)limit) {
       if (n < 4)
         fail("port %d %s id %d addr 0x%llx accepted at %llu has no response after %lld cycles",
              b->port, b->write ? "write" : "read", b->id, (unsigned long long)b->addr,

@@ -15,7 +15,8 @@ module bhm_tb
   longint cycle = 0;
   string  test_name;
   longint max_cycles = 200000;
-  longint req_limit = 10000;
+  // completion bound of the specification at the reset timeout of 512 cycles
+  longint req_limit = 2512;
   bit     failed = 1'b0;
 
   always #1 clk = ~clk;

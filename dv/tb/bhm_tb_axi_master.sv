@@ -78,6 +78,7 @@ module bhm_tb_axi_master
   longint ar_time[256][$];
   bit     r_first[256];
   longint last_resp_cycle;
+  longint last_ar_cycle;
   bit [1:0] last_bresp;
 
   function automatic int idle();
@@ -170,6 +171,7 @@ module bhm_tb_axi_master
         void'(m_ar(PORT, r.id, r.addr, r.len, r.size, r.burst, int'(r.lock), r.user));
         if (trace) $display("%0d port %0d AR id %0d addr %h len %0d size %0d burst %0d user %h", i_cycle, PORT, r.id, r.addr, r.len, r.size, r.burst, r.user);
         ar_time[r.id].push_back(i_cycle);
+        last_ar_cycle = i_cycle;
         ar_count++;
       end
       if (o_wvalid && i_wready) begin

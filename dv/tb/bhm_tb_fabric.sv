@@ -87,6 +87,8 @@ module bhm_tb_fabric
   longint   pool[$];
   longint   stream[NPORT][$];
   longint   agent_ops[NAGENT];
+  int       flag_reach = 160;
+  bit       trace = $test$plusargs("trace");
 
   function automatic bit chance(int percent);
     return percent > 0 && ($urandom % 100) < percent;
@@ -181,8 +183,14 @@ module bhm_tb_fabric
           if (line_snoops.exists(longint'(i_osnp_addr[s]))) line_snoops[longint'(i_osnp_addr[s])]++;
           else line_snoops[longint'(i_osnp_addr[s])] = 1;
           cq[s].push_back(c);
+          if (trace)
+            $display("%0d slice %0d osnp %0d line %h tag %h -> %0d due %0d", i_cycle, s,
+                     i_osnp_type[s], i_osnp_addr[s], i_osnp_tag[s], c.resp, c.due);
         end
         if (o_isnp_valid[s] && i_isnp_ready[s]) begin
+          if (trace)
+            $display("%0d slice %0d isnp %s line %h tag %0d", i_cycle, s,
+                     iq[s][0].inv ? "INVALIDATE" : "READ", iq[s][0].line, iq[s][0].tag);
           outstanding[s][iq[s][0].tag].t_valid = i_cycle;
           void'(iq[s].pop_front());
         end
@@ -250,6 +258,9 @@ module bhm_tb_fabric
                    s, t, outstanding[s][t].line, lat);
         end
         if (resp != 0) isnp_released++;
+        if (trace)
+          $display("%0d slice %0d iresp %s tag %0d line %h after %0d", i_cycle - 1, s,
+                   resp ? "RELEASED" : "MISS", t, outstanding[s][t].line, lat);
         m_isnp_answer(outstanding[s][t].line, resp);
         answered[s][t] = 1'b1;
         answer_resp[s][t] = resp;
@@ -275,8 +286,9 @@ module bhm_tb_fabric
           automatic int p = $urandom % NPORT;
           automatic int n = stream[p].size();
           if (n > 8) begin
-            // a recent line of the port is the flag, the lines before it are its data
-            automatic int k = n - 1 - ($urandom % 8);
+            // a line in the port's stream near its completion front is the flag, the lines before
+            // it are its data
+            automatic int k = n - 1 - ($urandom % ((n - 4) < flag_reach ? (n - 4) : flag_reach));
             agent_op(a, stream[p][k], OP_LOAD);
             for (int d = 1; d <= 3; d++) agent_op(a, stream[p][k-d], OP_LOAD);
             if (chance(50)) for (int d = 0; d <= 3; d++) agent_op(a, stream[p][k-d], OP_EVICT);

@@ -76,6 +76,9 @@ module bhm_tb_mem
   longint writes;
   longint reads;
   longint line_reads[longint];
+  longint last_ar_cycle;
+  bit     trace = $test$plusargs("trace");
+  longint last_r_cycle;
 
   function automatic bit chance(int percent);
     return percent > 0 && ($urandom % 100) < percent;
@@ -108,12 +111,16 @@ module bhm_tb_mem
         writes++;
         if (!i_wlast) m_fail($sformatf("slice %0d memory W without WLAST", SLICE));
         m_mem_write(SLICE, m.line, i_wdata, longint'(i_wstrb), longint'(i_wuser));
+        if (trace) $display("%0d slice %0d memory write line %h strobes %h", i_cycle, SLICE, m.line, i_wstrb);
         m.due = i_cycle + b_latency;
         m.resp = (wr_err_every > 0 && writes % wr_err_every == 0) ? err_code : 0;
         b_q.push_back(m);
       end
       if (o_bvalid && i_bready) void'(b_q.pop_front());
-      if (o_rvalid && i_rready) r_q.delete(r_cur);
+      if (o_rvalid && i_rready) begin
+        r_q.delete(r_cur);
+        last_r_cycle = i_cycle;
+      end
       if (i_arvalid && o_arready) begin
         mrsp_t m;
         m.id = int'(i_arid);
@@ -126,6 +133,7 @@ module bhm_tb_mem
             m_fail($sformatf("slice %0d memory read with ARID %0d while one with that ARID is outstanding", SLICE, m.id));
         if (m.id > 127) m_fail($sformatf("slice %0d memory ARID %0d is not a read tracker index", SLICE, m.id));
         m_mem_read(SLICE, m.line, m.data, m.poison);
+        last_ar_cycle = i_cycle;
         reads++;
         if (line_reads.exists(m.line)) line_reads[m.line]++;
         else line_reads[m.line] = 1;

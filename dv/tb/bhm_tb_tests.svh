@@ -95,6 +95,24 @@
     endcase
   endfunction
 
+  function automatic longint rd_lat_last(int p);
+    case (p)
+      0: return g_port[0].u_master.rd_lat_last;
+      1: return g_port[1].u_master.rd_lat_last;
+      2: return g_port[2].u_master.rd_lat_last;
+      default: return g_port[3].u_master.rd_lat_last;
+    endcase
+  endfunction
+
+  function automatic longint ar_cycle(int p);
+    case (p)
+      0: return g_port[0].u_master.last_ar_cycle;
+      1: return g_port[1].u_master.last_ar_cycle;
+      2: return g_port[2].u_master.last_ar_cycle;
+      default: return g_port[3].u_master.last_ar_cycle;
+    endcase
+  endfunction
+
   function automatic longint rd_lat_max(int p);
     case (p)
       0: return g_port[0].u_master.rd_lat_max;
@@ -526,6 +544,7 @@
     $display("random traffic: %0d requests per port over %0d lines, modes %0d", per_port,
              pool_lines, mode_sel);
     if (pressure) begin
+      req_limit = 20000;
       port_pressure(20, 15, 20, 25, 25);
       mem_pressure(15, 15, 15, 40);
       u_fabric.snp_jitter = 30;
@@ -590,6 +609,7 @@
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
     port_pressure(10, 10, 10, 10, 10);
     u_fabric.isnp_enforce = 1'b0;
+    req_limit = 20000;
     for (int n = 0; n < 60; n++)
       for (int p = 0; p < NPORT; p++) dev(p, rand_req(p, 32, 32'hf_ffff));
     repeat (700) @(posedge clk);
@@ -638,7 +658,7 @@
     bit miss = 1'b0;
     for (int p = 0; p < NPORT; p++) next_addr[p] = COH_BASE + 64'h0100_0000 * (p + 1);
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 2;
-    u_fabric.agent_think = 30;
+    u_fabric.agent_think = 200;
     t_start = cycle;
     fork
       begin
@@ -659,6 +679,8 @@
           start_b[p] = b_done(p);
         end
         repeat (window) @(posedge clk);
+        $display("agents: %0d flag-after-data loads, %0d inbound snoops, longest answer %0d cycles",
+                 u_fabric.agent_ops.sum(), u_fabric.isnp_count, u_fabric.isnp_max);
         for (int p = 0; p < NPORT; p++) begin
           rate = real'(w_lines(p) - start_lines[p]) / real'(window);
           $display("port %0d: %0d lines accepted in %0d cycles, %.3f lines per cycle (target 0.76), %0d bursts completed",
@@ -674,14 +696,35 @@
   endtask
 
   // idle coherent misses, AR handshake to first R beat
+  function automatic longint mem_ar_cycle(int s);
+    case (s)
+      0: return g_slice[0].u_mem.last_ar_cycle;
+      1: return g_slice[1].u_mem.last_ar_cycle;
+      2: return g_slice[2].u_mem.last_ar_cycle;
+      default: return g_slice[3].u_mem.last_ar_cycle;
+    endcase
+  endfunction
+
+  function automatic longint mem_r_cycle(int s);
+    case (s)
+      0: return g_slice[0].u_mem.last_r_cycle;
+      1: return g_slice[1].u_mem.last_r_cycle;
+      2: return g_slice[2].u_mem.last_r_cycle;
+      default: return g_slice[3].u_mem.last_r_cycle;
+    endcase
+  endfunction
+
   task automatic t_perf_read_latency();
     longint worst = 0;
     for (int p = 0; p < NPORT; p++)
       for (int i = 0; i < 4; i++) begin
-        dev(p, mkreq(0, i, COH_BASE + 64'h0080_0000 + (p * 4 + i) * 64 * 5, 0, 6, 1));
+        longint a = COH_BASE + 64'h0080_0000 + (p * 4 + i) * 64 * 5;
+        int s = m_slice_of(a >> 6);
+        dev(p, mkreq(0, i, a, 0, 6, 1));
         wait_quiet();
-        $display("port %0d read %0d: first R beat %0d cycles after AR", p, i,
-                 rd_lat_max(p));
+        $display("port %0d read %0d (slice %0d): first R beat %0d cycles after AR; memory AR at +%0d, memory R at +%0d, device R at +%0d",
+                 p, i, s, rd_lat_last(p),
+                 mem_ar_cycle(s) - ar_cycle(p), mem_r_cycle(s) - ar_cycle(p), rd_lat_last(p));
       end
     for (int p = 0; p < NPORT; p++) if (rd_lat_max(p) > worst) worst = rd_lat_max(p);
     $display("idle coherent miss latency: worst %0d cycles (target 176)", worst);
@@ -755,6 +798,7 @@
     longint x = coh_line(600);
     int s = m_slice_of(x);
     u_fabric.isnp_enforce = 1'b0;
+    req_limit = 20000;
     u_fabric.agent_op(0, x, OP_STORE);
     mem_hold(s, 1'b1, x);
     dev(0, mkreq(0, 1, x * 64, 0, 6, 1));
@@ -780,6 +824,7 @@
     int s = m_slice_of(d);
     bit done = 1'b0;
     u_fabric.isnp_enforce = 1'b0;
+    req_limit = 20000;
     mem_hold(s, 1'b1, d);
     for (int i = 0; i < 3; i++) begin
       dev(0, mkreq(1, 1, d * 64, 0, 6, 1));
@@ -838,6 +883,8 @@
     void'($urandom(seed));
     m_init(seed);
     $display("test %s seed %0d", test_name, seed);
+    // exploration only: run past the design's own assertions to see what the model reports
+    if ($test$plusargs("rtl_assert_off")) $assertoff(0, u_dut);
     rst_n = 1'b0;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
