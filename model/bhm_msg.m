@@ -294,7 +294,7 @@ begin
 end;
 
 -- reference for reads: a read may return any value its line held at an instant after both its
--- ordering point and the ordering of its last snoop
+-- ordering point and the issue of its last snoop
 function read_has_data(r: req_t): boolean;
 begin
   return kind_of(r) = K_READ & trk[r].buf_valid & (trk[r].st = T_REFRESH | trk[r].st = T_READY);
@@ -312,7 +312,7 @@ end;
 
 procedure open_window(r: req_t);
 begin
-  if !trk[r].lowv & trk[r].ordered & older_writes_done(r) then
+  if !trk[r].lowv & older_writes_done(r) then
     trk[r].lowv := true;
     trk[r].lowc := gv[line_of(r)].c;
   end;
@@ -340,6 +340,7 @@ begin
   case K_READ:
     m.snp := SR;
     trk[r].mr := MR_PEND;
+    open_window(r);
   case K_PART:
     m.snp := SRI;
   case K_FULL:
@@ -401,9 +402,6 @@ begin
 
   assert !trk[m.trk].rsp_valid "second response for one snoop";
   trk[m.trk].ordered := true;
-  if kind_of(m.trk) = K_READ then
-    open_window(m.trk);
-  end;
   trk[m.trk].rsp_valid := true;
   trk[m.trk].rsp := r;
   if r = MODIFIED then

@@ -1,0 +1,304 @@
+Protocol models
+===============
+
+Two Murphi models check the ownership, release and commit protocol of a slice with the rumur
+model checker. The message model (``model/bhm_msg.m``) checks the protocol between the root ports,
+one slice, the fabric and the CPU agents at the level of messages. The pipeline model
+(``model/bhm_pipe.m``) checks one slice cycle by cycle: the two stages of the same-line CAM with its
+request and inbound-snoop search ports, the tracker table with its waiter sets and election, and the
+release and commit exchange with bhm_ord. Both run under ``make model``, outside CI. The make target
+installs nothing, so the Debian package rumur must be present, and a missing tool, a violation or a
+run past 300 seconds fails the target. ``make -C model counterexamples`` reproduces every
+counterexample listed below by switching one rule off at a time.
+
+Message model
+-------------
+
+The model holds two root ports, one slice, three CPU agents with MSI caches, a home node with memory,
+and two lines. Each port runs a program of two line requests in strict mode. The three programs are
+run as separate checks so that each one stays well inside the time limit.
+
+.. list-table:: Port programs
+   :header-rows: 1
+
+   * - Run
+     - Port 0
+     - Port 1
+     - Purpose
+   * - ``bhm_msg_v0``
+     - partial write A, partial write B
+     - partial write B, partial write A
+     - two ports writing both lines in opposite order, release and reacquire, flag-after-data
+   * - ``bhm_msg_v1``
+     - partial write A, read A
+     - read A, full-line write B
+     - same-port read behind a write on one line with the line held by the other port's read
+   * - ``bhm_msg_v2``
+     - full-line write A, read B
+     - partial write B, read A
+     - reads fetched ahead of their ordering point, full-line write with MODIFIED data
+
+The bridge side contains every tracker state of the plan: waiting in the line's waiter set, snooping
+(SR, SRI or SI with the speculative memory read on SR), owned, committed with its write-back
+outstanding, releasing with the held CPU line being written back, read with a refresh write
+outstanding, and read ready with its invalidation watch. The combined response, the inbound snoop and
+each memory handshake are separate steps, so every interleaving of them is explored. The outbound
+snoops and the inbound answers of the slice travel to the fabric in one queue of four entries. The
+combined responses and the inbound snoops travel to the slice unordered. Agents may read, may write
+once in total, may write a dirty line back, and may start two requests in total. A response in a
+state that does not expect it, a second response, CLEAN on SRI or SI, and an inbound answer that the
+fabric does not wait for are errors.
+
+Line values are abstract. A value holds the last device write to the line and a generation of the
+bytes that CPU agents write (a full-line device write starts a new generation). The model keeps the
+reference value of each line, which changes when an agent stores and when bhm_ord commits a write.
+
+.. list-table:: Checks of the message model
+   :header-rows: 1
+
+   * - Check
+     - Form
+   * - At most one writable owner per line
+     - No two agents hold the line modified, and no agent holds it modified while a bridge write owns,
+       has committed or is writing back the line.
+   * - Every accepted write byte lands exactly once
+     - Every cached copy equals the reference value. Memory equals the reference value whenever no agent
+       holds the line dirty, no write-back is pending, and no tracker holds CPU data or has a write
+       outstanding. Every memory read returns a value that the line held.
+   * - Port order of reads
+     - A read returns a value that its line held at some instant after both its ordering point and the
+       issue of its last snoop.
+   * - Flag-after-data
+     - Once an agent has seen a write of a port, every later read by that agent of the line of an earlier
+       write of that port returns that write or a later one.
+   * - Progress
+     - Every state in which a device request is outstanding has a move that needs no new agent request.
+       Those moves cannot repeat without agent work, so every device request completes.
+
+Pipeline model
+--------------
+
+The model holds one slice with three trackers, two lines and two ports, each with two line requests,
+and the bhm_ord of each port. One Murphi rule is one clock cycle, and its parameters are the inputs of
+the cycle: which port presents a request, whether the fabric answers the oldest outstanding snoop and
+whether that answer is MODIFIED, whether memory completes one write handshake, and whether an inbound
+READ or INVALIDATE arrives (one per run). The owned report, the commit message, the release request
+and the release answer each take one cycle. The per-port head is broadcast to the slice through a
+register. Run ``bhm_pipe`` uses two programs: the crossed writes of ``bhm_msg_v0``, and the
+read-behind-write program of ``bhm_msg_v1``.
+
+A cycle is evaluated in a fixed order, and a later step sees the results of an earlier step in the
+same cycle: bhm_ord applies owned reports, commits at most one write per port, then answers release
+requests; the slice takes the messages from bhm_ord, the snoop response and the memory handshake,
+pulls ready reads, raises release requests, decides waiting inbound snoops again, issues the snoops of
+trackers elected in the previous cycle, allocates the request in CAM stage 2, decides the inbound
+snoop in stage 2, and elects on every line whose active tracker left.
+
+.. list-table:: Checks of the pipeline model
+   :header-rows: 1
+
+   * - Check
+     - Form
+   * - One active tracker per line
+     - No two trackers of one line are active.
+   * - Waiter sets
+     - A line with a waiting tracker has an active tracker.
+   * - Commit order
+     - bhm_ord commits the writes of a port in sequence order.
+   * - Release and commit exclusive
+     - A granted release never meets a committed write, and every commit and release answer finds the
+       tracker in a state that expects it.
+   * - Inbound answers
+     - An inbound snoop is never answered while a tracker of its line has a snoop outstanding, owns the
+       line, or has a write-back or refresh outstanding.
+   * - Stale mark
+     - A watched read never returns after a write of its line gained ownership during its watch.
+   * - Progress
+     - No state before the last completion leaves every input without effect (rumur's stuttering
+       deadlock check).
+
+Decisions
+---------
+
+Writing the models required the rules below. The specification must state each of them, because the
+models pass only with them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Reason
+   * - The fabric treats the bridge as a sharer of a line after the bridge answers an inbound READ to it,
+       so it sends an inbound INVALIDATE before granting the line to an agent for writing.
+     - Finding M1.
+   * - While an inbound snoop to a line is unanswered, the fabric orders and answers an outbound snoop
+       of the same line.
+     - Finding M2.
+   * - The fabric observes the inbound answers and outbound snoops of one slice in the order sent.
+     - Finding M3.
+   * - An agent that answers MODIFIED from a pending write-back has that write-back cancelled, or the
+       home node accepts it before the answer reaches the bridge.
+     - Finding M4.
+   * - The home node samples a bridge memory read no earlier than the ordering point of the snoop
+       issued with it.
+     - Finding M5.
+   * - RELEASED is sent at the data handshake of the write-back of a held CPU line, or at once when the
+       write holds none. An inbound snoop waiting on a committed write is answered at that write's data
+       handshake. MISS and RELEASED end the bridge's hold in the same way.
+     - Needed for the memory check.
+   * - An inbound snoop is answered MISS when its line has only waiting trackers. A tracker that has
+       been elected but has not issued its snoop counts as a snoop outstanding.
+     - Defines the first row of the inbound table exactly.
+   * - A read refetched after its ordering point may return the value the line held at its second
+       fetch.
+     - Refetch carries no watch.
+   * - The waiter set elects the oldest among its reads and its commit-head writes, and the oldest
+       waiter when there is neither. Age is the order of allocation and is kept across refetch, release
+       and yield.
+     - Election of the plan with the change for read starvation.
+   * - The election runs in the cycle in which the active tracker is freed, becomes a ready read, or is
+       released, after the allocation of that cycle.
+     - A request allocated in that cycle must take part.
+   * - CAM stage 1 compares against the table as registered at the start of the cycle. Stage 2 adds the
+       allocation made by the request one stage ahead, and drops matches on trackers that have left the
+       waiter set since stage 1.
+     - Findings P2 and P3.
+   * - Stage 2 of the inbound port decides against the table including the allocations and snoop
+       issues made since its stage 1, and a waiting inbound snoop is decided again in every cycle.
+     - Finding P4.
+   * - A request enters the CAM only when a free tracker remains for it after the requests already in
+       both stages.
+     - Allocation in stage 2 cannot fail.
+   * - In one cycle bhm_ord applies owned reports first, then at most one commit per port, then the
+       release test-and-clear, so a release request for a write that commits in that cycle is refused.
+       The owned report, commit message and release answer have equal latency.
+     - The release of a committing write is refused.
+   * - A committed write whose release request is unanswered is not freed until the answer arrives.
+     - Finding P1.
+
+Results
+-------
+
+``make model`` measured the figures below on the development machine with two verifier threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Time (s)
+   * - ``bhm_msg_v0``
+     - RESULT_V0_STATES
+     - RESULT_V0_TIME
+   * - ``bhm_msg_v1``
+     - RESULT_V1_STATES
+     - RESULT_V1_TIME
+   * - ``bhm_msg_v2``
+     - RESULT_V2_STATES
+     - RESULT_V2_TIME
+   * - ``bhm_pipe``
+     - RESULT_PIPE_STATES
+     - RESULT_PIPE_TIME
+
+Counterexamples and directed tests
+----------------------------------
+
+Each counterexample was found with the rule of the same name switched off
+(``make -C model counterexamples``). The plan is fixed by the rule in the table above, and each one is a
+directed top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Counterexample
+     - Directed test (stimulus and expected outcome)
+   * - M1 (``RULE_READ_KEEPS_SHARER``)
+     - Port 0 sends a full-line write of A and then a read of B, while the fabric still records the
+       bridge as owner of B from an earlier write. The read fetches B while the write of A waits to
+       commit. An agent read of B draws an inbound READ, which the bridge answers MISS. The fabric then
+       drops the bridge, grants B to a second agent for writing without an inbound INVALIDATE, and that
+       agent writes B. The write of A commits, and the read returns the old B although B changed before
+       the read's ordering point.
+     - Port 0 writes A with the snoop response for A held back, then reads B. Once the read's data is
+       buffered, agent 1 reads B and agent 2 writes B, and then the response for A is released.
+       Expected: the fabric model sends an inbound INVALIDATE for B before granting agent 2, the read is
+       refetched, and it returns the B written by agent 2.
+   * - M2 (``RULE_SNOOP_FIRST``)
+     - A write to line A has completed and its tracker is free, while the fabric still records the
+       bridge as owner. An agent read of A makes the fabric send an inbound READ. The next request to A
+       issues its snoop first, so the bridge waits for that response, while the fabric keeps the snoop
+       behind the agent request. Nothing moves again.
+     - Complete a device write to line A. Then, in one cycle, start an agent read of A and a device read
+       of A. The fabric model orders the bridge snoop ahead of the waiting agent request. Expected: the
+       device read completes, the inbound READ is answered within 64 cycles, and no snoop times out.
+   * - M3 (``RULE_IN_ORDER``)
+     - A device read of A is answered MISS. An agent asks to write A, the fabric sends an inbound
+       INVALIDATE, and the bridge answers MISS. The next device write to A sends SRI after that answer.
+       The fabric takes SRI first, so the write owns A, then takes the MISS and grants A to the agent.
+       The agent and the bridge both hold A writable.
+     - Device read of A, then an agent write of A, then a partial device write of A sent within a few
+       cycles of the inbound answer. The fabric model checks that it takes the inbound answers and
+       snoops of the slice in the order sent. Expected: the SRI reaches the agent after its grant, is
+       answered MODIFIED, and memory holds the device bytes over the agent's bytes.
+   * - M4 (``RULE_CANCEL_WB``)
+     - An agent holds A dirty and starts a write-back that the home node has not accepted. A partial
+       device write's SRI reaches the agent, which answers MODIFIED from the write-back. The write
+       commits and completes its data handshake, and the home node then accepts the old write-back over
+       it. The device bytes are lost.
+     - Hold an agent write-back of A at the home node, send a partial device write to A, and release the
+       write-back after the bridge's data handshake. Repeat with a full-line write. Expected: the
+       write-back is cancelled, and memory holds the device bytes over the agent line (the device line
+       for the full-line write).
+   * - M5 (``RULE_SAMPLE_AFTER``)
+     - An agent has written A and starts its write-back. A device read of A with no older write issues
+       SR and its memory read. Memory is read before the home node accepts the write-back, and the snoop
+       reaches the agent after it, so the agent answers MISS. The read returns A as it was before the
+       agent's write, although that write was complete before the read was issued.
+     - An agent writes A and starts a write-back that the home node model holds. Send a device read of
+       A, let the memory model take the speculative read at once, and accept the write-back before the
+       snoop reaches the agent. Expected: the memory model does not sample the read before the snoop's
+       ordering point, and the read returns the agent's A.
+   * - P1 (``HOLD_FOR_ANSWER``)
+     - An inbound snoop waits on a line whose write becomes owned while it is its port's commit head.
+       The owned report reaches bhm_ord and the write commits in the same cycle in which the slice sends
+       the release request. The memory handshake of the write-back completes in the next cycle and frees
+       the tracker. The refusal then arrives for a tracker that no longer holds the write.
+     - Queue an inbound snoop to line A, then send a partial write to A that is its port's head, with the
+       memory write channel ready every cycle, and send a new request that takes the freed tracker at
+       once. Expected: one refusal consumed by the committed write, no effect on the new request, and
+       the inbound snoop answered after the write-back handshake.
+   * - P2 (``FWD_ALLOC``)
+     - Two requests to one line enter the CAM in consecutive cycles. The second compares before the
+       first is allocated, finds no tracker, and becomes a second active tracker of the line.
+     - Send writes to one line from two ports into one slice in consecutive cycles. Expected: one snoop
+       for the line outstanding at a time, and the second write joins the waiter set.
+   * - P3 (``MASK_LEFT``)
+     - A request matches the only tracker of its line in stage 1. That tracker becomes a ready read before
+       stage 2, and the line is left without an active tracker. The request joins the waiter set and is
+       never elected.
+     - Send a device read of A, and time a second request to A to reach the CAM in the cycle in which the
+       read's data arrives. Expected: the second request becomes active at once and completes.
+   * - P4 (``FWD_INBOUND``)
+     - An inbound snoop compares in stage 1 while a request to the same idle line is allocated. Its
+       stage 2 still sees no tracker and answers MISS after the new tracker has issued its snoop.
+     - Send a device write to an idle line A and an inbound snoop to A one cycle later. Expected: the
+       bridge waits for the write's snoop response and answers RELEASED after releasing or writing the
+       line back.
+
+Limits
+------
+
+Both models check strict ordering only. They leave out the relaxed and ID-based orders, non-snooped
+windows, speculation switched off, every error path (CLEAN on SRI or SI, the snoop timeout and its
+quarantine, poison, misplaced WLAST and memory errors), tracker reservations and per-port caps, the
+replay queue, the arbiter over the request queues, and the order of device responses. The message
+model gives every request its own tracker and performs each agent-to-agent transfer at the home node
+in one step. The pipeline model carries no line data, returns read data with the snoop response, and
+admits one inbound snoop per run. Neither model checks a bound on latency, and neither checks that a
+request waiting in a waiter set is eventually elected while other requests keep arriving (read
+starvation): the programs are finite.
+
+With the yield switched off (``YIELD``), neither model finds a deadlock at these sizes. With two writes
+per port, a port's head is always allocated before the port's second write, so the crossed ownership
+that the yield breaks is not reached. The yield stays in the plan, and a directed test must cover it.
