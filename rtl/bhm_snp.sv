@@ -40,6 +40,9 @@ module bhm_snp
   localparam int SCAN_GROUPS = (NUM_TRK + SCAN_W - 1) / SCAN_W;
   localparam int GROUP_W = $clog2(SCAN_GROUPS);
   localparam int LANE_W = $clog2(SCAN_W);
+  // timeout and quarantine ends are kept as cycle counts. an end reads as passed for half the
+  // count range after it, far beyond any timer lateness; a quarantine end that waits longer for
+  // queue room is seen again a count period later, which only lengthens the quarantine
   localparam int STAMP_W = 12;
 
   // the quarantine runs a few cycles past the response bound to cover input registers
@@ -80,8 +83,8 @@ module bhm_snp
   entry_t                 entry_r[NUM_TRK];
   logic   [GEN_W-1:0]     gen_r  [NUM_TRK];
   snp_type_e              kind_r [NUM_TRK];
-  timeout_t               tmo_r  [NUM_TRK];
-  logic   [STAMP_W-1:0]   stamp_r[NUM_TRK];
+  logic   [STAMP_W-1:0]   tmo_end_r [NUM_TRK];
+  logic   [STAMP_W-1:0]   quar_end_r[NUM_TRK];
   logic   [STAMP_W-1:0]   now_r;
 
   // issue
@@ -97,8 +100,14 @@ module bhm_snp
   osnp_t                  out_nxt;
   logic                   skid_valid_nxt;
   osnp_t                  skid_nxt;
+  timeout_t               out_tmo_r;
+  timeout_t               skid_tmo_r;
+  timeout_t               out_tmo_nxt;
+  timeout_t               skid_tmo_nxt;
   logic                   handshake;
   trk_idx_t               hs_trk;
+  logic   [STAMP_W-1:0]   tmo_end;
+  logic   [STAMP_W-1:0]   quar_end;
 
   // credit
   logic [CREDIT_W-1:0]    resv_r;
@@ -220,25 +229,33 @@ module bhm_snp
   assign new_osnp    = '{kind: i_req.kind, addr: i_req.addr, tag: new_tag};
   assign handshake   = out_valid_r && i_osnp_ready;
   assign hs_trk      = out_r.tag.trk;
+  assign tmo_end     = now_r + STAMP_W'(out_tmo_r);
+  assign quar_end    = now_r + STAMP_W'(QUAR_END);
 
   always_comb begin
     out_valid_nxt  = out_valid_r;
     out_nxt        = out_r;
+    out_tmo_nxt    = out_tmo_r;
     skid_valid_nxt = skid_valid_r;
     skid_nxt       = skid_r;
+    skid_tmo_nxt   = skid_tmo_r;
     if (!out_valid_r || i_osnp_ready) begin
       if (skid_valid_r) begin
         out_valid_nxt  = 1'b1;
         out_nxt        = skid_r;
+        out_tmo_nxt    = skid_tmo_r;
         skid_valid_nxt = accept;
         skid_nxt       = new_osnp;
+        skid_tmo_nxt   = i_req.timeout;
       end else begin
         out_valid_nxt = accept;
         out_nxt       = new_osnp;
+        out_tmo_nxt   = i_req.timeout;
       end
     end else if (accept) begin
       skid_valid_nxt = 1'b1;
       skid_nxt       = new_osnp;
+      skid_tmo_nxt   = i_req.timeout;
     end
   end
 
@@ -260,8 +277,10 @@ module bhm_snp
   end
 
   always_ff @(posedge i_clk) begin
-    out_r  <= out_nxt;
-    skid_r <= skid_nxt;
+    out_r      <= out_nxt;
+    out_tmo_r  <= out_tmo_nxt;
+    skid_r     <= skid_nxt;
+    skid_tmo_r <= skid_tmo_nxt;
   end
 
   // response inputs
@@ -347,21 +366,23 @@ module bhm_snp
 
   // timer scan
 
+  // an end has passed while the cycle count is less than half the count range past it
   always_comb begin
-    logic [STAMP_W-1:0] elapsed;
+    logic [STAMP_W-1:0] past_tmo;
+    logic [STAMP_W-1:0] past_quar;
     int idx;
     for (int lane = 0; lane < SCAN_W; lane++) begin
       idx = int'(scan_group_r) * SCAN_W + lane;
-      elapsed = '0;
+      past_tmo  = '0;
+      past_quar = '0;
       scan_timeout[lane] = 1'b0;
       scan_quar[lane]    = 1'b0;
       scan_owed[lane]    = 1'b0;
       if (idx < NUM_TRK) begin
-        elapsed = now_r - stamp_r[idx];
-        scan_timeout[lane] = entry_r[idx].live && !entry_r[idx].quar
-                             && (elapsed >= STAMP_W'(tmo_r[idx]));
-        scan_quar[lane] = entry_r[idx].quar && !entry_r[idx].owed
-                          && (elapsed >= STAMP_W'(QUAR_END))
+        past_tmo  = now_r - tmo_end_r[idx];
+        past_quar = now_r - quar_end_r[idx];
+        scan_timeout[lane] = entry_r[idx].live && !entry_r[idx].quar && !past_tmo[STAMP_W-1];
+        scan_quar[lane] = entry_r[idx].quar && !entry_r[idx].owed && !past_quar[STAMP_W-1]
                           && (timer_room || !(entry_r[idx].rsp && entry_r[idx].modified
                                               && entry_r[idx].data));
         scan_owed[lane] = entry_r[idx].owed && timer_room;
@@ -469,11 +490,11 @@ module bhm_snp
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      if (accept && (32'(i_req.trk) == i)) begin
-        kind_r[i] <= i_req.kind;
-        tmo_r[i]  <= i_req.timeout;
+      if (accept && (32'(i_req.trk) == i)) kind_r[i] <= i_req.kind;
+      if (handshake && (32'(hs_trk) == i)) begin
+        tmo_end_r[i]  <= tmo_end;
+        quar_end_r[i] <= quar_end;
       end
-      if (handshake && (32'(hs_trk) == i)) stamp_r[i] <= now_r;
     end
   end
 
@@ -695,6 +716,12 @@ module bhm_snp
   assign o_idle         = idle_r;
 
 `ifndef SYNTHESIS
+  logic [STAMP_W-1:0] stamp_r[NUM_TRK];
+
+  always_ff @(posedge i_clk) begin
+    if (handshake) stamp_r[hs_trk] <= now_r;
+  end
+
   a_req_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> 32'(i_req.trk) < NUM_TRK)
   else $error("snoop request for a tracker out of range");
