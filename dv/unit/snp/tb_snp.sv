@@ -70,6 +70,7 @@ module tb_snp;
   int          stray_pct;
   int          max_delay;
   int          late_span;
+  int          edge_pct;
   int          err_period;
   int          reset_at;
   int          reset_len;
@@ -242,6 +243,8 @@ module tb_snp;
       comp_hi = h + RESP_BOUND;
       comp = comp_lo + urand(comp_hi - comp_lo + 1);
       if (comp > comp_lo + late_span) comp = comp_lo + urand(late_span + 1);
+      // the last cycle the response bound allows
+      if (chance(edge_pct)) comp = comp_hi;
     end
 
     case (urand(
@@ -524,6 +527,7 @@ module tb_snp;
     if (!$value$plusargs("stray_pct=%d", stray_pct)) stray_pct = 0;
     if (!$value$plusargs("max_delay=%d", max_delay)) max_delay = 40;
     if (!$value$plusargs("late_span=%d", late_span)) late_span = RESP_BOUND;
+    if (!$value$plusargs("edge_pct=%d", edge_pct)) edge_pct = 0;
     if (!$value$plusargs("err_period=%d", err_period)) err_period = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 2;
