@@ -44,153 +44,167 @@ module bhm_dat
   typedef logic [AXI_ID_W-1:0] id_t;
 
   // line state
-  vec_t                           valid_r;
-  vec_t                           pfront_r;
-  vec_t                           pdone_r;
-  vec_t                           dfront_r;
-  vec_t                           ddone_r;
-  vec_t                           rdy_r;
-  vec_t                           zero_r;
-  vec_t                           pulled_r;
-  vec_t                           have_r;
-  vec_t                           repull_r;
-  vec_t                           passed_r;
-  vec_t                           has_next_r;
-  vec_t                           valid_nxt;
-  vec_t                           pfront_nxt;
-  vec_t                           pdone_nxt;
-  vec_t                           dfront_nxt;
-  vec_t                           ddone_nxt;
-  vec_t                           rdy_nxt;
-  vec_t                           zero_nxt;
-  vec_t                           pulled_nxt;
-  vec_t                           have_nxt;
-  vec_t                           repull_nxt;
-  vec_t                           passed_nxt;
-  vec_t                           has_next_nxt;
+  vec_t                                        valid_r;
+  vec_t                                        pfront_r;
+  vec_t                                        pdone_r;
+  vec_t                                        dfront_r;
+  vec_t                                        ddone_r;
+  vec_t                                        rdy_r;
+  vec_t                                        zero_r;
+  vec_t                                        pulled_r;
+  vec_t                                        have_r;
+  vec_t                                        repull_r;
+  vec_t                                        passed_r;
+  vec_t                                        has_next_r;
+  vec_t                                        valid_nxt;
+  vec_t                                        pfront_nxt;
+  vec_t                                        pdone_nxt;
+  vec_t                                        dfront_nxt;
+  vec_t                                        ddone_nxt;
+  vec_t                                        rdy_nxt;
+  vec_t                                        zero_nxt;
+  vec_t                                        pulled_nxt;
+  vec_t                                        have_nxt;
+  vec_t                                        repull_nxt;
+  vec_t                                        passed_nxt;
+  vec_t                                        has_next_nxt;
 
   // line attributes
-  idx_t                           next_r         [RD_LINES];
-  id_t                            id_r           [RD_LINES];
-  logic        [ BURST_TAG_W-1:0] burst_r        [RD_LINES];
-  vec_t                           last_r;
-  seq_t                           point_r        [RD_LINES];
-  vec_t                           ido_r;
-  logic        [     CLASS_W-1:0] class_r        [RD_LINES];
-  axi_resp_e                      resp_r         [RD_LINES];
-  logic        [     SLICE_W-1:0] slice_r        [RD_LINES];
-  trk_idx_t                       trk_r          [RD_LINES];
-  logic        [      SLOT_W-1:0] slot_r         [RD_LINES];
+  idx_t                                        next_r         [RD_LINES];
+  id_t                                         id_r           [RD_LINES];
+  logic        [ BURST_TAG_W-1:0]              burst_r        [RD_LINES];
+  vec_t                                        last_r;
+  seq_t                                        point_r        [RD_LINES];
+  vec_t                                        ido_r;
+  logic        [     CLASS_W-1:0]              class_r        [RD_LINES];
+  axi_resp_e                                   resp_r         [RD_LINES];
+  logic        [     SLICE_W-1:0]              slice_r        [RD_LINES];
+  trk_idx_t                                    trk_r          [RD_LINES];
 
   // per-ID tails
-  idx_t                           id_tail_r      [ NUM_IDS];
-  logic        [     NUM_IDS-1:0] id_live_r;
-  logic        [     NUM_IDS-1:0] id_live_nxt;
+  idx_t                                        id_tail_r      [ NUM_IDS];
+  logic        [     NUM_IDS-1:0]              id_live_r;
+  logic        [     NUM_IDS-1:0]              id_live_nxt;
 
   // free lines
-  logic        [      RD_IDX_W:0] init_cnt_r;
-  logic                           alloc_have_r;
-  idx_t                           alloc_idx_r;
-  logic                           alloc_fire;
-  logic                           refill;
-  logic                           fifo_pop;
-  logic                           fifo_empty;
-  idx_t                           fifo_head;
-  logic                           fifo_full;
-  logic        [      RD_IDX_W:0] fifo_count;
+  logic        [      RD_IDX_W:0]              init_cnt_r;
+  logic                                        alloc_have_r;
+  idx_t                                        alloc_idx_r;
+  logic                                        alloc_fire;
+  logic                                        refill;
+  logic                                        fifo_pop;
+  logic                                        fifo_empty;
+  idx_t                                        fifo_head;
+  logic                                        fifo_full;
+  logic        [      RD_IDX_W:0]              fifo_count;
 
   // allocation and linking
-  idx_t                           new_idx;
-  id_t                            new_id;
-  idx_t                           new_tail;
-  logic                           new_linked;
-  logic                           new_pfront;
-  logic                           new_dfront;
-  logic                           new_passed;
+  idx_t                                        new_idx;
+  id_t                                         new_id;
+  idx_t                                        new_tail;
+  logic                                        new_linked;
+  logic                                        new_pfront;
+  logic                                        new_dfront;
+  logic                                        new_passed;
 
   // free at the deliver handshake
-  logic                           free_fire;
-  idx_t                           free_idx;
+  logic                                        free_fire;
+  idx_t                                        free_idx;
 
   // ordering point checks
-  logic        [     SWEEP_W-1:0] sweep_r;
-  vec_t                           sweep_hit;
+  logic        [     SWEEP_W-1:0]              sweep_r;
+  vec_t                                        sweep_hit;
+  seq_t        [ SWEEP_LANES-1:0]              sweep_point;
+  logic        [ SWEEP_LANES-1:0]              sweep_ido;
+  logic        [ SWEEP_LANES-1:0][CLASS_W-1:0] sweep_class;
+  logic        [ SWEEP_LANES-1:0]              lane_hit;
 
   // return buffer slots
-  logic        [       SLOTS-1:0] slot_busy_r;
-  logic        [       SLOTS-1:0] slot_busy_nxt;
-  logic        [  SLOT_CNT_W-1:0] slots_free;
-  logic        [      SLOT_W-1:0] slot_pick;
-  vec_t                           slot_ok;
+  logic        [       SLOTS-1:0]              slot_busy_r;
+  idx_t        [       SLOTS-1:0]              slot_line_r;
+  logic        [       SLOTS-1:0]              slot_busy_nxt;
+  logic        [  SLOT_CNT_W-1:0]              slots_free;
+  logic        [      SLOT_W-1:0]              slot_pick;
+  vec_t                                        slot_ok;
 
   // pull stage
-  vec_t                           pull_ok;
-  vec_t                           pass_ok;
-  vec_t                           pull_req;
-  logic                           pull_load;
-  logic                           rrdy_bypass;
-  logic                           chain_valid_r;
-  idx_t                           chain_idx_r;
-  logic                           chain_go;
-  logic                           pcand_valid;
-  idx_t                           pcand_idx;
-  logic                           pcand_go;
-  logic                           pcand_take;
-  logic                           pact;
-  idx_t                           pact_idx;
-  logic                           pact_pull;
-  logic        [     SLICE_W-1:0] pact_slice;
-  trk_idx_t                       pact_trk;
-  logic                           pact_front;
-  logic                           pact_has_next;
-  idx_t                           pact_next;
-  logic        [PICK_GROUP_W-1:0] ppick_start_r;
+  vec_t                                        pull_ok;
+  vec_t                                        pass_ok;
+  vec_t                                        pull_req;
+  logic                                        pull_load;
+  logic                                        rrdy_bypass;
+  logic                                        chain_valid_r;
+  idx_t                                        chain_idx_r;
+  logic                                        chain_go;
+  logic                                        pcand_valid;
+  idx_t                                        pcand_idx;
+  logic                                        pcand_go;
+  logic                                        pcand_take;
+  logic                                        pact;
+  idx_t                                        pact_idx;
+  logic                                        pact_pull;
+  logic        [     SLICE_W-1:0]              pact_slice;
+  trk_idx_t                                    pact_trk;
+  logic                                        pact_front;
+  logic                                        pact_has_next;
+  idx_t                                        pact_next;
+  logic        [PICK_GROUP_W-1:0]              ppick_start_r;
 
   // pulled data
-  logic                           pdata_data;
-  logic                           pdata_refetch;
-  idx_t                           pdata_idx;
-  logic        [      SLOT_W-1:0] pdata_slot;
+  logic                                        pdata_data;
+  logic                                        pdata_refetch;
+  idx_t                                        pdata_idx;
+  logic        [      SLOT_W-1:0]              pdata_slot;
 
   // dispatch stage
-  vec_t                           disp_ok;
-  logic                           dchain_valid_r;
-  idx_t                           dchain_idx_r;
-  logic                           dcand_valid;
-  idx_t                           dcand_idx;
-  logic                           dcand_take;
-  logic                           out_room;
-  logic                           ram_room;
-  logic                           bypass_disp;
-  logic                           dchain_go;
-  logic                           dcand_go;
-  logic                           disp;
-  idx_t                           disp_idx;
-  logic                           disp_ram;
-  logic                           disp_has_next;
-  idx_t                           disp_next;
-  logic        [      SLOT_W-1:0] disp_slot;
-  logic                           disp_now;
-  logic        [PICK_GROUP_W-1:0] dpick_start_r;
+  vec_t                                        disp_ok;
+  logic                                        dchain_valid_r;
+  idx_t                                        dchain_idx_r;
+  logic                                        dcand_valid;
+  idx_t                                        dcand_idx;
+  logic                                        dcand_take;
+  logic                                        out_room;
+  logic                                        ram_room;
+  logic                                        bypass_disp;
+  logic                                        dchain_go;
+  logic                                        dcand_go;
+  logic                                        disp;
+  idx_t                                        disp_idx;
+  logic                                        disp_ram;
+  logic                                        disp_has_next;
+  idx_t                                        disp_next;
+  logic        [      SLOT_W-1:0]              disp_slot;
+  logic                                        disp_now;
+  logic        [PICK_GROUP_W-1:0]              dpick_start_r;
 
   // return buffer and output queue
-  logic                           ram_wr;
-  logic        [       BUF_W-1:0] ram_rd_data;
-  logic                           ram_push_r;
-  idx_t                           ram_idx_r;
-  logic                           push;
-  rd_deliver_t                    push_line;
-  logic                           pop;
-  logic                           out_valid_r;
-  rd_deliver_t                    out_r;
-  logic                           skid_valid_r;
-  rd_deliver_t                    skid_r;
+  logic                                        ram_wr;
+  logic        [       BUF_W-1:0]              ram_rd_data;
+  logic                                        ram_push_r;
+  idx_t                                        ram_idx_r;
+  logic                                        push;
+  rd_deliver_t                                 push_line;
+  logic                                        pop;
+  logic                                        out_valid_r;
+  rd_deliver_t                                 out_r;
+  logic                                        skid_valid_r;
+  rd_deliver_t                                 skid_r;
 
   function automatic logic point_reached(ord_heads_t heads, seq_t point, logic ido,
                                          logic [CLASS_W-1:0] class_id);
     seq_t head;
     head = ido ? heads.class_head[class_id] : heads.head;
     return !seq_before(head, point);
+  endfunction
+
+  // the slot holding a line, found among the busy slots by its line index
+  function automatic logic [SLOT_W-1:0] slot_of(idx_t line);
+    logic [SLOT_W-1:0] slot;
+    slot = '0;
+    for (int k = 0; k < SLOTS; k++) begin
+      if (slot_busy_r[k] && slot_line_r[k] == line) slot = SLOT_W'(k);
+    end
+    return slot;
   endfunction
 
   // free line supply: every index once after reset, then the lines returned at delivery
@@ -288,20 +302,9 @@ module bhm_dat
     pact_slice = rrdy_bypass ? i_rrdy.slice : slice_r[pact_idx];
     pact_trk = rrdy_bypass ? i_rrdy.trk : trk_r[pact_idx];
 
-    // list successor read per source, ahead of the selection
-    if (rrdy_bypass) begin
-      pact_front    = pfront_r[i_rrdy.rd_idx];
-      pact_has_next = has_next_r[i_rrdy.rd_idx];
-      pact_next     = next_r[i_rrdy.rd_idx];
-    end else if (chain_go) begin
-      pact_front    = pfront_r[chain_idx_r];
-      pact_has_next = has_next_r[chain_idx_r];
-      pact_next     = next_r[chain_idx_r];
-    end else begin
-      pact_front    = pfront_r[pcand_idx];
-      pact_has_next = has_next_r[pcand_idx];
-      pact_next     = next_r[pcand_idx];
-    end
+    pact_front = pfront_r[pact_idx];
+    pact_has_next = has_next_r[pact_idx];
+    pact_next = next_r[pact_idx];
   end
 
   bhm_ord_pick #(
@@ -320,7 +323,7 @@ module bhm_dat
   // pulled data
   always_comb begin
     pdata_idx     = i_pdata.rd_idx;
-    pdata_slot    = slot_r[pdata_idx];
+    pdata_slot    = slot_of(pdata_idx);
     pdata_refetch = i_pdata_valid && i_pdata.refetch;
     pdata_data    = i_pdata_valid && !i_pdata.refetch;
   end
@@ -346,21 +349,11 @@ module bhm_dat
     disp_idx = bypass_disp ? pdata_idx : dchain_go ? dchain_idx_r : dcand_idx;
     disp_ram = (dchain_go || dcand_go) && !zero_r[disp_idx];
 
-    if (bypass_disp) begin
-      disp_has_next = has_next_r[pdata_idx];
-      disp_next     = next_r[pdata_idx];
-      disp_slot     = pdata_slot;
-    end else if (dchain_go) begin
-      disp_has_next = has_next_r[dchain_idx_r];
-      disp_next     = next_r[dchain_idx_r];
-      disp_slot     = slot_r[dchain_idx_r];
-    end else begin
-      disp_has_next = has_next_r[dcand_idx];
-      disp_next     = next_r[dcand_idx];
-      disp_slot     = slot_r[dcand_idx];
-    end
+    disp_has_next = has_next_r[disp_idx];
+    disp_next = next_r[disp_idx];
+    disp_slot = slot_of(disp_idx);
     disp_now = disp && !disp_ram;
-    ram_wr   = pdata_data && !bypass_disp;
+    ram_wr = pdata_data && !bypass_disp;
   end
 
   bhm_ord_pick #(
@@ -394,7 +387,7 @@ module bhm_dat
 
     if (free_fire) begin
       valid_nxt[free_idx] = 1'b0;
-      if (id_tail_r[id_r[free_idx]] == free_idx) id_live_nxt[id_r[free_idx]] = 1'b0;
+      if (!has_next_r[free_idx]) id_live_nxt[id_r[free_idx]] = 1'b0;
     end
 
     if (alloc_fire) begin
@@ -500,6 +493,7 @@ module bhm_dat
   end
 
   always_ff @(posedge i_clk) begin
+    if (pact && pact_pull) slot_line_r[slot_pick] <= pact_idx;
     chain_idx_r  <= pact_next;
     dchain_idx_r <= disp_next;
     if (alloc_fire) begin
@@ -518,20 +512,19 @@ module bhm_dat
       trk_r[i_rrdy.rd_idx]   <= i_rrdy.trk;
       resp_r[i_rrdy.rd_idx]  <= i_rrdy.resp;
     end
-    if (pact && pact_pull) slot_r[pact_idx] <= slot_pick;
   end
 
   // ordering points: a quarter of the table is compared against the heads every cycle,
   // so a head can move at most a few entries between two looks at one line
   always_comb begin
-    sweep_hit = '0;
     for (int k = 0; k < SWEEP_LANES; k++) begin
-      sweep_hit[int'(sweep_r)*SWEEP_LANES+k] = point_reached(
-        i_heads,
-        point_r[int'(sweep_r)*SWEEP_LANES+k],
-        ido_r[int'(sweep_r)*SWEEP_LANES+k],
-        class_r[int'(sweep_r)*SWEEP_LANES+k]
-      );
+      sweep_point[k] = point_r[int'(sweep_r)*SWEEP_LANES+k];
+      sweep_ido[k]   = ido_r[int'(sweep_r)*SWEEP_LANES+k];
+      sweep_class[k] = class_r[int'(sweep_r)*SWEEP_LANES+k];
+      lane_hit[k]    = point_reached(i_heads, sweep_point[k], sweep_ido[k], sweep_class[k]);
+    end
+    for (int i = 0; i < RD_LINES; i++) begin
+      sweep_hit[i] = (sweep_r == SWEEP_W'(i / SWEEP_LANES)) && lane_hit[i%SWEEP_LANES];
     end
   end
 
