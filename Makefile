@@ -62,6 +62,7 @@ clean:
 PD         ?= $(BUILD)/pd
 PD_CORES   ?= 4
 PD_BLOCKS  ?= slice port_group
+PD_UNITS   ?= port_group xbar slice_full err csr
 PD_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PD)) NUM_CORES=$(PD_CORES)
 pd_results  = $(abspath $(PD))/results/asap7/bhm_$(1)/base
@@ -70,25 +71,34 @@ pd_logs     = $(abspath $(PD))/logs/asap7/bhm_$(1)/base
 GLS_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: synth pnr gls pd-flow $(addprefix pnr-,$(PD_BLOCKS))
+.PHONY: synth synth-units pnr gls pd-flow
+.PHONY: $(addprefix synth-,top $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
 
 pd-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 	mkdir -p $(PD)
 
-synth: pd-flow
+# synthesis and setup timing of one block at the slow corner
+$(addprefix synth-,top $(PD_UNITS)): synth-%: pd-flow
 	start=$$(date +%s); \
-	$(PD_FLOW) BHM_BLOCK=top $(call pd_results,top)/1_2_yosys.v; \
-	echo "synthesis time: $$(( $$(date +%s) - start )) s" > $(PD)/bhm_top_synth_time.txt
-	BHM_TOP=bhm_top BHM_NETLIST=$(call pd_results,top)/1_2_yosys.v BHM_SDC=syn/bhm.sdc \
-	  BHM_OUT=$(PD) BHM_LIBS="$$($(PD_FLOW) -s BHM_BLOCK=top print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  sta -no_init -no_splash -exit syn/sta.tcl > $(PD)/bhm_top_sta.log
-	{ echo "bhm_top, ASAP7 slow corner, no wires"; \
-	  cat $(PD)/bhm_top_synth_time.txt; \
-	  grep -m1 -E "^ +[0-9]+ +cells$$|Number of cells" $(call pd_reports,top)/synth_stat.txt; \
-	  grep -m1 "Chip area" $(call pd_reports,top)/synth_stat.txt; \
-	  cat $(PD)/bhm_top_timing.txt; } > $(PD)/synth_summary.txt
+	$(PD_FLOW) BHM_BLOCK=$* $(call pd_results,$*)/1_2_yosys.v; \
+	echo "synthesis time: $$(( $$(date +%s) - start )) s" > $(PD)/bhm_$*_synth_time.txt
+	BHM_TOP=bhm_$* BHM_NETLIST=$(call pd_results,$*)/1_2_yosys.v BHM_SDC=syn/bhm.sdc BHM_OUT=$(PD) \
+	  BHM_LIBS="$$($(PD_FLOW) -s BHM_BLOCK=$* print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit syn/sta.tcl > $(PD)/bhm_$*_sta.log
+	{ echo "== bhm_$* at the slow corner, before placement"; \
+	  cat $(PD)/bhm_$*_synth_time.txt; \
+	  grep -m1 -iE "cells" $(call pd_reports,$*)/synth_stat.txt; \
+	  grep -m1 -i "chip area" $(call pd_reports,$*)/synth_stat.txt; \
+	  cat $(PD)/bhm_$*_timing.txt; echo; } > $(PD)/bhm_$*_summary.txt
+
+synth: synth-top
+	cp $(PD)/bhm_top_summary.txt $(PD)/synth_summary.txt
 	cat $(PD)/synth_summary.txt
+
+synth-units: $(addprefix synth-,$(PD_UNITS))
+	cat $(addprefix $(PD)/bhm_,$(addsuffix _summary.txt,$(PD_UNITS))) > $(PD)/synth_units_summary.txt
+	cat $(PD)/synth_units_summary.txt
 
 pnr: $(addprefix pnr-,$(PD_BLOCKS))
 

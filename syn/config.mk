@@ -1,20 +1,18 @@
-# one configuration for every block, picked with BHM_BLOCK: top (full size, synthesis only),
-# slice (one slice at reduced tracker counts) or port_group (one root port with its ordering
-# and read return units)
+# one configuration for every block, picked with BHM_BLOCK: slice is one slice at reduced tracker
+# counts for layout, slice_full the same at full size, and any other name (top, port_group,
+# trk, xbar, ...) is the module bhm_<name> at its default size
 BHM_BLOCK ?= slice
 BHM_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
 
-ifeq ($(BHM_BLOCK),top)
-  export DESIGN_NAME = bhm_top
-else ifeq ($(BHM_BLOCK),slice)
+ifeq ($(BHM_BLOCK),slice)
   export DESIGN_NAME = bhm_slice
   export VERILOG_TOP_PARAMS = RD_TRK 16 WR_TRK 8
-else ifeq ($(BHM_BLOCK),port_group)
-  export DESIGN_NAME = bhm_port_group
+else ifeq ($(BHM_BLOCK),slice_full)
+  export DESIGN_NAME = bhm_slice
 else
-  $(error unknown BHM_BLOCK $(BHM_BLOCK))
+  export DESIGN_NAME = bhm_$(BHM_BLOCK)
 endif
 export DESIGN_NICKNAME = bhm_$(BHM_BLOCK)
 
