@@ -29,54 +29,54 @@ names the planned test.
      - data corruption
      - MODIFIED data is kept for SI as for SRI. It is dropped at commit and written back on a
        release, yield, abort or failure (Line transactions, Writes).
-     - not yet covered, planned dr1_full_line_release and dr1_full_line_abort
+     - not yet covered, planned top_dr1_full_line_release and a WLAST abort variant
    * - DR-2
      - With a shared pool of 32 buffers for CPU lines, 32 partial writes behind a blocked commit
        head took every buffer, and the head could never issue its SRI.
      - deadlock
      - One refresh buffer per write tracker, no pool.
-     - not yet covered, planned dr2_refresh_buffer_fill
+     - not yet covered, planned top_dr2_dirty_trackers
    * - DR-3
      - After an SR answered MODIFIED, an agent could read the line from memory before the bridge's
        refresh write had reached it.
      - data corruption
      - The bridge holds a line it received as MODIFIED data for an SR until an inbound snoop, which
        it answers after the refresh's data handshake (Fabric rules, rule 3).
-     - not yet covered, planned dr3_refresh_window_read
+     - not yet covered, planned top_dr3_refresh_window
    * - DR-4
      - A non-snooped data write and a later coherent flag write of one strict port both committed,
        and the flag reached memory first, so an agent saw the new flag with old data.
      - ordering violation
      - A non-snooped write counts for its port only at its memory data handshake (Ordering,
        Writes).
-     - not yet covered, planned dr4_nonsnoop_flag_after_data
+     - not yet covered, planned top_dr4_nonsnooped_flag
    * - DR-5
      - A read of line X allocated before an older write of its port to X and was fetched first.
        The write then committed, and the read returned data without the write's bytes.
      - data corruption
      - A read that has been fetched and not returned is fetched again when a bridge write gains
        ownership of its line, a reacquire included (Line transactions, Reads).
-     - not yet covered, planned dr5_read_behind_write_same_line
+     - not yet covered, planned top_dr5_read_behind_write_same_line
    * - DR-6
      - A duplicate MISS arrived after its tracker had been freed and reused for a new snoop with
        the same tag, and was taken as the new snoop's answer while a CPU still held the line dirty.
      - data corruption
      - The tag carries an 8-bit generation per tracker, responses are bounded to 1,024 cycles and
        the timeout is capped at 512 cycles (Tags and generations).
-     - not yet covered, planned dr6_duplicate_response_reuse
+     - not yet covered, planned top_dr6_duplicate_response_reuse
    * - DR-7
      - A MODIFIED answer that arrived after the snoop timeout was dropped as stray, and the CPU's
        dirty line was lost.
      - data corruption
      - The request fails at once and the line stays in quarantine, where a late MODIFIED is
        written back as a refresh (Snoop timeout and quarantine).
-     - not yet covered, planned dr7_late_modified_quarantine
+     - not yet covered, planned top_dr7_late_modified_quarantine
    * - DR-8
      - A refresh write after an SR returned SLVERR from memory after the read had already been
        answered OKAY, so the error had no request to go to.
      - requirement missed
      - An error on a refresh write is logged only (Errors).
-     - not yet covered, planned dr8_refresh_write_error
+     - not yet covered, planned top_dr8_refresh_write_error
    * - DR-9
      - The commit head advanced two entries per cycle while commit messages went out one per cycle.
        After a long head stall the messages lagged, and inbound snoops to the backlog waited past
@@ -85,21 +85,21 @@ names the planned test.
      - A port commits at most one write per cycle and sends its message in that cycle. A slice takes
        one commit from every port per cycle, and a write-back that an inbound snoop waits for goes
        first (Requests that meet).
-     - not yet covered, planned dr9_commit_backlog_inbound
+     - not yet covered, planned top_dr9_head_stall
    * - DR-10
      - One port whose commit head waited for a missing response took every shared write tracker of
        every slice, and the other ports' requests exceeded the completion bound.
      - requirement missed
      - No port holds more than 24 write trackers or 64 read trackers of one slice, and the timeout
        is capped at 512 cycles (Requests that meet).
-     - not yet covered, planned dr10_stalled_port_trackers
+     - not yet covered, planned top_dr10_stalled_port_trackers
    * - R2-1
      - With a 64-cycle timeout the quarantine ended at 128 cycles, and a MODIFIED line that arrived
        at cycle 600, within the 1,024-cycle response bound, was dropped as stray.
      - data corruption
      - The quarantine lasts until the response bound has passed, whatever the timeout (Snoop
        timeout and quarantine).
-     - not yet covered, planned r2_quarantine_short_timeout
+     - not yet covered, planned top_r2_quarantine_short_timeout
    * - R2-2
      - An inbound snoop to a line waited for the bridge's new SRI to that line while the fabric
        queued the SRI behind the inbound snoop, or an early MISS was overtaken by the SRI and left
@@ -107,35 +107,35 @@ names the planned test.
      - deadlock or data corruption
      - The fabric answers an outbound snoop while an inbound snoop to its line is unanswered, and
        observes a slice's answers and snoops in the order sent (Fabric rules, rules 6 and 7).
-     - not yet covered, planned r2_crossing_snoops
+     - not yet covered, planned top_r2_crossing_snoops
    * - R2-3
      - An agent answered MODIFIED from a write-back in flight, and the home node accepted that
        write-back after the bridge had committed its write, so the device bytes were overwritten.
      - data corruption
      - A write-back answered as MODIFIED is cancelled, or accepted before the answer reaches the
        bridge (Fabric rules, rule 1).
-     - not yet covered, planned r2_writeback_cancel
+     - not yet covered, planned top_r2_writeback_cancel
    * - R2-4
      - A non-snooped read was fetched before its ordering point and returned data older than an
        agent's memory write that the read was ordered after.
      - ordering violation
      - A non-snooped read whose ordering point has not passed at issue is always fetched again
        (Line transactions, Reads).
-     - not yet covered, planned r2_nonsnoop_read_refetch
+     - not yet covered, planned top_r2_nonsnoop_read_refetch
    * - R2-5
      - A speculative memory read was served before an agent's write-back was accepted, while the
        snoop arrived after it and was answered MISS, so the read returned old data.
      - data corruption
      - The speculative AR is presented after the SR's handshake, and the home node returns data no
        older than the line at the AR handshake (Fabric rules, rules 1 and 2).
-     - not yet covered, planned r2_spec_read_after_snoop
+     - not yet covered, planned top_r2_spec_read_after_snoop
    * - R2-6
      - Two ports streaming ordered writes to one line always had a commit head waiting, which the
        election preferred, so a read of the line from a third port was never served.
      - requirement missed
      - The election takes the oldest of the waiting reads and commit-head writes, and a read that is
        fetched again keeps its age (Requests that meet).
-     - not yet covered, planned r2_read_election_starvation
+     - not yet covered, planned top_r2_read_election_starvation
    * - M1
      - A read fetched early held its data when an agent's read of the line got MISS from the bridge,
        and the fabric stopped counting the bridge as a sharer. A later agent store then reached the
@@ -143,32 +143,34 @@ names the planned test.
      - ordering violation
      - The fabric keeps the bridge as a sharer after an answered inbound READ and sends an INVALIDATE
        before it grants the line for writing (Fabric rules, rule 3).
-     - not yet covered, planned m1_read_keeps_sharer
+     - not yet covered, planned top_m1_read_keeps_sharer
    * - P1
      - A write at its port's commit head committed in the cycle its slice asked for a release, and its
        tracker was freed before the refusal arrived, so the refusal found no write to refuse.
      - protocol error
-     - A committed write is not freed while its release request is unanswered.
-     - not yet covered, planned p1_refusal_after_free
+     - In the pipeline model a committed write is not freed while its release request is
+       unanswered. The slice as built ignores a refusal that finds its write committed (see the
+       microarchitecture description).
+     - not yet covered, planned top_p1_refusal_after_free
    * - P2
      - Two requests to one line reached the CAM in consecutive cycles, and the second compared before
        the first was allocated, so the line had two active trackers.
      - data corruption
      - The second CAM stage sees the allocation of the request one stage ahead.
-     - not yet covered, planned p2_cam_back_to_back
+     - not yet covered, planned top_p2_cam_back_to_back
    * - P3
      - A request matched the only tracker of its line in the first CAM stage, that tracker left the line
        before the second stage, and the request joined a waiter set that nobody would elect from.
      - deadlock
      - The second CAM stage drops matches on trackers that have left the line since the first.
-     - not yet covered, planned p3_cam_holder_leaves
+     - not yet covered, planned top_p3_cam_holder_leaves
    * - P4
      - An inbound snoop compared while a request to the same idle line was being allocated, and was
        answered MISS after the new tracker had issued its snoop, which left two owners.
      - data corruption
      - The inbound search sees allocations and snoop issues made since its first stage, and a MISS
        always reaches the fabric before a later snoop of the slice to the line (Inbound snoops).
-     - not yet covered, planned p4_inbound_behind_alloc
+     - not yet covered, planned top_p4_inbound_behind_alloc
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.
