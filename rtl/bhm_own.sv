@@ -120,6 +120,7 @@ module bhm_own
 
   // inbound snoop queue
   logic                   hold_valid;
+  logic                   hold_owning;
   logic [   WR_TRK_W-1:0] hold_w;
   logic [    INSNP_W-1:0] hold_entry;
   logic                   isnp_idle;
@@ -139,6 +140,7 @@ module bhm_own
       .i_ilk_rsp      (i_ilk_rsp),
       .o_hold_valid   (hold_valid),
       .o_hold_w       (hold_w),
+      .o_hold_owning (hold_owning),
       .o_hold_entry   (hold_entry),
       .i_ans_rel      (ans_rel),
       .i_ans_miss     (ans_miss),
@@ -392,7 +394,8 @@ module bhm_own
       end
 
       if (i_owned[w]) begin
-        ost_nxt[w]      = O_OWNED;
+        ost_nxt[w]      = ins_v_r[w] ? O_REL : O_OWNED;
+        rel_need_nxt[w] = ins_v_r[w];
         ev_owned_nxt[w] = 1'b1;
       end
       if (i_failed[w]) begin
@@ -451,8 +454,9 @@ module bhm_own
       end
 
       // inbound snoop on an owned line
+      // a write still marking its reads takes the snoop now and releases once it is owned
       if (hold_valid && hold_w == WR_TRK_W'(w)) begin
-        if (ost_nxt[w] == O_IDLE) begin
+        if (ost_nxt[w] == O_IDLE && !hold_owning) begin
           retry[hold_entry] = 1'b1;
         end else begin
           ins_v_nxt[w] = 1'b1;

@@ -22,6 +22,7 @@ module bhm_own_isnp
     // owned writes
     output logic                   o_hold_valid,
     output logic [   WR_TRK_W-1:0] o_hold_w,
+    output logic                   o_hold_owning,
     output logic [    INSNP_W-1:0] o_hold_entry,
     input  logic [INSNP_DEPTH-1:0] i_ans_rel,
     input  logic [INSNP_DEPTH-1:0] i_ans_miss,
@@ -59,7 +60,7 @@ module bhm_own_isnp
   /* verilator lint_off UNUSEDSIGNAL */
   logic [INSNP_DEPTH-1:0] new_grant, ans_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic accept, look_load, direct_miss, ans_load, stall_evt;
+  logic accept, look_load, look_direct, direct_miss, ans_load, stall_evt;
 
   always_comb begin
     for (int e = 0; e < INSNP_DEPTH; e++) begin
@@ -104,6 +105,8 @@ module bhm_own_isnp
   assign o_isnp_ready = ready_r;
   assign accept       = i_isnp_valid && ready_r;
   assign look_load    = new_v && (!o_ilk_valid || i_ilk_ready);
+  // a snoop that finds the lookup path idle is looked up straight from the input
+  assign look_direct  = accept && !new_v && (!o_ilk_valid || i_ilk_ready);
   // a miss goes out the cycle after its lookup, ahead of queued answers, so it always
   // precedes a later outbound snoop to the same line
   assign direct_miss  = i_ilk_rsp_valid && i_ilk_rsp.res == ILK_MISS;
@@ -112,6 +115,7 @@ module bhm_own_isnp
 
   assign o_hold_valid = i_ilk_rsp_valid && i_ilk_rsp.res == ILK_HOLD;
   assign o_hold_w     = i_ilk_rsp.w;
+  assign o_hold_owning = i_ilk_rsp.owning;
   assign o_hold_entry = i_ilk_rsp.entry;
 
   always_comb begin
@@ -119,7 +123,7 @@ module bhm_own_isnp
     ans_nxt     = ans_r;
     stalled_nxt = stalled_r;
     if (accept) begin
-      st_nxt[free_idx]      = E_NEW;
+      st_nxt[free_idx]      = look_direct ? E_LOOK : E_NEW;
       stalled_nxt[free_idx] = 1'b0;
     end
     if (look_load) st_nxt[new_idx] = E_LOOK;
@@ -171,7 +175,7 @@ module bhm_own_isnp
       end
       // the entry freed by a late answer is not offered in the same cycle
       ready_r <= any_free;
-      if (look_load) o_ilk_valid <= 1'b1;
+      if (look_load || look_direct) o_ilk_valid <= 1'b1;
       else if (i_ilk_ready) o_ilk_valid <= 1'b0;
       o_iresp_valid <= direct_miss || ans_load;
       o_answered    <= '0;
@@ -189,6 +193,10 @@ module bhm_own_isnp
       o_ilk.entry <= new_idx;
       o_ilk.kind  <= req_r[new_idx].kind;
       o_ilk.addr  <= req_r[new_idx].addr;
+    end else if (look_direct) begin
+      o_ilk.entry <= free_idx;
+      o_ilk.kind  <= i_isnp.kind;
+      o_ilk.addr  <= i_isnp.addr;
     end
     if (direct_miss) begin
       o_iresp.resp <= IRESP_MISS;

@@ -112,6 +112,7 @@ module bhm_trk
   logic [NT-1:0] joined_r, joined_nxt;
   logic [NT-1:0] snoop_r, snoop_nxt;
   logic [NT-1:0] need_snp_r, need_snp_nxt;
+  logic [NT-1:0] defer_r, defer_nxt;
   logic [NT-1:0] elect_pend_r, elect_pend_nxt;
   logic [NT-1:0] mark_pend_r, mark_pend_nxt;
   logic [NT-1:0] iwait_r, iwait_nxt;
@@ -206,8 +207,8 @@ module bhm_trk
   logic       [IDX_W-1:0]              e_out_win;
 
   // inbound lookup queue
-  logic ilk_empty, ilk_full, ilk_pop;
-  ilk_req_t       ilk_head;
+  logic ilk_empty, ilk_full, ilk_pop, ilk_q_empty;
+  ilk_req_t ilk_head, ilk_q_head;
 
   // read return
   logic     [1:0] pd_cred_r;
@@ -221,6 +222,7 @@ module bhm_trk
   logic [NT-1:0] wait_vec, own_vec, fetched_vec, miss_cls_vec, holdw_vec, first_vec;
   logic [NT-1:0] waiters_set, joined_set, iwait_set;
   logic [NT-1:0] ychk_req, p2_req;
+  logic [NT-1:0] owning_vec;
   logic [RD_TRK-1:0] stale_set;
   logic [WR_TRK-1:0] owned_nxt, failed_nxt, qdone_pulse_nxt, yield_nxt;
 
@@ -235,6 +237,12 @@ module bhm_trk
   logic [        NT-1:0] p2_grant;
   logic [     IDX_W-1:0] p2_pick;
   logic                  p2_pick_v;
+  logic [        NT-1:0] yc_grant;
+  logic [     IDX_W-1:0] yc_pick, p2_hi;
+  logic                  yc_pick_v, p2_hi_v;
+  logic [        NT-1:0] mk_grant;
+  logic [     IDX_W-1:0] mk_pick;
+  logic                  mk_pick_v;
   logic [        NT-1:0] sn_grant;
   logic [     IDX_W-1:0] sn_pick;
   logic                  sn_pick_v;
@@ -261,7 +269,7 @@ module bhm_trk
   // per-cycle decisions
   logic s0_rejoin, s0_new, s0_new_wr;
   logic [PORT_W-1:0] s0_port;
-  logic p0_take_vec, p0_take_ilk, p0_take_wake;
+  logic p0_take_vec, p0_take_ilk, p0_take_wake, p0_take_mark;
   logic snp_hold;
   logic snp_load, mrd_load, rrf_load, rrdy_load, pull_take;
   logic snp_fast, snp_go, mrd_fast_ok, mrd_fast, mrd_go;
@@ -322,18 +330,22 @@ module bhm_trk
   ) u_ilk_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_ilk_valid && o_ilk_ready),
+      .i_push (i_ilk_valid && o_ilk_ready && !(ilk_q_empty && p0_take_ilk)),
       .i_data (i_ilk),
       .o_full (ilk_full),
       .i_pop  (ilk_pop),
-      .o_data (ilk_head),
-      .o_empty(ilk_empty),
+      .o_data (ilk_q_head),
+      .o_empty(ilk_q_empty),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign o_ilk_ready = !ilk_full;
+
+  // an empty queue is passed by
+  assign ilk_empty = ilk_q_empty && !i_ilk_valid;
+  assign ilk_head  = ilk_q_empty ? i_ilk : ilk_q_head;
 
   // state class vectors
   always_comb begin
@@ -343,6 +355,7 @@ module bhm_trk
       fetched_vec[i]  = 1'b0;
       miss_cls_vec[i] = 1'b0;
       holdw_vec[i]    = 1'b0;
+      owning_vec[i]   = state_r[i] == TS_OWNING;
       first_vec[i]    = 1'b1;
       if (is_rd(i)) begin
         fetched_vec[i] = state_r[i] == TS_SNOOP || state_r[i] == TS_MEMWAIT ||
@@ -354,7 +367,7 @@ module bhm_trk
       end else begin
         miss_cls_vec[i] = state_r[i] == TS_ISSUE || state_r[i] == TS_DONE ||
                           (state_r[i] == TS_OWN && !snoop_r[i]);
-        holdw_vec[i] = state_r[i] == TS_OWN && snoop_r[i];
+        holdw_vec[i] = (state_r[i] == TS_OWN && snoop_r[i]) || state_r[i] == TS_OWNING;
         first_vec[i] = is_head_r[wi(i)];
       end
     end
@@ -405,7 +418,7 @@ module bhm_trk
         ychk_req[i] = wait_vec[i] && !tok_r[i] && is_head_r[wi(i)] && !ychk_done_r[wi(i)];
       end
     end
-    p2_req = elect_pend_r | mark_pend_r | ychk_req;
+    p2_req = elect_pend_r;
   end
 
   bhm_rr_arb #(
@@ -414,19 +427,49 @@ module bhm_trk
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (p2_req),
-      .i_advance  (p0_take_vec),
+      .i_advance  (p0_take_vec && p2_hi_v),
       .o_grant    (p2_grant),
-      .o_grant_idx(p2_pick),
-      .o_valid    (p2_pick_v)
+      .o_grant_idx(p2_hi),
+      .o_valid    (p2_hi_v)
   );
+
+  // yield checks take the port only when no election or mark waits
+  bhm_rr_arb #(
+      .N(NT)
+  ) u_ychk_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ychk_req),
+      .i_advance  (p0_take_vec && !p2_hi_v),
+      .o_grant    (yc_grant),
+      .o_grant_idx(yc_pick),
+      .o_valid    (yc_pick_v)
+  );
+
+  // ownership marks hold back an OWNED report, so they go first
+  bhm_rr_arb #(
+      .N(NT)
+  ) u_mark_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (mark_pend_r),
+      .i_advance  (p0_take_mark),
+      .o_grant    (mk_grant),
+      .o_grant_idx(mk_pick),
+      .o_valid    (mk_pick_v)
+  );
+
+  assign p2_pick_v = p2_hi_v || yc_pick_v;
+  assign p2_pick   = p2_hi_v ? p2_hi : yc_pick;
 
   always_comb begin
     // a woken inbound snoop looks its line up again at once, ahead of the other requests, so
     // it is answered before the line's next fetch can start
-    p0_take_wake = wk_pick_v;
+    p0_take_mark = mk_pick_v;
+    p0_take_wake = wk_pick_v && !mk_pick_v;
     p0_take_vec  = 1'b0;
     p0_take_ilk  = 1'b0;
-    if (!wk_pick_v) begin
+    if (!wk_pick_v && !mk_pick_v) begin
       if (p2_pick_v && !ilk_empty) begin
         p0_take_vec = !p2_toggle_r;
         p0_take_ilk = p2_toggle_r;
@@ -437,7 +480,7 @@ module bhm_trk
     end
   end
 
-  assign ilk_pop = p0_take_ilk;
+  assign ilk_pop = p0_take_ilk && !ilk_q_empty;
 
   // issue pickers
   bhm_rr_arb #(
@@ -445,7 +488,7 @@ module bhm_trk
   ) u_snp_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (need_snp_r),
+      .i_req      (need_snp_r & ~defer_r),
       .i_advance  (snp_load),
       .o_grant    (sn_grant),
       .o_grant_idx(sn_pick),
@@ -600,6 +643,7 @@ module bhm_trk
 
   // stage two of both search ports
   logic     [   NT-1:0] s2_hold;
+  logic     [   NT-1:0] s2_onehot;
   logic     [   NT-1:0] p2_hold;
   logic     [   NT-1:0] p2_onehot_idx;
   logic                 s2_valid_new;
@@ -610,8 +654,9 @@ module bhm_trk
   ilk_res_e             p2_res;
 
   always_comb begin
-    s2_hold           = req_match & tok_r;
-    s2_hold[s2_idx_r] = 1'b0;
+    s2_onehot           = '0;
+    s2_onehot[s2_idx_r] = 1'b1;
+    s2_hold             = req_match & tok_r & ~s2_onehot;
     s2_valid_new      = s2_v_r && s2_new_r && state_r[s2_idx_r] == TS_ALLOC;
     s2_valid_rejoin   = s2_v_r && !s2_new_r && state_r[s2_idx_r] == TS_WAIT && !tok_r[s2_idx_r];
     s2_repend         = s2_v_r && !s2_new_r && state_r[s2_idx_r] == TS_WAIT && tok_r[s2_idx_r];
@@ -662,6 +707,7 @@ module bhm_trk
     ilk_rsp_v_nxt     = p2_v_r && p2_op_r == P2_INSNP;
     ilk_rsp_nxt.entry = p2_entry_r;
     ilk_rsp_nxt.res   = p2_res;
+    ilk_rsp_nxt.owning = (p2_hold & owning_vec) != '0;
     ilk_rsp_nxt.w     = WR_TRK_W'(p2_hold_idx - IDX_W'(RD_TRK));
   end
 
@@ -671,7 +717,7 @@ module bhm_trk
   logic [IDX_W-1:0] e_w;
   assign e_h = e_out_h;
   assign e_w = e_out_win;
-  assign e_apply_ok = e_out_v && e_out_win_v && state_r[e_w] == TS_WAIT && !tok_r[e_w];
+  assign e_apply_ok = e_out_v && e_out_win_v && state_r[e_w] == TS_WAIT && (!tok_r[e_w] || e_w == e_h);
 
   // tracker table update
   always_comb begin
@@ -686,6 +732,10 @@ module bhm_trk
     joined_nxt       = joined_r;
     snoop_nxt        = snoop_r;
     need_snp_nxt     = need_snp_r;
+    defer_nxt        = defer_r;
+    // a line handed over while an inbound snoop waits on it keeps its next snoop back until
+    // that snoop has looked the line up again, so it is answered MISS rather than waiting
+    if (p2_v_r && p2_op_r == P2_INSNP) defer_nxt = defer_r & ~p2_hold;
     elect_pend_nxt   = elect_pend_r;
     mark_pend_nxt    = mark_pend_r;
     iwait_nxt        = iwait_r;
@@ -769,7 +819,7 @@ module bhm_trk
         if (s2_valid_new || s2_valid_rejoin) begin
           if (s2_activate) begin
             activate = 1'b1;
-            waiters_nxt[i] = 1'b0;
+            waiters_nxt[i] = (req_match & wait_vec & ~s2_onehot) != '0;
             joined_nxt[i] = 1'b0;
           end else begin
             state_nxt[i] = TS_WAIT;
@@ -1000,13 +1050,14 @@ module bhm_trk
       if (e_apply_ok && e_w == IDX_W'(i)) begin
         activate       = 1'b1;
         waiters_nxt[i] = 1'b1;
+        defer_nxt[i]   = iwait_r[e_h] || iwait_set[e_h];
       end
 
       if (p0_take_vec && p2_pick == IDX_W'(i)) begin
         elect_pend_nxt[i] = 1'b0;
-        mark_pend_nxt[i]  = 1'b0;
-        if (!is_rd(i) && !elect_pend_r[i] && !mark_pend_r[i]) ychk_done_nxt[wi(i)] = 1'b1;
+        if (!is_rd(i) && !elect_pend_r[i]) ychk_done_nxt[wi(i)] = 1'b1;
       end
+      if (p0_take_mark && mk_pick == IDX_W'(i)) mark_pend_nxt[i] = 1'b0;
 
       // the holder leaves the line to its waiters
       if (handover) begin
@@ -1154,6 +1205,7 @@ module bhm_trk
       waiters_r      <= '0;
       joined_r       <= '0;
       need_snp_r     <= '0;
+      defer_r        <= '0;
       elect_pend_r   <= '0;
       mark_pend_r    <= '0;
       iwait_r        <= '0;
@@ -1191,6 +1243,7 @@ module bhm_trk
       waiters_r      <= waiters_nxt;
       joined_r       <= joined_nxt;
       need_snp_r     <= need_snp_nxt;
+      defer_r        <= defer_nxt;
       elect_pend_r   <= elect_pend_nxt;
       mark_pend_r    <= mark_pend_nxt;
       iwait_r        <= iwait_nxt;
@@ -1272,15 +1325,19 @@ module bhm_trk
       p2_v_r      <= 1'b0;
       p2_toggle_r <= 1'b0;
     end else begin
-      p1_v_r <= p0_take_vec || p0_take_ilk || p0_take_wake;
+      p1_v_r <= p0_take_vec || p0_take_ilk || p0_take_wake || p0_take_mark;
       p2_v_r <= p1_v_r;
       if (p0_take_vec || p0_take_ilk) p2_toggle_r <= p0_take_vec;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (p0_take_vec) begin
-      p1_op_r   <= elect_pend_r[p2_pick] ? P2_ELECT : mark_pend_r[p2_pick] ? P2_MARK : P2_YCHK;
+    if (p0_take_mark) begin
+      p1_op_r   <= P2_MARK;
+      p1_idx_r  <= mk_pick;
+      p1_addr_r <= keys[mk_pick];
+    end else if (p0_take_vec) begin
+      p1_op_r   <= elect_pend_r[p2_pick] ? P2_ELECT : P2_YCHK;
       p1_idx_r  <= p2_pick;
       p1_addr_r <= keys[p2_pick];
     end else if (p0_take_wake) begin
@@ -1311,7 +1368,8 @@ module bhm_trk
 
   always_ff @(posedge i_clk) begin
     e_in_h_r     <= p2_idx_r;
-    e_in_cand_r  <= snp_match & wait_vec & ~tok_r;
+    // a released holder stands for election on its own line
+    e_in_cand_r  <= snp_match & wait_vec & (~tok_r | p2_onehot_idx);
     e_in_first_r <= first_vec;
   end
 

@@ -53,6 +53,7 @@ package bhm_trk_pkg;
   typedef struct packed {
     logic [INSNP_W-1:0]  entry;
     ilk_res_e            res;
+    logic                owning;
     logic [WR_TRK_W-1:0] w;
   } ilk_rsp_t;
 

@@ -432,6 +432,15 @@ module tb_slice;
   mem_r_t     mr_q[$];
   mem_b_t     mb_q[$];
   line_addr_t maw_q[$];
+
+  typedef struct {
+    line_data_t          d;
+    line_mask_t          s;
+    line_mask_t          u;
+    logic [MEM_ID_W-1:0] id;
+  } mem_w_t;
+
+  mem_w_t     mw_q[$];
   int         mw_count;
   int         last_w_cyc[line_addr_t];
   int         first_ar_cyc;
@@ -524,17 +533,21 @@ module tb_slice;
         maw_q.push_back(m_awaddr[ADDR_W-1:LINE_OFFSET_W]);
       end
       if (m_wvalid && m_wready) begin
-        line_addr_t a;
         if (!m_wlast) fail("memory W without WLAST");
-        if (maw_q.size() == 0) fail("memory W before its AW");
+        mw_q.push_back('{d: m_wdata, s: m_wstrb, u: m_wuser, id: m_awid});
+      end
+      while (maw_q.size() > 0 && mw_q.size() > 0) begin
+        line_addr_t a;
+        mem_w_t w;
         a = maw_q.pop_front();
+        w = mw_q.pop_front();
         touch(a);
-        mem_d[a] = merge(mem_d[a], m_wdata, m_wstrb);
-        for (int b = 0; b < STRB_W; b++) if (m_wstrb[b]) mem_p[a][b] = m_wuser[b];
+        mem_d[a] = merge(mem_d[a], w.d, w.s);
+        for (int b = 0; b < STRB_W; b++) if (w.s[b]) mem_p[a][b] = w.u[b];
         last_w_cyc[a] = cyc;
-        if (trace) $display("%0d W line %h data %h strb %h", cyc, a, m_wdata[63:0], m_wstrb);
         mw_count++;
-        mb_q.push_back('{due: cyc + 3, id: m_awid});
+        if (trace) $display("%0d W line %h data %h strb %h", cyc, a, w.d[63:0], w.s);
+        mb_q.push_back('{due: cyc + 3, id: '0});
       end
       if (m_bvalid && m_bready) void'(mb_q.pop_front());
       if (!m_bvalid || m_bready) begin
