@@ -63,6 +63,7 @@ module tb_ord;
   int bval_delay;
   bit stream;
   int reset_at;
+  int stream_hold;
   bit force_alloc;
 
   // reference model: one record per window slot, with unbounded sequence numbers
@@ -311,6 +312,7 @@ module tb_ord;
         s_rel_out[s] = 1'b0;
         if (stream) begin
           s_evt_at[s] = cycle + 2 + j;
+          if (stream_hold > 0 && (abs_tail + j) % stream_hold == 0) s_evt_at[s] += 150;
         end else if (!last_alloc_snoop) begin
           s_evt_at[s] = cycle + 1 + pick(3);
         end else if (chance(stall_pct)) begin
@@ -588,6 +590,7 @@ module tb_ord;
     if (!$value$plusargs("bval_delay=%d", bval_delay)) bval_delay = 20;
     stream = $test$plusargs("stream");
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("stream_hold=%d", stream_hold)) stream_hold = 0;
 
     for (int s = 0; s < ORD_DEPTH; s++) begin
       m_abs[s]   = -1;
