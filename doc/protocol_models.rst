@@ -144,7 +144,7 @@ models pass only with them.
      - Finding M5.
    * - RELEASED is sent at the data handshake of the write-back of a held CPU line, or at once when the
        write holds none. An inbound snoop waiting on a committed write is answered at that write's data
-       handshake. MISS and RELEASED end the bridge's hold in the same way.
+       handshake. The fabric treats MISS and RELEASED alike.
      - Needed for the memory check.
    * - An inbound snoop is answered MISS when its line has only waiting trackers. A tracker that has
        been elected but has not issued its snoop counts as a snoop outstanding.
@@ -179,7 +179,8 @@ models pass only with them.
 Results
 -------
 
-``make model`` measured the figures below on the development machine with two verifier threads.
+``make model`` measured the figures below with two verifier threads on an eight-core machine shared
+with other jobs. Each run is limited to 300 seconds.
 
 .. list-table::
    :header-rows: 1

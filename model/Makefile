@@ -9,6 +9,7 @@ MSG_RUNS = bhm_msg_v0 bhm_msg_v1 bhm_msg_v2
 RUNS = $(MSG_RUNS) bhm_pipe
 
 .PHONY: all check-tool counterexamples $(RUNS)
+.SECONDARY:
 
 all: $(RUNS)
 

@@ -303,7 +303,7 @@ end;
 procedure sample_reads(l: line_t);
 begin
   for r: req_t do
-    if line_of(r) = l & read_has_data(r) & trk[r].lowv &
+    if line_of(r) = l & read_has_data(r) & older_writes_done(r) &
        trk[r].buf.d = gv[l].d & trk[r].buf.c = gv[l].c then
       trk[r].ok := true;
     end;
@@ -312,7 +312,7 @@ end;
 
 procedure open_window(r: req_t);
 begin
-  if !trk[r].lowv & older_writes_done(r) then
+  if !trk[r].lowv & !read_has_data(r) & older_writes_done(r) then
     trk[r].lowv := true;
     trk[r].lowc := gv[line_of(r)].c;
   end;
@@ -326,6 +326,8 @@ begin
   if trk[r].lowv & trk[r].buf.c >= trk[r].lowc then
     trk[r].ok := true;
   end;
+  trk[r].lowv := false;
+  undefine trk[r].lowc;
 end;
 
 procedure issue_snoop(r: req_t);
