@@ -254,7 +254,8 @@ module bhm_dat
     new_id = i_alloc.id;
     new_tail = id_tail_r[new_id];
     new_linked = id_live_r[new_id] && !(free_fire && free_idx == new_tail);
-    new_pfront = !new_linked || pdone_r[new_tail] || (pact && pfront_r[new_tail] && pact_idx == new_tail);
+    new_pfront = !new_linked || pdone_r[new_tail] ||
+                 (pact && pfront_r[new_tail] && pact_idx == new_tail);
     new_dfront = !new_linked || ddone_r[new_tail] || (disp && disp_idx == new_tail);
     new_passed = point_reached(i_heads, i_alloc.point, i_alloc.ido, i_alloc.class_id);
   end
@@ -335,7 +336,8 @@ module bhm_dat
     out_room = !ram_push_r && (!skid_valid_r || pop);
     ram_room = (2'(out_valid_r) + 2'(skid_valid_r) + 2'(ram_push_r) - 2'(pop)) <= 2'd1;
     for (int i = 0; i < RD_LINES; i++) begin
-      disp_ok[i] = valid_r[i] && dfront_r[i] && !ddone_r[i] && pdone_r[i] && (have_r[i] || zero_r[i]);
+      disp_ok[i] = valid_r[i] && dfront_r[i] && !ddone_r[i] && pdone_r[i] &&
+                   (have_r[i] || zero_r[i]);
     end
 
     bypass_disp = pdata_data && dfront_r[pdata_idx] && out_room;

@@ -216,7 +216,8 @@ module bhm_ord
       class_match[c][class_head_r[c][ORD_IDX_W-1:0]] = 1'b1;
     end
     for (int i = 0; i < ORD_DEPTH; i++) begin
-      at_class_head[i] = class_match[class_r[i]][i] && (gen_r[i] == class_head_r[class_r[i]][ORD_IDX_W]);
+      at_class_head[i] = class_match[class_r[i]][i] &&
+                         gen_r[i] == class_head_r[class_r[i]][ORD_IDX_W];
       ooo_req[i] = alloc_r[i] && owned_now[i] && !sent_r[i] &&
                    (abort_r[i] || (valid_r[i] && (wait_r[i] == WAIT_NONE ||
                                                   (wait_r[i] == WAIT_CLASS && at_class_head[i]))));
@@ -329,7 +330,7 @@ module bhm_ord
     end
   end
 
-  // class heads: a two-stage search from the head, first within groups of entries, then over groups.
+  // class heads: a two-stage search from the head, first within groups, then over the groups.
   // the result lags the state by two cycles, which only delays an IDO commit or read
   always_comb begin
     for (int i = 0; i < ORD_DEPTH; i++) begin
@@ -415,7 +416,8 @@ module bhm_ord
     o_commit.slice <= slice_r[fire_idx];
     o_commit.trk   <= trk_r[fire_idx];
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_evt_valid[s] && i_evt[s].kind == OEVT_OWNED && i_evt[s].seq[ORD_IDX_W-1:0] == fire_idx) begin
+      if (i_evt_valid[s] && i_evt[s].kind == OEVT_OWNED &&
+          i_evt[s].seq[ORD_IDX_W-1:0] == fire_idx) begin
         o_commit.slice <= i_evt[s].slice;
         o_commit.trk   <= i_evt[s].trk;
       end
@@ -432,7 +434,8 @@ module bhm_ord
 
   a_alloc_base :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> i_alloc.base == tail_r && i_alloc.lines != '0 && int'(i_alloc.lines) <= BURST_LINES_MAX)
+    i_alloc_valid |-> i_alloc.base == tail_r && i_alloc.lines != '0 &&
+                      int'(i_alloc.lines) <= BURST_LINES_MAX)
   else $error("ord alloc not at the tail");
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -487,7 +490,8 @@ module bhm_ord
     else $error("release request from a tracker that does not own the write");
     a_rel_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_valid[s] |-> owned_now[i_rel[s].seq[ORD_IDX_W-1:0]] || sent_r[i_rel[s].seq[ORD_IDX_W-1:0]])
+      i_rel_valid[s] |->
+        owned_now[i_rel[s].seq[ORD_IDX_W-1:0]] || sent_r[i_rel[s].seq[ORD_IDX_W-1:0]])
     else $error("release request for a write that is neither owned nor committed");
     a_rel_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

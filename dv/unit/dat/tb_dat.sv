@@ -139,32 +139,20 @@ module tb_dat;
   int         window_count;
   int         bypass_checks;
 
-  function automatic void fail(string why);
+  // outstanding lines and their table state, printed on a failure
+  function automatic void dump_lines();
     for (int i = 0; i < RD_LINES; i++) begin
-      if (l_state[i] != L_FREE && i < 300)
-        $display(
-            "dbg line %0d st %0d id %0d ord %0d pt %0d ido %0d | v %0d pf %0d pd %0d df %0d dd %0d rdy %0d z %0d pl %0d hv %0d rp %0d ps %0d hn %0d nx %0d",
-            i,
-            l_state[i],
-            l_id[i],
-            l_order[i],
-            l_point[i],
-            l_ido[i],
-            dut.valid_r[i],
-            dut.pfront_r[i],
-            dut.pdone_r[i],
-            dut.dfront_r[i],
-            dut.ddone_r[i],
-            dut.rdy_r[i],
-            dut.zero_r[i],
-            dut.pulled_r[i],
-            dut.have_r[i],
-            dut.repull_r[i],
-            dut.passed_r[i],
-            dut.has_next_r[i],
-            dut.next_r[i]
-        );
+      if (l_state[i] == L_FREE) continue;
+      $display("line %0d model %0d id %0d point %0d ido %0d | table %b", i, l_state[i], l_id[i],
+               l_point[i], l_ido[i], {dut.valid_r[i], dut.pfront_r[i], dut.pdone_r[i],
+                                      dut.dfront_r[i], dut.ddone_r[i], dut.rdy_r[i], dut.zero_r[i],
+                                      dut.pulled_r[i], dut.have_r[i], dut.repull_r[i],
+                                      dut.passed_r[i], dut.has_next_r[i]});
     end
+  endfunction
+
+  function automatic void fail(string why);
+    dump_lines();
     $display("TEST FAILED: %s (cycle %0d)", why, cycle);
     $fatal(1, why);
   endfunction
@@ -277,8 +265,8 @@ module tb_dat;
 
     best = -1;
     for (int s = 0; s < RD_LINES; s++) begin
-      if (l_state[s] == L_FETCH && l_rrdy_at[s] <= cycle && (best < 0 || l_rrdy_at[s] < l_rrdy_at[best]))
-        best = s;
+      if (l_state[s] != L_FETCH || l_rrdy_at[s] > cycle) continue;
+      if (best < 0 || l_rrdy_at[s] < l_rrdy_at[best]) best = s;
     end
     if (best >= 0) begin
       bit        failed;
@@ -305,8 +293,8 @@ module tb_dat;
 
     best = -1;
     for (int s = 0; s < RD_LINES; s++) begin
-      if (l_state[s] == L_PULLED && l_pdata_at[s] <= cycle && (best < 0 || l_pdata_at[s] < l_pdata_at[best]))
-        best = s;
+      if (l_state[s] != L_PULLED || l_pdata_at[s] > cycle) continue;
+      if (best < 0 || l_pdata_at[s] < l_pdata_at[best]) best = s;
     end
     if (best >= 0) begin
       pdata_valid   <= 1'b1;
@@ -486,7 +474,8 @@ module tb_dat;
           fail("idle pull not sent in the cycle after its ready notice");
         bypass_checks++;
       end
-      if (idle && deliver_valid && deliver_seen_at == cycle && l_state[deliver.rd_idx] == L_DATA) begin
+      if (idle && deliver_valid && deliver_seen_at == cycle &&
+          l_state[deliver.rd_idx] == L_DATA) begin
         if (pdata_sent_at[deliver.rd_idx] != cycle - 1)
           fail("idle line not delivered in the cycle after its data");
         bypass_checks++;
