@@ -110,6 +110,7 @@ module bhm_own
   logic [WR_TRK-1:0] ev_failed_r, ev_failed_nxt;
   logic [WR_TRK-1:0] lc_pend_r, lc_pend_nxt;
   logic [WR_TRK-1:0] rel_need_r, rel_need_nxt;
+  logic [WR_TRK-1:0] rel_out_r, rel_out_nxt;
   logic [WR_TRK-1:0] wb_need_r, wb_need_nxt;
   logic [WR_TRK-1:0] wb_rfr_r, wb_rfr_nxt;
   logic [WR_TRK-1:0] fin_rq_r, fin_rq_nxt;
@@ -351,6 +352,7 @@ module bhm_own
     ev_failed_nxt = ev_failed_r;
     lc_pend_nxt   = lc_pend_r;
     rel_need_nxt  = rel_need_r;
+    rel_out_nxt   = rel_out_r;
     wb_need_nxt   = wb_need_r;
     wb_rfr_nxt    = wb_rfr_r;
     fin_rq_nxt    = fin_rq_r;
@@ -427,8 +429,10 @@ module bhm_own
         end
       end
 
-      // release answers; a refusal comes with or after the commit
+      // release answers; a refusal comes with or after the commit, and a write is not freed
+      // while its answer is on the way
       for (int p = 0; p < NUM_PORTS; p++) begin
+        if (i_rel_rsp_valid[p] && i_rel_rsp[p].trk == t) rel_out_nxt[w] = 1'b0;
         if (i_rel_rsp_valid[p] && i_rel_rsp[p].trk == t && ost_nxt[w] == O_REL) begin
           if (i_rel_rsp[p].granted) begin
             rel_need_nxt[w] = 1'b0;
@@ -468,7 +472,10 @@ module bhm_own
         end
       end
 
-      if (rel_v && rel_idx == WI_W'(w)) rel_need_nxt[w] = 1'b0;
+      if (rel_v && rel_idx == WI_W'(w)) begin
+        rel_need_nxt[w] = 1'b0;
+        rel_out_nxt[w]  = 1'b1;
+      end
       if (cmd_take && cmd_is_wr && cmd_w == WI_W'(w)) wb_need_nxt[w] = 1'b0;
 
       // data handshakes
@@ -523,6 +530,7 @@ module bhm_own
       end
 
       finish = ost_r[w] == O_FIN && ost_nxt[w] == O_FIN && !ins_v_r[w] && !ins_v_nxt[w] &&
+               !rel_out_r[w] &&
                !ev_owned_r[w] && !ev_done_r[w] && !ev_failed_r[w] && !lc_pend_r[w];
       if (finish) begin
         ost_nxt[w] = O_IDLE;
@@ -547,6 +555,7 @@ module bhm_own
       ev_failed_r    <= '0;
       lc_pend_r      <= '0;
       rel_need_r     <= '0;
+      rel_out_r      <= '0;
       wb_need_r      <= '0;
       o_wfree        <= '0;
       o_wrequeue     <= '0;
@@ -569,6 +578,7 @@ module bhm_own
       ev_failed_r <= ev_failed_nxt;
       lc_pend_r   <= lc_pend_nxt;
       rel_need_r  <= rel_need_nxt;
+      rel_out_r   <= rel_out_nxt;
       wb_need_r   <= wb_need_nxt;
       o_wfree     <= wfree_nxt;
       o_wrequeue  <= wrequeue_nxt;
@@ -583,7 +593,7 @@ module bhm_own
         if (i_rel_rsp_valid[p] && i_rel_rsp[p].granted) o_perf_release <= 1'b1;
       end
       o_idle <= isnp_idle && buf_idle && cpl_empty && rrf_empty && ev_req == '0 &&
-                lc_pend_r == '0 && rel_need_r == '0 && wb_need_r == '0 && !o_wcpl_valid;
+                lc_pend_r == '0 && rel_need_r == '0 && rel_out_r == '0 && wb_need_r == '0 && !o_wcpl_valid;
     end
   end
 
@@ -629,6 +639,10 @@ module bhm_own
         (ost_r[WI_W'(i_commit[p].trk - trk_idx_t'(RD_TRK))] == O_OWNED ||
          ost_r[WI_W'(i_commit[p].trk - trk_idx_t'(RD_TRK))] == O_REL))
     else $error("commit or abort for a write that is not owned");
+    a_rel_answer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rel_rsp_valid[p] |-> rel_out_r[WI_W'(i_rel_rsp[p].trk - trk_idx_t'(RD_TRK))])
+    else $error("release answer without a request");
     a_commit_wr :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit_valid[p] |-> i_commit[p].trk >= trk_idx_t'(RD_TRK))

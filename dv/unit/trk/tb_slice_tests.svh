@@ -329,6 +329,50 @@ task automatic t_random();
   drain(100000);
 endtask
 
+// requests and inbound snoops meeting on one line at every offset of a few cycles
+task automatic t_races();
+  int k;
+  k = 30;
+  // a second request reaching the cam as the first read's data arrives
+  for (int d = 0; d < 24; d++) begin
+    line_addr_t a;
+    a = line_of(k++);
+    put_read(0, a);
+    wait_cycles(30 + d);
+    if (d % 2) put_read(1, a);
+    else put_write(1, a, rand_strb(0), rand_line());
+    wait_cycles(4);
+  end
+  drain(20000);
+  // a device write to an idle line and an inbound snoop around it
+  for (int d = -3; d < 8; d++) begin
+    line_addr_t a;
+    a = line_of(k++);
+    if (d < 0) begin
+      agent_snoop(a, d % 2 ? ISNP_READ : ISNP_INVALIDATE);
+      wait_cycles(-d);
+      put_write(2, a, rand_strb(d == -2), rand_line());
+    end else begin
+      put_write(2, a, rand_strb(d == 3), rand_line());
+      wait_cycles(d);
+      agent_snoop(a, d % 2 ? ISNP_READ : ISNP_INVALIDATE);
+    end
+    wait_cycles(20);
+  end
+  drain(20000);
+  // an inbound snoop queued ahead of a commit head's write, with the tracker reused at once
+  for (int d = 0; d < 8; d++) begin
+    line_addr_t a;
+    a = line_of(k++);
+    agent_snoop(a, ISNP_READ);
+    wait_cycles(d);
+    put_write(3, a, rand_strb(0), rand_line());
+    for (int j = 0; j < 4; j++) put_write(3, line_of(200 + j), rand_strb(1), rand_line());
+    wait_cycles(10);
+  end
+  drain(20000);
+endtask
+
 task automatic run_test();
   case (test)
     "basic":     t_basic();
@@ -338,6 +382,7 @@ task automatic run_test();
     "insnp":     t_insnp();
     "yield":     t_yield();
     "random":    t_random();
+    "races":     t_races();
     default:     fail("unknown test");
   endcase
 endtask
