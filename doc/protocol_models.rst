@@ -38,10 +38,10 @@ run as separate checks so that each one stays well inside the time limit.
      - partial write B, read A
      - reads fetched ahead of their ordering point, full-line write with MODIFIED data
 
-The bridge side contains every tracker state of the plan: waiting in the line's waiter set, snooping
+A bridge tracker can be waiting in the line's waiter set, snooping
 (SR, SRI or SI with the speculative memory read on SR), owned, committed with its write-back
 outstanding, releasing with the held CPU line being written back, read with a refresh write
-outstanding, and read ready with its invalidation watch. The combined response, the inbound snoop and
+outstanding, or a read ready with its invalidation watch. The combined response, the inbound snoop and
 each memory handshake are separate steps, so every interleaving of them is explored. The outbound
 snoops and the inbound answers of the slice travel to the fabric in one queue of four entries. The
 combined responses and the inbound snoops travel to the slice unordered. Agents may read, may write
@@ -180,7 +180,8 @@ Results
 -------
 
 ``make model`` measured the figures below with two verifier threads on an eight-core machine shared
-with other jobs. Each run is limited to 300 seconds.
+with other jobs, so the times vary by about a factor of two with the load. Each run is limited to
+300 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -189,17 +190,17 @@ with other jobs. Each run is limited to 300 seconds.
      - States
      - Time (s)
    * - ``bhm_msg_v0``
-     - RESULT_V0_STATES
-     - RESULT_V0_TIME
+     - 436,919
+     - 23
    * - ``bhm_msg_v1``
-     - RESULT_V1_STATES
-     - RESULT_V1_TIME
+     - 1,934,695
+     - 192
    * - ``bhm_msg_v2``
-     - RESULT_V2_STATES
-     - RESULT_V2_TIME
+     - 1,427,522
+     - 75
    * - ``bhm_pipe``
-     - RESULT_PIPE_STATES
-     - RESULT_PIPE_TIME
+     - 101,410
+     - 24
 
 Counterexamples and directed tests
 ----------------------------------
