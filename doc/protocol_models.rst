@@ -120,8 +120,9 @@ snoop in stage 2, and elects on every line whose active tracker left.
 Decisions
 ---------
 
-Writing the models required the rules below. The specification must state each of them, because the
-models pass only with them.
+Writing the models required the rules below, and the specification must state each of them. A rule
+that names a finding is needed at the model sizes: with it switched off, the model produces that
+finding's counterexample. The other rules were chosen to write the models and were not switched off.
 
 .. list-table::
    :header-rows: 1
