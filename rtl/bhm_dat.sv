@@ -30,7 +30,6 @@ module bhm_dat
 
   localparam int SLOTS = 16;
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int SLOT_CNT_W = $clog2(SLOTS + 1);
   localparam int BUF_W = STRB_W + DATA_W;
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int SWEEP_LANES = 64;
@@ -123,12 +122,16 @@ module bhm_dat
   logic        [       SLOTS-1:0]              slot_busy_r;
   idx_t        [       SLOTS-1:0]              slot_line_r;
   logic        [       SLOTS-1:0]              slot_busy_nxt;
-  logic        [  SLOT_CNT_W-1:0]              slots_free;
+  logic                                        slot_one;
+  logic                                        slot_two;
   logic        [      SLOT_W-1:0]              slot_pick;
   vec_t                                        slot_ok;
 
   // pull stage
+  vec_t                                        wait_ok;
   vec_t                                        pull_ok;
+  logic                                        chain_pull;
+  logic                                        pcand_pull;
   vec_t                                        pass_ok;
   vec_t                                        pull_req;
   logic                                        pull_load;
@@ -263,49 +266,70 @@ module bhm_dat
   assign free_fire = o_deliver_valid && i_deliver_ready;
   assign free_idx  = o_deliver.rd_idx;
 
-  // return buffer slots, the last free one kept for a line that is next to deliver
+  // return buffer slots, the last free one kept for a line that is next to deliver. one and two
+  // free slots are found by a tree rather than a count, to keep them off the pull path
   always_comb begin
-    slots_free = '0;
-    slot_pick  = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (!slot_busy_r[s]) begin
-        slots_free = slots_free + 1'b1;
-        slot_pick  = SLOT_W'(s);
+    logic [SLOTS-1:0] free_one;
+    logic [SLOTS-1:0] free_two;
+    slot_pick = '0;
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      if (!slot_busy_r[k]) slot_pick = SLOT_W'(k);
+    end
+    free_one = ~slot_busy_r;
+    free_two = '0;
+    for (int width = 1; width < SLOTS; width *= 2) begin
+      for (int k = 0; k + width < SLOTS; k += 2 * width) begin
+        free_two[k] = free_two[k] || free_two[k+width] || (free_one[k] && free_one[k+width]);
+        free_one[k] = free_one[k] || free_one[k+width];
       end
     end
+    slot_one = free_one[0];
+    slot_two = free_two[0];
     for (int i = 0; i < RD_LINES; i++) begin
-      slot_ok[i] = (slots_free >= SLOT_CNT_W'(2)) || (slots_free != '0 && dfront_r[i]);
+      slot_ok[i] = slot_two || (slot_one && dfront_r[i]);
     end
   end
 
-  // pull stage: the ready bypass first, then the next line of the last pull, then the pick
+  // pull stage: the ready bypass first, then the next line of the last pull, then the pick.
+  // the flags of the chained and picked lines are looked up in parallel with the choice
   always_comb begin
     for (int i = 0; i < RD_LINES; i++) begin
-      pull_ok[i] = valid_r[i] && rdy_r[i] && !pulled_r[i] && slot_ok[i] &&
+      wait_ok[i] = valid_r[i] && rdy_r[i] && !pulled_r[i] &&
                    ((pfront_r[i] && passed_r[i]) || repull_r[i]);
       pass_ok[i] = valid_r[i] && pfront_r[i] && passed_r[i] && zero_r[i];
     end
+    pull_ok = wait_ok & slot_ok;
     pull_req = pull_ok | pass_ok;
     pull_load = !o_pull_valid || i_pull_ready;
 
     rrdy_bypass = pull_load && i_rrdy_valid && i_rrdy.resp == RESP_OKAY &&
                   valid_r[i_rrdy.rd_idx] && !pulled_r[i_rrdy.rd_idx] && slot_ok[i_rrdy.rd_idx] &&
                   ((pfront_r[i_rrdy.rd_idx] && passed_r[i_rrdy.rd_idx]) || repull_r[i_rrdy.rd_idx]);
-    chain_go = !rrdy_bypass && chain_valid_r &&
-               (pass_ok[chain_idx_r] || (pull_load && pull_ok[chain_idx_r]));
+    chain_pull = wait_ok[chain_idx_r] && (slot_two || (slot_one && dfront_r[chain_idx_r]));
+    pcand_pull = wait_ok[pcand_idx] && (slot_two || (slot_one && dfront_r[pcand_idx]));
+    chain_go = !rrdy_bypass && chain_valid_r && (pass_ok[chain_idx_r] || (pull_load && chain_pull));
     pcand_go = !rrdy_bypass && !chain_go && pcand_valid &&
-               (pass_ok[pcand_idx] || (pull_load && pull_ok[pcand_idx]));
-    pcand_take = pcand_valid && (pcand_go || !pull_req[pcand_idx]);
+               (pass_ok[pcand_idx] || (pull_load && pcand_pull));
+    pcand_take = pcand_valid && (pcand_go || !(pass_ok[pcand_idx] || pcand_pull));
 
     pact = rrdy_bypass || chain_go || pcand_go;
     pact_idx = rrdy_bypass ? i_rrdy.rd_idx : chain_go ? chain_idx_r : pcand_idx;
-    pact_pull = rrdy_bypass || !zero_r[pact_idx];
+    if (rrdy_bypass) begin
+      pact_pull     = 1'b1;
+      pact_front    = pfront_r[i_rrdy.rd_idx];
+      pact_has_next = has_next_r[i_rrdy.rd_idx];
+    end else if (chain_go) begin
+      pact_pull     = !zero_r[chain_idx_r];
+      pact_front    = pfront_r[chain_idx_r];
+      pact_has_next = has_next_r[chain_idx_r];
+    end else begin
+      pact_pull     = !zero_r[pcand_idx];
+      pact_front    = pfront_r[pcand_idx];
+      pact_has_next = has_next_r[pcand_idx];
+    end
     pact_slice = rrdy_bypass ? i_rrdy.slice : slice_r[pact_idx];
-    pact_trk = rrdy_bypass ? i_rrdy.trk : trk_r[pact_idx];
-
-    pact_front = pfront_r[pact_idx];
-    pact_has_next = has_next_r[pact_idx];
-    pact_next = next_r[pact_idx];
+    pact_trk   = rrdy_bypass ? i_rrdy.trk : trk_r[pact_idx];
+    pact_next  = next_r[pact_idx];
   end
 
   bhm_ord_pick #(
