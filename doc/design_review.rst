@@ -5,13 +5,14 @@ Design review
 The architecture was reviewed twice. Both reviews worked concrete cases through the plan (requests
 that meet on one line, full tables, errors and mode changes in mid-operation), and the first also
 recomputed its budgets. Every fault that a case showed is listed below with the fix that was made to
-the architecture. The rules that the fixes introduced are stated in the interface
-specification, and the section that states each one is named in the fix column.
+the architecture. The rules that the fixes introduced are stated in the interface specification, and
+the section that states each one is named in the fix column.
 
 Rows DR-1 to DR-10 come from the first review and rows R2-1 to R2-6 from the second. The protocol
 models (see *Protocol models*) found the cases of rows M1 and P1 to P4, and their findings M2 to M5
-repeat rows R2-2, R2-3 and R2-5. A row whose covering test has not been written yet says so and
-names the planned test.
+repeat rows R2-2, R2-3 and R2-5. A model named in the last column checks the fixed plan at small
+size. For the rows with a model finding it also produces the failing case when the fix is switched
+off. A row whose covering test has not been written yet says so and names the planned test.
 
 .. list-table::
    :header-rows: 1
@@ -42,7 +43,8 @@ names the planned test.
      - data corruption
      - The bridge holds a line it received as MODIFIED data for an SR until an inbound snoop, which
        it answers after the refresh's data handshake (Fabric rules, rule 3).
-     - not yet covered, planned top_dr3_refresh_window
+     - message model runs (Protocol models), directed test not yet covered, planned
+       top_dr3_refresh_window
    * - DR-4
      - A non-snooped data write and a later coherent flag write of one strict port both committed,
        and the flag reached memory first, so an agent saw the new flag with old data.
@@ -56,7 +58,8 @@ names the planned test.
      - data corruption
      - A read that has been fetched and not returned is fetched again when a bridge write gains
        ownership of its line, a reacquire included (Line transactions, Reads).
-     - not yet covered, planned top_dr5_read_behind_write_same_line
+     - message model run of the read-behind-write program (Protocol models), directed
+       test not yet covered, planned top_dr5_read_behind_write_same_line
    * - DR-6
      - A duplicate MISS arrived after its tracker had been freed and reused for a new snoop with
        the same tag, and was taken as the new snoop's answer while a CPU still held the line dirty.
@@ -107,14 +110,16 @@ names the planned test.
      - deadlock or data corruption
      - The fabric answers an outbound snoop while an inbound snoop to its line is unanswered, and
        observes a slice's answers and snoops in the order sent (Fabric rules, rules 6 and 7).
-     - not yet covered, planned top_r2_crossing_snoops
+     - message model, findings M2 and M3 (Protocol models), directed test not yet
+       covered, planned top_r2_crossing_snoops
    * - R2-3
      - An agent answered MODIFIED from a write-back in flight, and the home node accepted that
        write-back after the bridge had committed its write, so the device bytes were overwritten.
      - data corruption
      - A write-back answered as MODIFIED is cancelled, or accepted before the answer reaches the
        bridge (Fabric rules, rule 1).
-     - not yet covered, planned top_r2_writeback_cancel
+     - message model, finding M4 (Protocol models), directed test not yet covered,
+       planned top_r2_writeback_cancel
    * - R2-4
      - A non-snooped read was fetched before its ordering point and returned data older than an
        agent's memory write that the read was ordered after.
@@ -128,7 +133,8 @@ names the planned test.
      - data corruption
      - The speculative AR is presented after the SR's handshake, and the home node returns data no
        older than the line at the AR handshake (Fabric rules, rules 1 and 2).
-     - not yet covered, planned top_r2_spec_read_after_snoop
+     - message model, finding M5 (Protocol models), directed test not yet covered,
+       planned top_r2_spec_read_after_snoop
    * - R2-6
      - Two ports streaming ordered writes to one line always had a commit head waiting, which the
        election preferred, so a read of the line from a third port was never served.
@@ -143,34 +149,37 @@ names the planned test.
      - ordering violation
      - The fabric keeps the bridge as a sharer after an answered inbound READ and sends an INVALIDATE
        before it grants the line for writing (Fabric rules, rule 3).
-     - not yet covered, planned top_m1_read_keeps_sharer
+     - message model (Protocol models), directed test not yet covered, planned
+       top_m1_read_keeps_sharer
    * - P1
      - A write at its port's commit head committed in the cycle its slice asked for a release, and its
        tracker was freed before the refusal arrived, so the refusal found no write to refuse.
      - protocol error
-     - In the pipeline model a committed write is not freed while its release request is
-       unanswered. The slice as built ignores a refusal that finds its write committed (see the
-       microarchitecture description).
-     - not yet covered, planned top_p1_refusal_after_free
+     - A write is not freed while its release request is unanswered.
+     - pipeline model (Protocol models), directed test not yet covered, planned
+       top_p1_refusal_after_free
    * - P2
      - Two requests to one line reached the CAM in consecutive cycles, and the second compared before
        the first was allocated, so the line had two active trackers.
      - data corruption
      - The second CAM stage sees the allocation of the request one stage ahead.
-     - not yet covered, planned top_p2_cam_back_to_back
+     - pipeline model (Protocol models), directed test not yet covered, planned
+       top_p2_cam_back_to_back
    * - P3
      - A request matched the only tracker of its line in the first CAM stage, that tracker left the line
        before the second stage, and the request joined a waiter set that nobody would elect from.
      - deadlock
      - The second CAM stage drops matches on trackers that have left the line since the first.
-     - not yet covered, planned top_p3_cam_holder_leaves
+     - pipeline model (Protocol models), directed test not yet covered, planned
+       top_p3_cam_holder_leaves
    * - P4
      - An inbound snoop compared while a request to the same idle line was being allocated, and was
        answered MISS after the new tracker had issued its snoop, which left two owners.
      - data corruption
      - The inbound search sees allocations and snoop issues made since its first stage, and a MISS
        always reaches the fabric before a later snoop of the slice to the line (Inbound snoops).
-     - not yet covered, planned top_p4_inbound_behind_alloc
+     - pipeline model (Protocol models), directed test not yet covered, planned
+       top_p4_inbound_behind_alloc
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.

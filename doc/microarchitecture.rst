@@ -340,12 +340,10 @@ write-back or refresh data handshake, or comes at once.
 The tracker is freed at the data handshake of its write-back. Its completion then waits in a
 256-entry queue (bhm_own_cpl) for the memory B, in issue order, and leaves as wcpl.
 
-Two points differ from the pipeline model (see *Protocol models*). The model elects in the cycle in
-which the active tracker leaves, while the built election takes the four cycles described above.
-The model keeps a committed write until the answer to its release request has arrived, while bhm_own
-frees it at its write-back handshake and ignores a refusal that finds the write already committed.
-The refusal trails the commit by at most the sideband latency, which is shorter than the time to
-free the tracker, allocate it again and own a new line.
+The pipeline model (see *Protocol models*) elects in the cycle in which the active tracker leaves,
+while the built election takes the four cycles described above. As in the model, a write whose
+release request is on its way is not freed until the answer has arrived, even when it has committed
+and finished its write-back meanwhile.
 
 Snoop unit
 ----------
