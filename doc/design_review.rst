@@ -147,27 +147,28 @@ off. A row whose covering test has not been written yet says so and names the pl
        and the fabric stopped counting the bridge as a sharer. A later agent store then reached the
        line without an INVALIDATE, and the read returned the old value after its ordering point.
      - ordering violation
-     - The fabric keeps the bridge as a sharer after an answered inbound READ and sends an INVALIDATE
-       before it grants the line for writing (Fabric rules, rule 3).
+     - The fabric keeps the bridge as a sharer after an answered inbound READ and sends an
+       INVALIDATE before it grants the line for writing (Fabric rules, rule 3).
      - message model (Protocol models), directed test not yet covered, planned
        top_m1_read_keeps_sharer
    * - P1
-     - A write at its port's commit head committed in the cycle its slice asked for a release, and its
-       tracker was freed before the refusal arrived, so the refusal found no write to refuse.
+     - A write at its port's commit head committed in the cycle its slice asked for a release, and
+       its tracker was freed before the refusal arrived, so the refusal found no write to refuse.
      - protocol error
      - A write is not freed while its release request is unanswered.
      - pipeline model (Protocol models), directed test not yet covered, planned
        top_p1_refusal_after_free
    * - P2
-     - Two requests to one line reached the CAM in consecutive cycles, and the second compared before
-       the first was allocated, so the line had two active trackers.
+     - Two requests to one line reached the CAM in consecutive cycles, and the second compared
+       before the first was allocated, so the line had two active trackers.
      - data corruption
      - The second CAM stage sees the allocation of the request one stage ahead.
      - pipeline model (Protocol models), directed test not yet covered, planned
        top_p2_cam_back_to_back
    * - P3
-     - A request matched the only tracker of its line in the first CAM stage, that tracker left the line
-       before the second stage, and the request joined a waiter set that nobody would elect from.
+     - A request matched the only tracker of its line in the first CAM stage, that tracker left the
+       line before the second stage, and the request joined a waiter set that nobody would elect
+       from.
      - deadlock
      - The second CAM stage drops matches on trackers that have left the line since the first.
      - pipeline model (Protocol models), directed test not yet covered, planned

@@ -576,8 +576,9 @@ out.
    agent has answered MODIFIED from a pending write-back, that write-back is cancelled, or it was
    accepted by the home node before the answer reaches the bridge.
 2. A bridge memory write is ordered at the home node when its W data handshake completes (or its AW
-   handshake, if that comes later), and every later request to the line sees it. B only reports the outcome. A bridge memory read returns data
-   no older than the line as ordered at the read's AR handshake.
+   handshake, if that comes later), and every later request to the line sees it. B only reports the
+   outcome. A bridge memory read returns data no older than the line as ordered at the read's AR
+   handshake.
 3. After the bridge gains a line with SRI or SI, or receives MODIFIED data for an SR, the fabric
    sends it an inbound snoop before it serves any agent's request for that line, and waits for the
    answer. After any SR, the fabric also sends an inbound INVALIDATE before it grants the line to

@@ -228,9 +228,9 @@ arrives, and a failed one when its FAILED arrives.
 
 In one cycle bhm_ord applies the arriving owned reports first, then picks at most one commit, then
 answers the release requests. A release request is granted when its entry is owned, not sent and not
-firing in that cycle, and the grant clears owned. The class heads are found by a two-stage search from the head, first within
-each group, then over the groups, so they lag the state by two cycles. A stale head only delays a
-decision.
+firing in that cycle, and the grant clears owned. The class heads are found by a two-stage search
+from the head, first within each group, then over the groups, so they lag the state by two cycles. A
+stale head only delays a decision.
 
 Read return
 ===========
@@ -281,8 +281,8 @@ with no holder the request becomes active at once, otherwise it joins the holder
 Because the key is written in stage 0, a request one cycle behind on the same line sees it in its
 own stage 1, so two back-to-back requests to one line always see each other. Stage 2 masks the
 stage-1 matches with the token holders of its own cycle, so a tracker that has left the line since
-stage 1 is not taken for its holder. A request takes its tracker in stage 0, so allocation in stage 2
-cannot fail.
+stage 1 is not taken for its holder. A request takes its tracker in stage 0, so allocation in stage
+2 cannot fail.
 
 Allocation is accounted per port. Each port keeps one write tracker and four read trackers of the
 slice in reserve, and no port holds more than 24 write trackers or 64 read trackers. A port may take
@@ -301,8 +301,8 @@ level per cycle, four levels for 192 trackers. Reads and writes that are their p
 rank first, then the older 16-bit arrival stamp wins. A read that is fetched again and a write that
 was released keep their stamp. The leaving tracker keeps the line's token until the result is
 applied, so requests that arrive meanwhile join its waiter set, and the election runs again when
-its winner can no longer take the line and a request has joined. Round-robin pickers then hand the active trackers to snoop issue,
-memory read issue, refresh issue and ready reporting.
+its winner can no longer take the line and a request has joined. Round-robin pickers then hand the
+active trackers to snoop issue, memory read issue, refresh issue and ready reporting.
 
 A read tracker issues SR. When speculation is on it issues its memory read on the ISSUED result of
 the snoop unit, otherwise after MISS or CLEAN. A non-snooped read issues the memory read at once.
@@ -332,10 +332,10 @@ answers and memory writes each have two output slots.
 The inbound snoop queue (bhm_own_isnp) holds 16 entries, and its ready is registered from the free
 count. Each entry is looked up in the CAM and gets one of three results. MISS is answered in the
 next cycle, ahead of queued answers. When a snoop of the same line would be handed to the snoop unit
-in the cycle of that MISS, the tracker holds it back for a cycle, so the MISS always precedes it. WAIT
-parks the entry until the active tracker changes state, and the entry is then looked up again. HOLD
-attaches the entry to an owned write, which asks bhm_ord for a release, and the answer follows the
-write-back or refresh data handshake, or comes at once.
+in the cycle of that MISS, the tracker holds it back for a cycle, so the MISS always precedes it.
+WAIT parks the entry until the active tracker changes state, and the entry is then looked up again.
+HOLD attaches the entry to an owned write, which asks bhm_ord for a release, and the answer follows
+the write-back or refresh data handshake, or comes at once.
 
 The tracker is freed at the data handshake of its write-back. Its completion then waits in a
 256-entry queue (bhm_own_cpl) for the memory B, in issue order, and leaves as wcpl.
