@@ -48,6 +48,10 @@ module bhm_port_r
   logic                        dlv_hs;
   rline_buf_t                  line_in;
   rline_buf_t                  head;
+  rline_buf_t                  line;
+  logic                        line_valid;
+  logic                        push;
+  logic                        pop;
   logic                        full;
   logic                        empty;
   logic       [LINE_CNT_W-1:0] count;
@@ -80,7 +84,13 @@ module bhm_port_r
     line_in.poison = i_rd_deliver.poison;
     line_in.data   = i_rd_deliver.data;
   end
-  assign count_nxt = count + LINE_CNT_W'(dlv_hs) - LINE_CNT_W'(emit && line_done);
+
+  // a line delivered into an empty buffer gives its first beat at once
+  assign line_valid = !empty || dlv_hs;
+  assign line = empty ? line_in : head;
+  assign pop = !empty && emit && line_done;
+  assign push = dlv_hs && !(empty && emit && line_done);
+  assign count_nxt = count + LINE_CNT_W'(push) - LINE_CNT_W'(pop);
 
   bhm_fifo #(
       .WIDTH($bits(rline_buf_t)),
@@ -88,10 +98,10 @@ module bhm_port_r
   ) u_lines (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (dlv_hs),
+      .i_push (push),
       .i_data (line_in),
       .o_full (full),
-      .i_pop  (emit && line_done),
+      .i_pop  (pop),
       .o_data (head),
       .o_empty(empty),
       .o_count(count)
@@ -108,9 +118,9 @@ module bhm_port_r
   // no transfer is accepted in reset, and one can be in the first cycle after it
   assign o_rd_deliver_ready = ready_r && i_rst_n;
 
-  // next beat of the head line
-  assign state = state_r[head.burst];
-  assign emit = !empty && (!rvalid_r || i_rready);
+  // next beat of the line
+  assign state = state_r[line.burst];
+  assign emit = line_valid && (!rvalid_r || i_rready);
   assign last = state.beats == beat_count_t'(1);
   assign off_next = next_offset(state.offset, state.size, state.wrap_mask);
   assign lanes = lane_mask(state.offset[LINE_OFFSET_W-1:0], state.size);
@@ -125,8 +135,8 @@ module bhm_port_r
       state_r[i_state_tag] <= i_state;
     end
     if (emit) begin
-      state_r[head.burst].offset <= off_next;
-      state_r[head.burst].beats  <= state.beats - 1'b1;
+      state_r[line.burst].offset <= off_next;
+      state_r[line.burst].beats  <= state.beats - 1'b1;
     end
   end
 
@@ -135,7 +145,7 @@ module bhm_port_r
       live_r <= '0;
     end else begin
       if (emit && last) begin
-        live_r[head.burst] <= 1'b0;
+        live_r[line.burst] <= 1'b0;
       end
       if (i_state_valid) begin
         live_r[i_state_tag] <= 1'b1;
@@ -155,15 +165,15 @@ module bhm_port_r
   always_ff @(posedge i_clk) begin
     if (emit) begin
       rid_r   <= state.id;
-      rdata_r <= head.data;
-      rresp_r <= head.resp;
+      rdata_r <= line.data;
+      rresp_r <= line.resp;
       rlast_r <= last;
-      ruser_r <= (head.poison & lanes) != '0;
+      ruser_r <= (line.poison & lanes) != '0;
     end
   end
 
   assign o_tag_free_valid = emit && last;
-  assign o_tag_free       = head.burst;
+  assign o_tag_free       = line.burst;
   assign o_rvalid         = rvalid_r && i_rst_n;
   assign o_rid            = rid_r;
   assign o_rdata          = rdata_r;
@@ -174,16 +184,16 @@ module bhm_port_r
 
 `ifndef SYNTHESIS
   a_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_hs |-> !full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !full)
   else $error("delivered line into a full buffer");
   a_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !empty |-> live_r[head.burst])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_valid |-> live_r[line.burst])
   else $error("line delivered for a burst with no state");
   a_state_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state_valid |-> !live_r[i_state_tag])
   else $error("burst state written over a live burst");
   a_last_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit && line_done |-> head.last == last)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit && line_done |-> line.last == last)
   else $error("line marked last does not end its burst");
   a_r_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1385,7 +1385,7 @@ module tb_port;
     if (test_name == "latency") begin
       $display("AR to rline %0d cycles, deliver to R %0d cycles", max_rline_lat, max_r_lat);
       if (max_rline_lat > 3) fail("AR to rline latency above 3 cycles");
-      if (max_r_lat > 2) fail("deliver to R latency above 2 cycles");
+      if (max_r_lat > 1) fail("deliver to R latency above 1 cycle");
     end
     $display(
         "%0d writes, %0d reads, %0d write lines, %0d read lines, %0d error records, %0d cycles",
