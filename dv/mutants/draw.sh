@@ -1,74 +1,48 @@
 #!/usr/bin/env bash
-# Draws mutant lines once and appends them to dv/mutants/mutants.tsv. The rows are deliberate test bugs:
-# each is applied to a copy of the design by run.py, never to rtl/.
-# usage: dv/mutants/draw.sh UNIT_GLOB COUNT SEED   (half of COUNT from control lines, half from data lines)
+# Draws mutant lines from the committed RTL and appends them to dv/mutants/mutants.tsv.
+# usage: dv/mutants/draw.sh COUNT SEED   (half of COUNT from control lines, half from data lines)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-unit_glob=$1
-count=$2
-seed=$3
+count=$1
+seed=$2
 table=dv/mutants/mutants.tsv
 
-# operators in fixed order; the first that applies to a drawn line is used
-operators=(
-  '==@!='
-  '!=@=='
-  '&&@||'
-  '||@&&'
-  "1'b1@1'b0"
-  "1'b0@1'b1"
-  ' + 1@ - 1'
-  ' - 1@ + 1'
-  ' < @ <= '
-  ' >= @ > '
-  '!@'
-  '~@'
-)
+# every unit, without the package, the common cells and the top level
+files=$(git ls-files 'rtl/bhm_*.sv' | grep -vE '/bhm_(pkg|fifo|rr_arb|ram_1r1w|top)\.sv$')
 
-# candidate lines: assignments and conditions inside module bodies, not declarations, asserts or comments
+# candidates: class, file, line, old and new text for every line an operator applies to
 candidates() {
-  for file in rtl/${unit_glob}.sv; do
-    awk -v f="$file" '
-      /^`ifndef SYNTHESIS/ { skip = 1 } /^`endif/ { skip = 0; next }
-      skip { next }
-      /^[[:space:]]*\/\// { next }
-      /(assign|<=|=|if \(|\?)/ && /(==|!=|&&|\|\||1.b[01]| \+ 1| - 1| <= | < | >= |!|~)/ &&
-        !/^[[:space:]]*(input|output|logic|localparam|parameter|typedef|module|import)/ {
-        print f ":" NR
-      }' "$file"
+  for file in $files; do
+    git show "HEAD:$file" | awk -v f="$file" -f dv/mutants/operators.awk
   done
 }
 
-control_re='if \(|valid|ready|pop|push|grant|state|_en\b|full|empty|head|tail|credit|stall'
-pick() {
-  local class=$1 n=$2
-  candidates | while IFS=: read -r file line; do
-    text=$(sed -n "${line}p" "$file")
-    if [[ "$text" =~ $control_re ]]; then kind=control; else kind=data; fi
-    [ "$kind" = "$class" ] && echo "$file:$line"
-  done | shuf -n "$n" --random-source=<(yes "$seed")
-}
+if [ ! -f "$table" ]; then
+  {
+    echo "# Deliberate test bugs: run.py applies each row to a copy of the repository, never to rtl/."
+    echo "# None of them is a switch or option of the design."
+    echo "# Rows drawn by dv/mutants/draw.sh; the test column is chosen by hand, the result column by run.py."
+    printf 'id\tfile\tline\tclass\told\tnew\ttest\tresult\n'
+  } > "$table"
+fi
 
-[ -f "$table" ] || printf 'id\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-next=$(($(wc -l < "$table")))
+# lines already in the table are not drawn again
+taken=$(awk -F'\t' '/^M[0-9]/ { print $2 ":" $3 }' "$table")
+next=$(grep -c '^M[0-9]' "$table" || true)
+echo "# draw: $count rows, seed $seed, from $(git rev-parse --short HEAD)" >> "$table"
+
 half=$((count / 2))
 for class in control data; do
   n=$half
   [ "$class" = data ] && n=$((count - half))
-  pick "$class" "$n" | while IFS=: read -r file line; do
-    text=$(sed -n "${line}p" "$file")
-    for op in "${operators[@]}"; do
-      from=${op%%@*}
-      to=${op#*@}
-      if [[ "$text" == *"$from"* ]]; then
-        new=${text/"$from"/"$to"}
-        old_trim=$(echo "$text" | sed 's/^[[:space:]]*//')
-        new_trim=$(echo "$new" | sed 's/^[[:space:]]*//')
-        printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$class" "$old_trim" "$new_trim" "-" >> "$table"
-        next=$((next + 1))
-        break
-      fi
+  candidates | awk -F'\t' -v c="$class" -v taken="$taken" '
+    BEGIN { split(taken, list, "\n"); for (i in list) skip[list[i]] = 1 }
+    $1 == c && !skip[$2 ":" $3]' |
+    shuf -n "$n" --random-source=<(yes "$seed") |
+    sort -t$'\t' -k2,2 -k3,3n |
+    while IFS=$'\t' read -r cls file line old new; do
+      next=$((next + 1))
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t-\t-\n' "$next" "$file" "$line" "$cls" "$old" "$new" >> "$table"
     done
-  done
-  next=$(($(wc -l < "$table")))
+  next=$(grep -c '^M[0-9]' "$table")
 done
