@@ -16,8 +16,9 @@ module bhm_ord_pick #(
 );
 
   // two registered stages: the first request of each group, then the first group from i_start.
-  // a request held as candidate or picked in this cycle is masked out of stage one, so the
-  // stages never hand out the same entry twice in a row
+  // the held candidate and the pick of this cycle are masked out of stage one, so the stages never
+  // hand out one entry twice in a row. the pick is masked even when it is not loaded, which keeps
+  // i_take off the stage-one path and only delays that entry by a cycle
   logic [NUM_GROUPS-1:0]            grp_any_r;
   logic [NUM_GROUPS-1:0][SUB_W-1:0] grp_first_r;
   logic [NUM_GROUPS-1:0]            grp_any_nxt;
@@ -59,7 +60,7 @@ module bhm_ord_pick #(
     pick_mask = '0;
     if (o_valid) hold_mask[o_idx] = 1'b1;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (load && pick_onehot[g]) pick_mask[g*GROUP+int'(grp_first_r[g])] = 1'b1;
+      if (pick_onehot[g]) pick_mask[g*GROUP+int'(grp_first_r[g])] = 1'b1;
     end
     req_masked = i_req & ~hold_mask & ~pick_mask;
     for (int g = 0; g < NUM_GROUPS; g++) begin
