@@ -28,13 +28,14 @@ fi
 
 # lines already in the table are not drawn again
 taken=$(awk -F'\t' '/^M[0-9]/ { print $2 ":" $3 }' "$table")
-next=$(grep -c '^M[0-9]' "$table" || true)
+next=$(awk -F'\t' '/^M[0-9]/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 echo "# draw: $count rows, seed $seed, from $(git rev-parse --short HEAD)" >> "$table"
 
 half=$((count / 2))
 for class in control data; do
   n=$half
   [ "$class" = data ] && n=$((count - half))
+  [ "$n" -gt 0 ] || continue
   candidates | awk -F'\t' -v c="$class" -v taken="$taken" '
     BEGIN { split(taken, list, "\n"); for (i in list) skip[list[i]] = 1 }
     $1 == c && !skip[$2 ":" $3]' |
@@ -44,5 +45,5 @@ for class in control data; do
       next=$((next + 1))
       printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t-\t-\n' "$next" "$file" "$line" "$cls" "$old" "$new" >> "$table"
     done
-  next=$(grep -c '^M[0-9]' "$table")
+  next=$(awk -F'\t' '/^M[0-9]/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 done
