@@ -400,7 +400,7 @@ module bhm_port
       i_cfg.drain_req
   ) |-> !o_awready && !o_arready)
   else $error("new burst accepted while draining");
-  a_wline_credit_seq :
+  a_wline_slice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wline_valid |-> o_wline_slice == slice_of(
       o_wline.addr
@@ -417,6 +417,40 @@ module bhm_port
       tail, o_rd_alloc.point
   ))
   else $error("read ordering point ahead of the write tail");
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_awvalid && !o_awready |=> i_awvalid && $stable(
+      i_awaddr
+  ) && $stable(
+      i_awlen
+  ))
+  else $error("aw dropped or changed before its handshake");
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wvalid && !o_wready |=> i_wvalid && $stable(
+      i_wlast
+  ) && $stable(
+      i_wstrb
+  ))
+  else $error("w dropped or changed before its handshake");
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_arvalid && !o_arready |=> i_arvalid && $stable(
+      i_araddr
+  ) && $stable(
+      i_arlen
+  ))
+  else $error("ar dropped or changed before its handshake");
+  a_deliver_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_deliver_valid && !o_rd_deliver_ready |=> i_rd_deliver_valid && $stable(
+      i_rd_deliver
+  ))
+  else $error("delivered line dropped or changed before its handshake");
+  a_wline_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wline_valid |-> o_wline.port == PORT_W'(PORT))
+  else $error("write line tagged with another port");
 `endif
 
 endmodule
