@@ -54,8 +54,8 @@ module bhm_snp
   localparam int RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam int RES_PUSHES = 4;
   localparam int CREDIT_W = RES_CNT_W + 1;
-  localparam int ISSUE_MARGIN = 6;
-  localparam int TIMER_MARGIN = 3;
+  localparam int ISSUE_MARGIN = 8;
+  localparam int TIMER_MARGIN = 5;
 
   localparam int ERR_DEPTH = 4;
   localparam int ERR_CNT_W = $clog2(ERR_DEPTH + 1);
@@ -115,6 +115,7 @@ module bhm_snp
   logic [2:0]             release_cnt;
   logic [2:0]             release_r;
   logic [CREDIT_W-1:0]    credit_used;
+  logic [CREDIT_W-1:0]    credit_r;
   logic                   issue_room;
   logic                   timer_room;
 
@@ -260,17 +261,21 @@ module bhm_snp
   end
 
   // the answer of every live snoop has a reserved slot, timer results need free room
+  // the room checks use last cycle's count, and the margins cover the two slots (one issue, one
+  // timer result) it can grow by in a cycle
   assign credit_used = CREDIT_W'(res_count) + CREDIT_W'(res_inflight) + resv_r;
-  assign issue_room  = credit_used + CREDIT_W'(ISSUE_MARGIN) <= CREDIT_W'(RES_DEPTH);
-  assign timer_room  = credit_used + CREDIT_W'(TIMER_MARGIN) <= CREDIT_W'(RES_DEPTH);
+  assign issue_room  = credit_r + CREDIT_W'(ISSUE_MARGIN) <= CREDIT_W'(RES_DEPTH);
+  assign timer_room  = credit_r + CREDIT_W'(TIMER_MARGIN) <= CREDIT_W'(RES_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_ready_r  <= 1'b0;
+      credit_r     <= '0;
       out_valid_r  <= 1'b0;
       skid_valid_r <= 1'b0;
     end else begin
       req_ready_r  <= !skid_valid_nxt && issue_room;
+      credit_r     <= credit_used;
       out_valid_r  <= out_valid_nxt;
       skid_valid_r <= skid_valid_nxt;
     end
