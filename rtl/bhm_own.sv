@@ -326,7 +326,7 @@ module bhm_own
   ) u_lc_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (lc_pend_r),
+      .i_req      (lc_pend_r & ~ev_failed_r),
       .i_advance  (lc_take),
       .o_grant    (lc_grant),
       .o_grant_idx(lc_idx),

@@ -191,6 +191,12 @@ module tb_slice;
   int isnp_lim = 64;
   int spec = 1;
   bit trace = 0;
+  int clean_pct = 0;
+  int late_pct = 0;
+  int req_tmo = TIMEOUT_MAX;
+  int rerr_pct = 0;
+  bit rerr_seen[256];
+  int err_count[err_code_e];
 
   // line values: the coherent value, memory, and the cpu cache of one agent group
   line_data_t exp_d [line_addr_t];
@@ -266,6 +272,7 @@ module tb_slice;
     bit         abort;
     bit         cmt_sent;
     bit         cpl;
+    bit         failed;
     int         owned_count;
   } wr_t;
 
@@ -299,6 +306,7 @@ module tb_slice;
   int  rd_done_count;
   int  rd_total;
   int  refetch_count;
+  int  rd_err_count;
 
   // queue heads as the crossbar shows them
   wline_t wq_q[NUM_PORTS][$];
@@ -319,7 +327,7 @@ module tb_slice;
     l.addr    = a;
     l.seq     = seq_t'(s);
     l.snoop   = 1'b1;
-    l.timeout = timeout_t'(TIMEOUT_MAX);
+    l.timeout = timeout_t'(req_tmo);
     l.strb    = strb;
     l.data    = d;
     wq_q[p].push_back(l);
@@ -343,7 +351,7 @@ module tb_slice;
     l.rd_idx  = RD_IDX_W'(s);
     l.snoop   = 1'b1;
     l.spec    = spec[0];
-    l.timeout = timeout_t'(TIMEOUT_MAX);
+    l.timeout = timeout_t'(req_tmo);
     rq_q[p].push_back(l);
     rd_tail[p]++;
     rd_total++;
@@ -422,6 +430,7 @@ module tb_slice;
     logic [MEM_ID_W-1:0] id;
     line_data_t          d;
     line_mask_t          p;
+    axi_resp_e           r;
   } mem_r_t;
 
   typedef struct {
@@ -565,11 +574,13 @@ module tb_slice;
         a = m_araddr[ADDR_W-1:LINE_OFFSET_W];
         touch(a);
         if (first_ar_cyc < 0) first_ar_cyc = cyc;
-        mr_q.push_back('{due: cyc + mem_rlat, id: m_arid, d: mem_d[a], p: mem_p[a]});
+        mr_q.push_back('{due: cyc + mem_rlat, id: m_arid, d: mem_d[a], p: mem_p[a],
+                         r: pct(rerr_pct) ? RESP_SLVERR : RESP_OKAY});
         if (trace) $display("%0d AR line %h id %0d data %h", cyc, a, m_arid, mem_d[a][63:0]);
       end
       if (m_rvalid && m_rready) begin
         if (first_r_cyc < 0) first_r_cyc = cyc;
+        if (m_rresp != 2'(RESP_OKAY)) rerr_seen[m_rid] = 1'b1;
         void'(mr_q.pop_front());
       end
       if (!m_rvalid || m_rready) begin
@@ -579,7 +590,7 @@ module tb_slice;
           m_rid    <= mr_q[0].id;
           m_rdata  <= mr_q[0].d;
           m_ruser  <= mr_q[0].p;
-          m_rresp  <= 2'(RESP_OKAY);
+          m_rresp  <= 2'(mr_q[0].r);
           m_rlast  <= 1'b1;
         end
       end
@@ -609,10 +620,14 @@ module tb_slice;
           cpu_st[a]  = (osnp.kind == SNP_SR) ? CPU_S : CPU_I;
         end else if (cpu_st[a] == CPU_S && osnp.kind == SNP_SR) begin
           r.c.resp = CRESP_CLEAN;
+        end else if (osnp.kind != SNP_SR && pct(clean_pct)) begin
+          r.c.resp = CRESP_CLEAN;
         end else begin
           r.c.resp = CRESP_MISS;
           if (osnp.kind != SNP_SR) cpu_st[a] = CPU_I;
         end
+        // a late answer arrives after the timeout and inside the response bound
+        if (pct(late_pct)) r.due = cyc + req_tmo + $urandom_range(600, 40);
         fab_q.push_back(r);
         if (trace) $display("%0d osnp %s line %h tag %h -> %s", cyc, osnp.kind.name(), a, osnp.tag, r.c.resp.name());
       end
@@ -651,7 +666,11 @@ module tb_slice;
             wr[p][s%SEQ_MOD].trk   = evt.trk;
             wr[p][s%SEQ_MOD].owned_count++;
           end
-          OEVT_FAILED: wr[p][s%SEQ_MOD].done = 1'b1;
+          OEVT_FAILED: begin
+            if (clean_pct == 0 && late_pct == 0) fail("write failed without an injected fault");
+            wr[p][s%SEQ_MOD].done   = 1'b1;
+            wr[p][s%SEQ_MOD].failed = 1'b1;
+          end
           default: fail("unexpected ownership event kind");
         endcase
       end
@@ -750,8 +769,12 @@ module tb_slice;
           end
         end
         if (s < 0) fail("completion for an unknown or completed write");
-        if (!wr[p][s%SEQ_MOD].committed && !wr[p][s%SEQ_MOD].abort) fail("completion before commit");
-        if (wcpl.resp != (wr[p][s%SEQ_MOD].abort ? RESP_SLVERR : RESP_OKAY)) fail("completion code");
+        if (!wr[p][s%SEQ_MOD].committed && !wr[p][s%SEQ_MOD].abort && !wr[p][s%SEQ_MOD].failed) begin
+          fail("completion before commit");
+        end
+        if (wcpl.resp != ((wr[p][s%SEQ_MOD].abort || wr[p][s%SEQ_MOD].failed) ? RESP_SLVERR : RESP_OKAY)) begin
+          fail("completion code");
+        end
         wr[p][s%SEQ_MOD].cpl = 1'b1;
         wr_cpl_count++;
       end
@@ -778,10 +801,20 @@ module tb_slice;
         s = int'(rrdy.rd_idx);
         if (first_rrdy_cyc < 0) first_rrdy_cyc = cyc;
         if (rd[p][s].st != RD_ISSUED) fail("ready report for a read not in flight");
-        if (rrdy.resp != RESP_OKAY) fail("read failed");
         if (rrdy.slice != SLICE_W'(SLICE)) fail("ready report with a wrong slice");
-        rd[p][s].st  = RD_READY;
         rd[p][s].trk = rrdy.trk;
+        if (rrdy.resp != RESP_OKAY) begin
+          if (!((late_pct > 0 && rrdy.resp == RESP_SLVERR) ||
+                (rerr_seen[rrdy.trk] && rrdy.resp == RESP_SLVERR))) begin
+            fail("read failed");
+          end
+          rerr_seen[rrdy.trk] = 1'b0;
+          rd_err_count++;
+          rd[p][s].st = RD_DONE;
+          rd_done_count++;
+        end else begin
+          rd[p][s].st = RD_READY;
+        end
       end
       rrdy_ready <= 1'b1;
       if (pdata_valid && pdata_ready) begin
@@ -874,7 +907,14 @@ module tb_slice;
         if (rq_q[p].size() > 0) rq[p] <= rq_q[p][0];
       end
 
-      if (err_valid) fail("unexpected error event");
+      if (err_valid) begin
+        if (!(err.code == ERR_CLEAN_INV && clean_pct > 0) && !(err.code == ERR_TIMEOUT && late_pct > 0) &&
+            !(err.code == ERR_MEM_SLVERR && rerr_pct > 0)) begin
+          $display("error event %s", err.code.name());
+          fail("unexpected error event");
+        end
+        err_count[err.code] = err_count.exists(err.code) ? err_count[err.code] + 1 : 1;
+      end
     end
   end
 
@@ -943,7 +983,8 @@ module tb_slice;
     while (!idle) begin
       @(posedge clk);
       n++;
-      if (n > 200) fail("slice not idle after the last completion");
+      // a snoop quarantine lasts the response bound after its handshake
+      if (n > ((late_pct > 0) ? RESP_BOUND + 400 : 200)) fail("slice not idle after the last completion");
     end
   endtask
 
@@ -978,6 +1019,10 @@ module tb_slice;
     void'($value$plusargs("osnp_ready_pct=%d", osnp_ready_pct));
     void'($value$plusargs("wcpl_ready_pct=%d", wcpl_ready_pct));
     void'($value$plusargs("spec=%d", spec));
+    void'($value$plusargs("clean_pct=%d", clean_pct));
+    void'($value$plusargs("late_pct=%d", late_pct));
+    void'($value$plusargs("tmo=%d", req_tmo));
+    void'($value$plusargs("rerr_pct=%d", rerr_pct));
     trace = $test$plusargs("trace");
     seed_dummy        = $urandom;
     first_ar_cyc      = -1;

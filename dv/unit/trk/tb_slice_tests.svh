@@ -283,11 +283,24 @@ task automatic t_random();
   int ops;
   int lines;
   int issued;
+  int agent_pct;
+  agent_pct = 6;
   ops   = 600;
   lines = 6;
   void'($value$plusargs("ops=%d", ops));
   void'($value$plusargs("lines=%d", lines));
   void'($value$plusargs("isnp_lim=%d", isnp_lim));
+  void'($value$plusargs("agent_pct=%d", agent_pct));
+  // lines start dirty in the cpu caches
+  if ($test$plusargs("cpu_dirty")) begin
+    for (int k = 0; k < lines; k++) begin
+      line_addr_t a;
+      a = line_of(k);
+      touch(a);
+      cpu_st[a] = CPU_M;
+      set_exp(a, rand_line(), '0);
+    end
+  end
   issued = 0;
   while (issued < ops) begin
     @(posedge clk);
@@ -306,7 +319,7 @@ task automatic t_random();
         end
       end
     end
-    if (pct(6)) begin
+    if (pct(agent_pct)) begin
       line_addr_t a;
       a = line_of($urandom_range(lines - 1));
       touch(a);
@@ -327,6 +340,9 @@ task automatic t_random();
     end
   end
   drain(100000);
+  if (rerr_pct > 0 && rd_err_count == 0) fail("no read failed on a memory error");
+  if (late_pct > 0 && !err_count.exists(ERR_TIMEOUT)) fail("no snoop timed out");
+  if (clean_pct > 0 && !err_count.exists(ERR_CLEAN_INV)) fail("no CLEAN on SRI or SI reported");
 endtask
 
 // requests and inbound snoops meeting on one line at every offset of a few cycles
