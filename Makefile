@@ -113,3 +113,12 @@ gls: pd-flow
 	  $(call pd_results,port_group)/1_2_yosys.v syn/models/*.v $(GLS_CELLS)
 	vvp -n $(PD)/gls/sim | tee $(PD)/gls/sim.log
 	grep -q "^TEST PASSED" $(PD)/gls/sim.log
+
+# mutants: deliberate one-line faults listed in dv/mutants/mutants.tsv, each applied to a copy of
+# the committed repository and run against its test; a unit's rows run once its own tests pass
+MUTANT_UNITS := csr dat mem ord port snp xbar
+MUTANTS      ?=
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs 3 --units '$(MUTANT_UNITS)' $(MUTANTS)

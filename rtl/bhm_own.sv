@@ -141,7 +141,7 @@ module bhm_own
       .i_ilk_rsp      (i_ilk_rsp),
       .o_hold_valid   (hold_valid),
       .o_hold_w       (hold_w),
-      .o_hold_owning (hold_owning),
+      .o_hold_owning  (hold_owning),
       .o_hold_entry   (hold_entry),
       .i_ans_rel      (ans_rel),
       .i_ans_miss     (ans_miss),

@@ -13,11 +13,11 @@ module bhm_own_isnp
     output iresp_t o_iresp,
 
     // lookups in the tracker cam
-    output logic                   o_ilk_valid,
-    input  logic                   i_ilk_ready,
-    output ilk_req_t               o_ilk,
-    input  logic                   i_ilk_rsp_valid,
-    input  ilk_rsp_t               i_ilk_rsp,
+    output logic     o_ilk_valid,
+    input  logic     i_ilk_ready,
+    output ilk_req_t o_ilk,
+    input  logic     i_ilk_rsp_valid,
+    input  ilk_rsp_t i_ilk_rsp,
 
     // owned writes
     output logic                   o_hold_valid,
@@ -103,18 +103,18 @@ module bhm_own_isnp
   );
 
   assign o_isnp_ready = ready_r;
-  assign accept       = i_isnp_valid && ready_r;
-  assign look_load    = new_v && (!o_ilk_valid || i_ilk_ready);
+  assign accept = i_isnp_valid && ready_r;
+  assign look_load = new_v && (!o_ilk_valid || i_ilk_ready);
   // a snoop that finds the lookup path idle is looked up straight from the input
-  assign look_direct  = accept && !new_v && (!o_ilk_valid || i_ilk_ready);
+  assign look_direct = accept && !new_v && (!o_ilk_valid || i_ilk_ready);
   // a miss goes out the cycle after its lookup, ahead of queued answers, so it always
   // precedes a later outbound snoop to the same line
-  assign direct_miss  = i_ilk_rsp_valid && i_ilk_rsp.res == ILK_MISS;
-  assign ans_load     = ans_v && !direct_miss;
-  assign stall_evt    = i_ilk_rsp_valid && i_ilk_rsp.res != ILK_MISS && !stalled_r[i_ilk_rsp.entry];
+  assign direct_miss = i_ilk_rsp_valid && i_ilk_rsp.res == ILK_MISS;
+  assign ans_load = ans_v && !direct_miss;
+  assign stall_evt = i_ilk_rsp_valid && i_ilk_rsp.res != ILK_MISS && !stalled_r[i_ilk_rsp.entry];
 
   assign o_hold_valid = i_ilk_rsp_valid && i_ilk_rsp.res == ILK_HOLD;
-  assign o_hold_w     = i_ilk_rsp.w;
+  assign o_hold_w = i_ilk_rsp.w;
   assign o_hold_owning = i_ilk_rsp.owning;
   assign o_hold_entry = i_ilk_rsp.entry;
 

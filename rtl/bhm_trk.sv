@@ -67,11 +67,11 @@ module bhm_trk
     input  logic                     i_rbuf_busy,
 
     // inbound snoop lookups
-    input  logic                   i_ilk_valid,
-    output logic                   o_ilk_ready,
-    input  ilk_req_t               i_ilk,
-    output logic                   o_ilk_rsp_valid,
-    output ilk_rsp_t               o_ilk_rsp,
+    input  logic     i_ilk_valid,
+    output logic     o_ilk_ready,
+    input  ilk_req_t i_ilk,
+    output logic     o_ilk_rsp_valid,
+    output ilk_rsp_t o_ilk_rsp,
 
     // status
     output logic     o_err_valid,
@@ -211,8 +211,8 @@ module bhm_trk
   ilk_req_t ilk_head, ilk_q_head;
 
   // read return
-  logic     [1:0] pd_cred_r;
-  logic           pull_ready_r;
+  logic [1:0] pd_cred_r;
+  logic       pull_ready_r;
 
   // error queue
   logic err_push, err_full, err_empty;
@@ -238,23 +238,23 @@ module bhm_trk
   logic [     IDX_W-1:0] p2_pick;
   logic                  p2_pick_v;
   logic [        NT-1:0] yc_grant;
-  logic [     IDX_W-1:0] yc_pick, p2_hi;
-  logic                  yc_pick_v, p2_hi_v;
-  logic [        NT-1:0] mk_grant;
-  logic [     IDX_W-1:0] mk_pick;
-  logic                  mk_pick_v;
-  logic [        NT-1:0] sn_grant;
-  logic [     IDX_W-1:0] sn_pick;
-  logic                  sn_pick_v;
-  logic [    RD_TRK-1:0] mr_grant;
-  logic [      RI_W-1:0] mr_pick;
-  logic                  mr_pick_v;
-  logic [    RD_TRK-1:0] rf_grant;
-  logic [      RI_W-1:0] rf_pick;
-  logic                  rf_pick_v;
-  logic [    RD_TRK-1:0] ry_grant;
-  logic [      RI_W-1:0] ry_pick;
-  logic                  ry_pick_v;
+  logic [IDX_W-1:0] yc_pick, p2_hi;
+  logic yc_pick_v, p2_hi_v;
+  logic [    NT-1:0] mk_grant;
+  logic [ IDX_W-1:0] mk_pick;
+  logic              mk_pick_v;
+  logic [    NT-1:0] sn_grant;
+  logic [ IDX_W-1:0] sn_pick;
+  logic              sn_pick_v;
+  logic [RD_TRK-1:0] mr_grant;
+  logic [  RI_W-1:0] mr_pick;
+  logic              mr_pick_v;
+  logic [RD_TRK-1:0] rf_grant;
+  logic [  RI_W-1:0] rf_pick;
+  logic              rf_pick_v;
+  logic [RD_TRK-1:0] ry_grant;
+  logic [  RI_W-1:0] ry_pick;
+  logic              ry_pick_v;
   logic [NT-1:0] wk_req, wk_grant;
   logic [IDX_W-1:0] wk_pick;
   logic             wk_pick_v;
@@ -275,12 +275,25 @@ module bhm_trk
   logic snp_fast, snp_go, mrd_fast_ok, mrd_fast, mrd_go;
   logic [IDX_W-1:0] snp_sel;
   logic [RI_W-1:0] mrd_fast_idx, mrd_sel;
-  logic      [RI_W-1:0] pull_r;
-  logic                 pull_refetch;
-  axi_resp_e            rrdy_resp;
-  logic                 rrdy_poison;
-  logic                 ilk_rsp_v_nxt;
-  ilk_rsp_t             ilk_rsp_nxt;
+  logic      [ RI_W-1:0] pull_r;
+  logic                  pull_refetch;
+  axi_resp_e             rrdy_resp;
+  logic                  rrdy_poison;
+  logic                  ilk_rsp_v_nxt;
+  ilk_rsp_t              ilk_rsp_nxt;
+
+  // stage two results
+  logic      [   NT-1:0] s2_hold;
+  logic      [   NT-1:0] s2_onehot;
+  logic      [   NT-1:0] p2_hold;
+  logic      [   NT-1:0] p2_onehot_idx;
+  logic                  s2_valid_new;
+  logic                  s2_valid_rejoin;
+  logic                  s2_activate;
+  logic                  s2_repend;
+  logic      [IDX_W-1:0] p2_hold_idx;
+  ilk_res_e              p2_res;
+
 
   // cam and election
   bhm_trk_cam #(
@@ -345,7 +358,7 @@ module bhm_trk
 
   // an empty queue is passed by
   assign ilk_empty = ilk_q_empty && !i_ilk_valid;
-  assign ilk_head  = ilk_q_empty ? i_ilk : ilk_q_head;
+  assign ilk_head = ilk_q_empty ? i_ilk : ilk_q_head;
 
   // state class vectors
   always_comb begin
@@ -587,9 +600,9 @@ module bhm_trk
   // output register loads
   // a snoop answered MISS in this cycle because its line's snoop has not gone out yet must not
   // go out in the same cycle as that answer
-  assign snp_hold  = p2_v_r && p2_op_r == P2_INSNP && snp_match[sn_pick] && tok_r[sn_pick];
-  assign snp_load  = sn_pick_v && (!o_snp_valid || i_snp_ready) && !snp_hold;
-  assign mrd_load  = mr_pick_v && (!o_mrd_valid || i_mrd_ready);
+  assign snp_hold = p2_v_r && p2_op_r == P2_INSNP && snp_match[sn_pick] && tok_r[sn_pick];
+  assign snp_load = sn_pick_v && (!o_snp_valid || i_snp_ready) && !snp_hold;
+  assign mrd_load = mr_pick_v && (!o_mrd_valid || i_mrd_ready);
 
   // an idle slice hands a new request straight to the output register, one cycle earlier
   assign snp_fast = s2_activate && snoop_r[s2_idx_r] && !sn_pick_v && (!o_snp_valid || i_snp_ready) &&
@@ -599,9 +612,9 @@ module bhm_trk
   assign mrd_fast_ok = !mr_pick_v && (!o_mrd_valid || i_mrd_ready);
   assign mrd_go = mrd_load || mrd_fast;
   assign mrd_sel = mrd_fast ? mrd_fast_idx : mr_pick;
-  assign rrf_load  = rf_pick_v && (!o_rrf_valid || i_rrf_ready);
+  assign rrf_load = rf_pick_v && (!o_rrf_valid || i_rrf_ready);
   assign pull_take = i_pull_valid && o_pull_ready;
-  assign pull_r    = RI_W'(i_pull.trk);
+  assign pull_r = RI_W'(i_pull.trk);
 
   always_comb begin
     rrdy_resp   = resp_r[ry_pick];
@@ -642,27 +655,16 @@ module bhm_trk
   assign o_err_valid = !err_empty;
 
   // stage two of both search ports
-  logic     [   NT-1:0] s2_hold;
-  logic     [   NT-1:0] s2_onehot;
-  logic     [   NT-1:0] p2_hold;
-  logic     [   NT-1:0] p2_onehot_idx;
-  logic                 s2_valid_new;
-  logic                 s2_valid_rejoin;
-  logic                 s2_activate;
-  logic                 s2_repend;
-  logic     [IDX_W-1:0] p2_hold_idx;
-  ilk_res_e             p2_res;
-
   always_comb begin
     s2_onehot           = '0;
     s2_onehot[s2_idx_r] = 1'b1;
     s2_hold             = req_match & tok_r & ~s2_onehot;
-    s2_valid_new      = s2_v_r && s2_new_r && state_r[s2_idx_r] == TS_ALLOC;
-    s2_valid_rejoin   = s2_v_r && !s2_new_r && state_r[s2_idx_r] == TS_WAIT && !tok_r[s2_idx_r];
-    s2_repend         = s2_v_r && !s2_new_r && state_r[s2_idx_r] == TS_WAIT && tok_r[s2_idx_r];
-    s2_activate       = (s2_valid_new || s2_valid_rejoin) && s2_hold == '0;
-    waiters_set       = '0;
-    joined_set        = '0;
+    s2_valid_new        = s2_v_r && s2_new_r && state_r[s2_idx_r] == TS_ALLOC;
+    s2_valid_rejoin     = s2_v_r && !s2_new_r && state_r[s2_idx_r] == TS_WAIT && !tok_r[s2_idx_r];
+    s2_repend           = s2_v_r && !s2_new_r && state_r[s2_idx_r] == TS_WAIT && tok_r[s2_idx_r];
+    s2_activate         = (s2_valid_new || s2_valid_rejoin) && s2_hold == '0;
+    waiters_set         = '0;
+    joined_set          = '0;
     if (s2_valid_new || s2_valid_rejoin) begin
       waiters_set = s2_hold;
       joined_set  = s2_hold & hov_r;
@@ -704,11 +706,11 @@ module bhm_trk
       end
     end
 
-    ilk_rsp_v_nxt     = p2_v_r && p2_op_r == P2_INSNP;
-    ilk_rsp_nxt.entry = p2_entry_r;
-    ilk_rsp_nxt.res   = p2_res;
+    ilk_rsp_v_nxt      = p2_v_r && p2_op_r == P2_INSNP;
+    ilk_rsp_nxt.entry  = p2_entry_r;
+    ilk_rsp_nxt.res    = p2_res;
     ilk_rsp_nxt.owning = (p2_hold & owning_vec) != '0;
-    ilk_rsp_nxt.w     = WR_TRK_W'(p2_hold_idx - IDX_W'(RD_TRK));
+    ilk_rsp_nxt.w      = WR_TRK_W'(p2_hold_idx - IDX_W'(RD_TRK));
   end
 
   // election result
@@ -725,14 +727,14 @@ module bhm_trk
     logic handover;
     trk_state_e ho_state;
 
-    state_nxt        = state_r;
-    tok_nxt          = tok_r;
-    hov_nxt          = hov_r;
-    waiters_nxt      = waiters_r;
-    joined_nxt       = joined_r;
-    snoop_nxt        = snoop_r;
-    need_snp_nxt     = need_snp_r;
-    defer_nxt        = defer_r;
+    state_nxt    = state_r;
+    tok_nxt      = tok_r;
+    hov_nxt      = hov_r;
+    waiters_nxt  = waiters_r;
+    joined_nxt   = joined_r;
+    snoop_nxt    = snoop_r;
+    need_snp_nxt = need_snp_r;
+    defer_nxt    = defer_r;
     // a line handed over while an inbound snoop waits on it keeps its next snoop back until
     // that snoop has looked the line up again, so it is answered MISS rather than waiting
     if (p2_v_r && p2_op_r == P2_INSNP) defer_nxt = defer_r & ~p2_hold;
@@ -1406,21 +1408,21 @@ module bhm_trk
   end
 
   always_ff @(posedge i_clk) begin
-    o_wa.w        <= WR_TRK_W'(nf_wr_r);
-    o_wa.port     <= s0_port;
-    o_wa.seq      <= i_wq[s0_port].seq;
-    o_wa.addr     <= i_wq[s0_port].addr;
-    o_wa.snoop    <= i_wq[s0_port].snoop;
-    o_wa.poison   <= i_wq[s0_port].poison;
-    o_wa.full     <= &i_wq[s0_port].strb;
-    o_wa.strb     <= i_wq[s0_port].strb;
-    o_wa.data     <= i_wq[s0_port].data;
-    o_keep_r      <= RD_TRK_W'(i_mrd_rsp.trk);
-    o_pd.r        <= RD_TRK_W'(pull_r);
-    o_pd.port     <= i_pull.port;
-    o_pd.rd_idx   <= i_pull.rd_idx;
-    o_pd.refetch  <= pull_refetch;
-    o_ilk_rsp     <= ilk_rsp_nxt;
+    o_wa.w       <= WR_TRK_W'(nf_wr_r);
+    o_wa.port    <= s0_port;
+    o_wa.seq     <= i_wq[s0_port].seq;
+    o_wa.addr    <= i_wq[s0_port].addr;
+    o_wa.snoop   <= i_wq[s0_port].snoop;
+    o_wa.poison  <= i_wq[s0_port].poison;
+    o_wa.full    <= &i_wq[s0_port].strb;
+    o_wa.strb    <= i_wq[s0_port].strb;
+    o_wa.data    <= i_wq[s0_port].data;
+    o_keep_r     <= RD_TRK_W'(i_mrd_rsp.trk);
+    o_pd.r       <= RD_TRK_W'(pull_r);
+    o_pd.port    <= i_pull.port;
+    o_pd.rd_idx  <= i_pull.rd_idx;
+    o_pd.refetch <= pull_refetch;
+    o_ilk_rsp    <= ilk_rsp_nxt;
   end
 
   // snoop, memory read and ready outputs
@@ -1444,10 +1446,11 @@ module bhm_trk
 
   always_ff @(posedge i_clk) begin
     if (snp_go) begin
-      o_snp.trk     <= trk_idx_t'(snp_sel);
-      o_snp.kind    <= is_rd(int'(snp_sel)) ? SNP_SR :
-                       full_r[WI_W'(snp_sel - IDX_W'(RD_TRK))] ? SNP_SI : SNP_SRI;
-      o_snp.addr    <= keys[snp_sel];
+      o_snp.trk <= trk_idx_t'(snp_sel);
+      o_snp.kind <= is_rd(
+          int'(snp_sel)
+      ) ? SNP_SR : full_r[WI_W'(snp_sel-IDX_W'(RD_TRK))] ? SNP_SI : SNP_SRI;
+      o_snp.addr <= keys[snp_sel];
       o_snp.timeout <= tmo_r[snp_sel];
     end
     if (mrd_go) begin
