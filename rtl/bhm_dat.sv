@@ -233,7 +233,8 @@ module bhm_dat
     end
   end
 
-  assign o_alloc_ready = alloc_have_r;
+  // ready is held low while reset is asserted, as every ready of the block is
+  assign o_alloc_ready = alloc_have_r && i_rst_n;
   assign o_alloc_idx   = alloc_idx_r;
 
   bhm_fifo #(
@@ -642,6 +643,12 @@ module bhm_dat
   assign o_deliver       = out_r;
 
 `ifndef SYNTHESIS
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_alloc_ready)
+  else $error("table entry offered during reset");
+  a_reset_idle :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_pull_valid && !o_deliver_valid)
+  else $error("transfer offered during reset");
   a_alloc_idx :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc_fire |-> i_alloc.rd_idx == alloc_idx_r && !valid_r[i_alloc.rd_idx])

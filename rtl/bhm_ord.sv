@@ -432,6 +432,9 @@ module bhm_ord
   seq_t window_used;
   assign window_used = tail_r - head_r;
 
+  a_reset_idle :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_commit_valid && o_rel_rsp_valid == '0)
+  else $error("message sent during reset");
   a_alloc_base :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid |-> i_alloc.base == tail_r && i_alloc.lines != '0 &&

@@ -454,9 +454,10 @@ module tb_dat;
           @(negedge clk);
           cycle++;
           drive_heads();
-          if (pull_valid || deliver_valid) fail("transfer offered during reset");
+          if (pull_valid || deliver_valid || alloc_ready) fail("transfer offered during reset");
         end
         rst_n = 1'b1;
+        #1;
         if (!alloc_ready) fail("no table entry offered in the first cycle after reset");
         force_alloc = 1'b1;
         drive_alloc();
