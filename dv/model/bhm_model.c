@@ -59,6 +59,10 @@ typedef struct line {
   int nwrites;
   int capwrites;
   uint64_t mem_writes;
+  int last_write;
+  uint64_t rd_err_t[8];
+  int rd_err_code[8];
+  int nrd_err;
 } line_t;
 
 typedef struct {
@@ -99,6 +103,7 @@ typedef struct {
   int exp_resp;
   int port_err;
   int wlast_fault;
+  int alt_resp;
   uint64_t t_last_w;
   int snoop;
   int mode;
@@ -245,6 +250,7 @@ static line_t *get_line(uint64_t addr) {
     if (l->addr == addr) return l;
   line_t *l = (line_t *)calloc(1, sizeof(line_t));
   l->addr = addr;
+  l->last_write = -1;
   for (int b = 0; b < LINE_BYTES; b++) l->mem[b] = (uint8_t)mix(addr * LINE_BYTES + b);
   memcpy(l->val, l->mem, LINE_BYTES);
   l->ver[0].start = 0;
@@ -721,6 +727,7 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
         l->val[b] = match->data[b];
         l->val_poison = (l->val_poison & ~(1ull << b)) | ((uint64_t)match->poison << b);
       }
+    l->last_write = (int)(match - wl);
     match->landed = 1;
     match->t_land = now;
     match->land_ord = l->landed++;
@@ -729,6 +736,7 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
     walk_required(match->port, wl[bursts[match->burst]->first_wl].idx, match->follow_all,
                   match->follow_cls, match->cls, mark_due, NULL);
   } else if (refresh) {
+    l->last_write = -1;
     count_refresh++;
   } else {
     memcpy(l->val, l->mem, LINE_BYTES);
@@ -749,6 +757,18 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
   }
 }
 
+/* the home node answered an error: a device write-back fails its burst, a read may fail its line */
+void m_mem_error(long long line_in, int code, int is_write) {
+  line_t *l = get_line((uint64_t)line_in);
+  if (is_write) {
+    if (l->last_write >= 0) bursts[wl[l->last_write].burst]->alt_resp |= 1 << code;
+  } else {
+    l->rd_err_t[l->nrd_err % 8] = now;
+    l->rd_err_code[l->nrd_err % 8] = code;
+    l->nrd_err++;
+  }
+}
+
 long long m_line_writes(long long line) { return (long long)get_line((uint64_t)line)->mem_writes; }
 
 /* responses at the root ports */
@@ -762,9 +782,12 @@ void m_b(int port, int id, int resp) {
   q_pop(&wq[port][id]);
   burst_t *b = bursts[h];
   b->done = 1;
-  if (resp != b->exp_resp)
-    fail("port %d id %d: B %d, expected %d (addr 0x%llx len %d size %d burst %d user %05x)", port,
-         id, resp, b->exp_resp, (unsigned long long)b->addr, b->len, b->size, b->kind, b->user);
+  int allowed = b->alt_resp ? b->alt_resp | (b->exp_resp == RESP_SLVERR ? 1 << RESP_SLVERR : 0)
+                            : 1 << b->exp_resp;
+  if (!(allowed >> resp & 1))
+    fail("port %d id %d: B %d, expected one of the codes in mask %x (addr 0x%llx len %d size %d "
+         "burst %d user %05x)",
+         port, id, resp, allowed, (unsigned long long)b->addr, b->len, b->size, b->kind, b->user);
   if (b->beat_next < b->nbeats)
     fail("port %d id %d: B before the last W beat", port, id);
   for (int s = 0; s < b->nslots; s++) {
@@ -813,6 +836,27 @@ static void check_group(burst_t *b) {
       }
     b->group_n = 0;
     return;
+  }
+  /* a memory error in the read's lifetime may fail the line */
+  if (b->group_resp[0] != RESP_OKAY) {
+    int code = b->group_resp[0], seen = 0;
+    for (int i = 0; i < 8 && i < l->nrd_err; i++)
+      if (l->rd_err_code[i] == code && l->rd_err_t[i] >= b->t_issue && l->rd_err_t[i] <= b->group_t)
+        seen = 1;
+    if (seen) {
+      for (int i = 0; i < b->group_n; i++)
+        if (b->group_resp[i] != code || b->group_ruser[i] != 0)
+          fail("port %d id %d: line 0x%llx failed by memory, beat resp %d ruser %d", b->port,
+               b->id, (unsigned long long)line, b->group_resp[i], b->group_ruser[i]);
+      for (int x = 0; x < LINE_BYTES; x++)
+        if (b->group_mask >> x & 1 && b->group_data[x] != 0) {
+          fail("port %d id %d: failed read line 0x%llx returns nonzero data", b->port, b->id,
+               (unsigned long long)line);
+          break;
+        }
+      b->group_n = 0;
+      return;
+    }
   }
   read_ctx_t c = {line, 0, 0, NULL};
   walk_required(b->port, b->widx, b->follow_all, b->follow_cls, b->cls, read_need, &c);

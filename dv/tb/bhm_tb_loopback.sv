@@ -289,6 +289,8 @@ module bhm_tb_loopback
     end
   endtask
 
+  int mem_resp;
+
   task automatic mem_write(int s, longint line, bit [511:0] data, bit [63:0] strb,
                            bit [63:0] poison);
     bit aw_done = 0;
@@ -318,6 +320,7 @@ module bhm_tb_loopback
       end
     end
     while (!i_m_bvalid[s]) @(posedge i_clk);
+    mem_resp = int'(i_m_bresp[s]);
   endtask
 
   task automatic mem_read(int s, longint line, output bit [511:0] data, output bit [63:0] poison);
@@ -333,6 +336,11 @@ module bhm_tb_loopback
     while (!i_m_rvalid[s]) @(posedge i_clk);
     data = i_m_rdata[s];
     poison = i_m_ruser[s];
+    mem_resp = int'(i_m_rresp[s]);
+    if (mem_resp != 0) begin
+      data = '0;
+      poison = '0;
+    end
   endtask
 
   function automatic int check(longint addr, int len, int size, int burst, bit lock,
@@ -342,6 +350,9 @@ module bhm_tb_loopback
     longint bytes = longint'(1) << size;
     longint last = (addr & ~(bytes - 1)) + bytes * (len + 1) - 1;
     snoop = kind == 0 && !(nsh && ns);
+    if (burst == 3 || size > 6 || (burst == 0 && len > 15) ||
+        (burst == 2 && ((len != 1 && len != 3 && len != 7 && len != 15) || (addr & (bytes - 1)) != 0)))
+      return 13;
     if (burst == 1 && (addr >> 12) != (last >> 12)) return 1;
     if (kind == 3 || kind == 2) return 4;
     if (kind == 0 && (burst == 0 || lock)) return 2;
@@ -351,6 +362,7 @@ module bhm_tb_loopback
   task automatic do_write(int p);
     longint addr;
     int id, len, size, burst, user, err, nlines;
+    int line_err = 0;
     bit lock, snoop;
     longint lines[$];
     bit [511:0] ldata[$];
@@ -416,12 +428,13 @@ module bhm_tb_loopback
           o_s_bvalid[p] <= 1'b0;
         end
         mem_write(s, lines[k], d, st, po);
+        if (mem_resp != 0) line_err = mem_resp;
       end
     end
     if (fault == 5 && err == 0) return;
     o_s_bvalid[p] <= 1'b1;
     o_s_bid[p] <= 8'(id);
-    o_s_bresp[p] <= 2'(err == 4 ? 3 : (err != 0 || user[19]) ? 2 : 0);
+    o_s_bresp[p] <= 2'(err == 4 ? 3 : line_err != 0 ? line_err : (err != 0 || user[19]) ? 2 : 0);
     do @(posedge i_clk); while (!i_s_bready[p]);
     o_s_bvalid[p] <= 1'b0;
   endtask
@@ -431,6 +444,7 @@ module bhm_tb_loopback
     int id, len, size, burst, user, err;
     bit lock, snoop;
     longint cur = -1;
+    int rerr = 0;
     bit [511:0] d;
     bit [63:0] po;
     o_s_arready[p] <= 1'b1;
@@ -461,18 +475,21 @@ module bhm_tb_loopback
             po = cp;
             if (fault != 2) mem_write(s, cur, d, '1, po);
             else held[s] = 1'b0;
+            rerr = 0;
           end else begin
             held[s] = 1'b0;
             mem_read(s, cur, d, po);
+            rerr = mem_resp;
           end
         end else begin
           mem_read(s, cur, d, po);
+          rerr = mem_resp;
         end
       end
       o_s_rvalid[p] <= 1'b1;
       o_s_rid[p] <= 8'(id);
       o_s_rdata[p] <= d;
-      o_s_rresp[p] <= 2'(err == 4 ? 3 : err != 0 ? 2 : 0);
+      o_s_rresp[p] <= 2'(err == 4 ? 3 : err != 0 ? 2 : rerr);
       o_s_rlast[p] <= i == len;
       o_s_ruser[p] <= err == 0 && (po & lanes) != 0;
       do @(posedge i_clk); while (!i_s_rready[p]);

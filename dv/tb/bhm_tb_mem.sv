@@ -114,6 +114,7 @@ module bhm_tb_mem
         if (trace) $display("%0d slice %0d memory write line %h strobes %h", i_cycle, SLICE, m.line, i_wstrb);
         m.due = i_cycle + b_latency;
         m.resp = (wr_err_every > 0 && writes % wr_err_every == 0) ? err_code : 0;
+        if (m.resp != 0) m_mem_error(m.line, m.resp, 1);
         b_q.push_back(m);
       end
       if (o_bvalid && i_bready) void'(b_q.pop_front());
@@ -139,6 +140,7 @@ module bhm_tb_mem
         else line_reads[m.line] = 1;
         m.due = i_cycle + rd_latency + (rd_jitter > 0 ? $urandom % rd_jitter : 0);
         m.resp = (rd_err_every > 0 && reads % rd_err_every == 0) ? err_code : 0;
+        if (m.resp != 0) m_mem_error(m.line, m.resp, 0);
         r_q.push_back(m);
       end
 

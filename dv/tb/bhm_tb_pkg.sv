@@ -28,6 +28,7 @@ package bhm_tb_pkg;
   import "DPI-C" function void m_mem_write(input int slice, input longint line,
                                            input bit [511:0] data, input longint strb,
                                            input longint poison);
+  import "DPI-C" function void m_mem_error(input longint line, input int code, input int is_write);
   import "DPI-C" function longint m_line_writes(input longint line);
   import "DPI-C" function int m_mem_current(input longint line);
   import "DPI-C" function int m_osnp(input int slice, input int kind, input longint line,

@@ -415,6 +415,7 @@
 
   task automatic t_dir_errors();
     int info;
+    longint r_err0;
     longint a;
     a = COH_BASE + 64'h0fc0;
     dev(0, mkreq(1, 5, a, 1, 6, 1));
@@ -454,10 +455,87 @@
     dev(3, mkreq(0, 13, a, 1, 6, 1));
     wait_quiet();
     check_record(4, 3, 13, a);
+    // bursts that AXI4 forbids
+    a = COH_BASE + 64'h2300;
+    dev(0, mkreq(1, 14, a, 0, 6, 3));
+    wait_quiet();
+    check_record(13, 0, 14, a);
+    a = COH_BASE + 64'h2440;
+    dev(1, mkreq(0, 15, a, 2, 6, 2));
+    wait_quiet();
+    check_record(13, 1, 15, a);
+    a = COH_BASE + 64'h2504;
+    dev(2, mkreq(0, 16, a, 3, 4, 2));
+    wait_quiet();
+    check_record(13, 2, 16, a);
+    // poisoned write under the forward policy: performed with poison marks, then read back
+    a = COH_BASE + 64'h2600;
+    dev(3, mkreq(1, 17, a, 1, 6, 1, user_of(3, 0, 0, 0, 1)));
+    wait_quiet();
+    check_record(5, 3, 17, a);
+    r_err0 = g_port[3].u_master.r_err;
+    dev(3, mkreq(0, 18, a, 1, 6, 1));
+    wait_quiet();
+    if (g_port[3].u_master.r_err != r_err0) fail("poisoned data read back with an error response under the forward policy");
+    // every record above is non-fatal
+    reg_read(m_reg("IRQ_STATUS", 0), info);
+    if (info[1:0] != 2'b01) fail($sformatf("IRQ_STATUS %h, expected only NONFATAL", info));
+    if (irq_nonfatal || irq_fatal) fail("interrupt output high while disabled");
+    reg_write(m_reg("IRQ_ENABLE", 0), 3);
+    repeat (3) @(posedge clk);
+    if (!irq_nonfatal || irq_fatal) fail("non-fatal interrupt output not raised when enabled");
+    reg_write(m_reg("IRQ_STATUS", 0), 1);
+    repeat (3) @(posedge clk);
+    if (irq_nonfatal) fail("non-fatal interrupt output still high after its status was cleared");
+    reg_read(m_reg("ERR_LOG_INFO", 0), info);
+    $display("records read and popped one by one, interrupts checked");
     // good traffic still works
     dev(0, mkreq(1, 1, COH_BASE + 64'h3000, 3, 6, 1));
     dev(0, mkreq(0, 1, COH_BASE + 64'h3000, 3, 6, 1));
     wait_quiet();
+    pass();
+  endtask
+
+  // performance counters over known traffic
+  task automatic read_counter(int k, output longint v);
+    int lo, hi;
+    reg_read(m_reg("CNT_LO", k), lo);
+    reg_read(m_reg("CNT_HI", k), hi);
+    v = {hi[15:0], lo};
+  endtask
+
+  task automatic expect_counter(string name, int k, longint want);
+    longint v;
+    read_counter(k, v);
+    $display("counter %s: %0d (expected %0d)", name, v, want);
+    if (v != want) fail($sformatf("counter %s reads %0d, expected %0d", name, v, want));
+  endtask
+
+  task automatic t_dir_counters();
+    reg_write(m_reg("CNT_CTRL", 0), 1);
+    repeat (5) @(posedge clk);
+    // port 1: three reads of two lines, two full-line writes of four lines, one partial line
+    for (int i = 0; i < 3; i++) dev(1, mkreq(0, i, COH_BASE + 64'h5000 + i * 128, 1, 6, 1));
+    wait_quiet();
+    for (int i = 0; i < 2; i++) dev(1, mkreq(1, i, COH_BASE + 64'h6000 + i * 256, 3, 6, 1));
+    wait_quiet();
+    dev(1, mkreq(1, 5, COH_BASE + 64'h7000 + 8, 0, 3, 1));
+    wait_quiet();
+    // an agent takes one written line back, one inbound snoop
+    u_fabric.agent_op(0, (COH_BASE + 64'h6000) >> 6, OP_LOAD);
+    repeat (20) @(posedge clk);
+    expect_counter("P_RD_LINES(1)", 4, 6);
+    expect_counter("P_RD_BURSTS(1)", 6, 3);
+    expect_counter("P_WR_LINES(1)", 5, 9);
+    expect_counter("P_WR_BURSTS(1)", 7, 3);
+    expect_counter("P_RD_LINES(0)", 0, 0);
+    expect_counter("SNP_SR", 16, 6);
+    expect_counter("SNP_SRI", 17, 1);
+    expect_counter("SNP_SI", 18, 8);
+    expect_counter("RSP_MISS", 19, 15);
+    expect_counter("RSP_CLEAN", 20, 0);
+    expect_counter("RSP_MOD", 21, 0);
+    expect_counter("INSNP", 22, u_fabric.isnp_count);
     pass();
   endtask
 
@@ -493,8 +571,10 @@
     int line = $urandom % pool_lines;
     longint a;
     r.write = $urandom % 2;
-    r.id = $urandom % 8;
-    r.user = user_of($urandom % 65536, $urandom % 4 == 0, $urandom % 4 == 0, 0, 0) & user_mask;
+    r.id = $urandom % 4 == 0 ? $urandom % 256 : $urandom % 8;
+    // NS is not honoured in window 0, so it must not change anything there
+    r.user = user_of($urandom % 65536, $urandom % 4 == 0, $urandom % 4 == 0, $urandom % 8 == 0,
+                     r.write && $urandom % 50 == 0) & user_mask;
     r.partial = $urandom % 3 == 0;
     r.lock = 0;
     r.bad_last = 1'b0;
@@ -570,6 +650,19 @@
     repeat (200) @(posedge clk);
     for (int i = 0; i < pool_lines; i++) u_fabric.agent_op(i % 8, coh_line(i), OP_LOAD);
     pass();
+  endtask
+
+  // memory errors on reads and write-backs, one per about 40 memory accesses
+  task automatic t_mem_errors();
+    for (int s = 0; s < NSLICE; s++) begin
+      case (s)
+        0: begin g_slice[0].u_mem.rd_err_every = 37; g_slice[0].u_mem.wr_err_every = 41; end
+        1: begin g_slice[1].u_mem.rd_err_every = 43; g_slice[1].u_mem.wr_err_every = 39; g_slice[1].u_mem.err_code = 3; end
+        2: begin g_slice[2].u_mem.rd_err_every = 41; g_slice[2].u_mem.wr_err_every = 37; end
+        default: begin g_slice[3].u_mem.rd_err_every = 39; g_slice[3].u_mem.wr_err_every = 43; g_slice[3].u_mem.err_code = 3; end
+      endcase
+    end
+    t_rand(150, 48, 1'b0);
   endtask
 
   // agents take lines the bridge owns behind a stalled commit head
@@ -657,7 +750,8 @@
     real rate;
     bit miss = 1'b0;
     for (int p = 0; p < NPORT; p++) next_addr[p] = COH_BASE + 64'h0100_0000 * (p + 1);
-    for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 2;
+    // +no_agents measures the ports alone, for diagnosis only
+    for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = $test$plusargs("no_agents") ? 0 : 2;
     u_fabric.agent_think = 200;
     t_start = cycle;
     fork
@@ -898,12 +992,14 @@
       "dir_id_order": t_dir_id_order();
       "dir_errors": t_dir_errors();
       "dir_read_behind_write": t_dir_read_behind_write();
+      "dir_counters": t_dir_counters();
       "rand": t_rand(300, 48, 1'b1);
       "rand_nopressure": t_rand(300, 48, 1'b0);
       "insnp_release": t_insnp_release();
       "reset_traffic": t_reset_traffic();
       "perf_write": t_perf_write();
       "perf_read_latency": t_perf_read_latency();
+      "mem_errors": t_mem_errors();
       "dr1": t_dr1();
       "dr2": t_dr2();
       "dr3": t_dr3();
