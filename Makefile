@@ -72,14 +72,14 @@ GLS_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 .PHONY: synth synth-units pnr gls pd-flow
-.PHONY: $(addprefix synth-,top $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
+.PHONY: $(addprefix synth-,top slice $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
 
 pd-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 	mkdir -p $(PD)
 
 # synthesis and setup timing of one block at the slow corner
-$(addprefix synth-,top $(PD_UNITS)): synth-%: pd-flow
+$(addprefix synth-,top slice $(PD_UNITS)): synth-%: pd-flow
 	start=$$(date +%s); \
 	$(PD_FLOW) BHM_BLOCK=$* $(call pd_results,$*)/1_2_yosys.v; \
 	echo "synthesis time: $$(( $$(date +%s) - start )) s" > $(PD)/bhm_$*_synth_time.txt

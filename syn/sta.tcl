@@ -53,7 +53,6 @@ close $fh
 
 # worst path of each unit in full, for the designers
 set rh [open $out_dir/${top}_paths.txt w]
-puts $rh [sta::report_wns_str]
 close $rh
 dict for {unit info} $worst {
   lassign $info slack start end
