@@ -210,6 +210,19 @@ module bhm_dat
     return slot;
   endfunction
 
+  // one-hot select of a table line, decoded in two levels of four bits
+  function automatic vec_t line_select(idx_t line);
+    logic [15:0] high;
+    logic [15:0] low;
+    vec_t        sel;
+    for (int j = 0; j < 16; j++) begin
+      high[j] = (line[7:4] == 4'(j));
+      low[j]  = (line[3:0] == 4'(j));
+    end
+    for (int i = 0; i < RD_LINES; i++) sel[i] = high[i/16] && low[i%16];
+    return sel;
+  endfunction
+
   // free line supply: every index once after reset, then the lines returned at delivery
   assign alloc_fire = i_alloc_valid && alloc_have_r;
   assign refill     = !alloc_have_r || alloc_fire;
@@ -396,78 +409,53 @@ module bhm_dat
       .o_idx  (dcand_idx)
   );
 
-  // line state update
+  // line state update, each event applied through one shared line select
   always_comb begin
-    valid_nxt    = valid_r;
-    pfront_nxt   = pfront_r;
-    pdone_nxt    = pdone_r;
-    dfront_nxt   = dfront_r;
-    ddone_nxt    = ddone_r;
-    rdy_nxt      = rdy_r;
-    zero_nxt     = zero_r;
-    pulled_nxt   = pulled_r;
-    have_nxt     = have_r;
-    repull_nxt   = repull_r;
-    passed_nxt   = passed_r | (valid_r & sweep_hit);
-    has_next_nxt = has_next_r;
-    id_live_nxt  = id_live_r;
+    vec_t new_sel;
+    vec_t tail_sel;
+    vec_t free_sel;
+    vec_t rrdy_sel;
+    vec_t pact_sel;
+    vec_t pnext_sel;
+    vec_t pdata_sel;
+    vec_t disp_sel;
+    vec_t dnext_sel;
+    vec_t ready_set;
+    vec_t failed_set;
+    vec_t front_pass;
+    vec_t pull_set;
 
-    if (free_fire) begin
-      valid_nxt[free_idx] = 1'b0;
-      if (!has_next_r[free_idx]) id_live_nxt[id_r[free_idx]] = 1'b0;
-    end
+    new_sel = alloc_fire ? line_select(new_idx) : '0;
+    tail_sel = (alloc_fire && new_linked) ? line_select(new_tail) : '0;
+    free_sel = free_fire ? line_select(free_idx) : '0;
+    rrdy_sel = i_rrdy_valid ? line_select(i_rrdy.rd_idx) : '0;
+    pact_sel = pact ? line_select(pact_idx) : '0;
+    pnext_sel = (pact && pact_front && pact_has_next) ? line_select(pact_next) : '0;
+    pdata_sel = i_pdata_valid ? line_select(pdata_idx) : '0;
+    disp_sel = disp ? line_select(disp_idx) : '0;
+    dnext_sel = (disp && disp_has_next) ? line_select(disp_next) : '0;
 
-    if (alloc_fire) begin
-      valid_nxt[new_idx]    = 1'b1;
-      pfront_nxt[new_idx]   = new_pfront;
-      pdone_nxt[new_idx]    = 1'b0;
-      dfront_nxt[new_idx]   = new_dfront;
-      ddone_nxt[new_idx]    = 1'b0;
-      rdy_nxt[new_idx]      = 1'b0;
-      zero_nxt[new_idx]     = i_alloc.local_only;
-      pulled_nxt[new_idx]   = 1'b0;
-      have_nxt[new_idx]     = 1'b0;
-      repull_nxt[new_idx]   = 1'b0;
-      passed_nxt[new_idx]   = new_passed;
-      has_next_nxt[new_idx] = 1'b0;
-      id_live_nxt[new_id]   = 1'b1;
-      if (new_linked) has_next_nxt[new_tail] = 1'b1;
-    end
+    ready_set = (i_rrdy.resp == RESP_OKAY) ? rrdy_sel : '0;
+    failed_set = (i_rrdy.resp == RESP_OKAY) ? '0 : rrdy_sel;
+    front_pass = pact_front ? pact_sel : '0;
+    pull_set = pact_pull ? pact_sel : '0;
 
-    if (i_rrdy_valid) begin
-      if (i_rrdy.resp == RESP_OKAY) begin
-        rdy_nxt[i_rrdy.rd_idx] = 1'b1;
-      end else begin
-        zero_nxt[i_rrdy.rd_idx]   = 1'b1;
-        repull_nxt[i_rrdy.rd_idx] = 1'b0;
-      end
-    end
+    valid_nxt = (valid_r & ~free_sel) | new_sel;
+    pfront_nxt = (pfront_r & ~front_pass & ~new_sel) | pnext_sel | (new_pfront ? new_sel : '0);
+    pdone_nxt = (pdone_r | front_pass) & ~new_sel;
+    dfront_nxt = (dfront_r & ~disp_sel & ~new_sel) | dnext_sel | (new_dfront ? new_sel : '0);
+    ddone_nxt = (ddone_r | disp_sel) & ~new_sel;
+    rdy_nxt = (rdy_r | ready_set) & ~pull_set & ~new_sel;
+    zero_nxt = (zero_r & ~new_sel) | failed_set | (i_alloc.local_only ? new_sel : '0);
+    pulled_nxt = (pulled_r | pull_set) & ~pdata_sel & ~new_sel;
+    have_nxt = (have_r | (ram_wr ? pdata_sel : '0)) & ~disp_sel & ~new_sel;
+    repull_nxt = (repull_r & ~failed_set & ~pull_set & ~new_sel) | (pdata_refetch ? pdata_sel : '0);
+    passed_nxt = ((passed_r | (valid_r & sweep_hit)) & ~new_sel) | (new_passed ? new_sel : '0);
+    has_next_nxt = (has_next_r & ~new_sel) | tail_sel;
 
-    if (pact) begin
-      if (pact_front) begin
-        pfront_nxt[pact_idx] = 1'b0;
-        pdone_nxt[pact_idx]  = 1'b1;
-        if (pact_has_next) pfront_nxt[pact_next] = 1'b1;
-      end
-      if (pact_pull) begin
-        rdy_nxt[pact_idx]    = 1'b0;
-        repull_nxt[pact_idx] = 1'b0;
-        pulled_nxt[pact_idx] = 1'b1;
-      end
-    end
-
-    if (i_pdata_valid) begin
-      pulled_nxt[pdata_idx] = 1'b0;
-      if (i_pdata.refetch) repull_nxt[pdata_idx] = 1'b1;
-      if (ram_wr) have_nxt[pdata_idx] = 1'b1;
-    end
-
-    if (disp) begin
-      dfront_nxt[disp_idx] = 1'b0;
-      ddone_nxt[disp_idx]  = 1'b1;
-      have_nxt[disp_idx]   = 1'b0;
-      if (disp_has_next) dfront_nxt[disp_next] = 1'b1;
-    end
+    id_live_nxt = id_live_r;
+    if (free_fire && !has_next_r[free_idx]) id_live_nxt[id_r[free_idx]] = 1'b0;
+    if (alloc_fire) id_live_nxt[new_id] = 1'b1;
 
     slot_busy_nxt = slot_busy_r;
     if (pact && pact_pull) slot_busy_nxt[slot_pick] = 1'b1;
