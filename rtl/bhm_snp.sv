@@ -34,8 +34,8 @@ module bhm_snp
   output logic                       o_idle
 );
 
-  // timer scan of SCAN_W entries per cycle. a timeout is declared at most SCAN_GROUPS + 2 cycles
-  // after it expires, plus one cycle for each other timer event served ahead of it in its group
+  // timer scan of SCAN_W entries per cycle. a timeout is declared at most SCAN_GROUPS + 3 cycles
+  // after it expires, plus one cycle for each other timer event served ahead of it
   localparam int SCAN_W = 16;
   localparam int SCAN_GROUPS = (NUM_TRK + SCAN_W - 1) / SCAN_W;
   localparam int GROUP_W = $clog2(SCAN_GROUPS);
@@ -152,17 +152,25 @@ module bhm_snp
   logic [SCAN_W-1:0]      scan_timeout;
   logic [SCAN_W-1:0]      scan_quar;
   logic [SCAN_W-1:0]      scan_owed;
-  logic [SCAN_W-1:0]      scan_hit;
-  logic [SCAN_W-1:0]      scan_pick;
-  logic                   scan_found;
-  logic [LANE_W-1:0]      scan_lane;
-  logic                   scan_more;
+  logic [SCAN_W-1:0][GEN_W-1:0] scan_gen;
+  logic [SCAN_W-1:0]      pick_timeout_r;
+  logic [SCAN_W-1:0]      pick_quar_r;
+  logic [SCAN_W-1:0]      pick_owed_r;
+  logic [SCAN_W-1:0][GEN_W-1:0] pick_gen_r;
+  logic [GROUP_W-1:0]     pick_group_r;
+  logic [SCAN_W-1:0]      pick_hit;
+  logic [SCAN_W-1:0]      pick_sel;
+  logic [SCAN_W-1:0]      pick_onehot;
+  logic [LANE_W-1:0]      pick_lane;
+  logic                   pick_load;
+  logic [GEN_W-1:0]       t2_gen_r;
   logic                   t2_valid_r;
   trk_idx_t               t2_trk_r;
   logic                   t2_quar_r;
   logic                   t2_owed_r;
   entry_t                 t_base;
   logic                   t_clash;
+  logic                   t_valid;
   entry_t                 t_next;
   logic                   t_late_done;
   logic                   t_timeout;
@@ -371,7 +379,8 @@ module bhm_snp
 
   // timer scan
 
-  // an end has passed while the cycle count is less than half the count range past it
+  // scan stage: one group against its ends. an end has passed while the cycle count is less
+  // than half the count range past it
   always_comb begin
     logic [STAMP_W-1:0] past_tmo;
     logic [STAMP_W-1:0] past_quar;
@@ -383,6 +392,7 @@ module bhm_snp
       scan_timeout[lane] = 1'b0;
       scan_quar[lane]    = 1'b0;
       scan_owed[lane]    = 1'b0;
+      scan_gen[lane]     = '0;
       if (idx < NUM_TRK) begin
         past_tmo  = now_r - tmo_end_r[idx];
         past_quar = now_r - quar_end_r[idx];
@@ -391,53 +401,63 @@ module bhm_snp
                           && (timer_room || !(entry_r[idx].rsp && entry_r[idx].modified
                                               && entry_r[idx].data));
         scan_owed[lane] = entry_r[idx].owed && timer_room;
-        if (t2_valid_r && (32'(t2_trk_r) == idx)) begin
-          scan_timeout[lane] = 1'b0;
-          scan_quar[lane]    = 1'b0;
-          scan_owed[lane]    = 1'b0;
-        end
+        scan_gen[lane] = gen_r[idx];
       end
     end
   end
 
-  assign scan_hit   = scan_timeout | scan_quar | scan_owed;
-  assign scan_found = (scan_hit != '0);
-  assign scan_more  = ((scan_hit & (scan_hit - 1'b1)) != '0);
-
-  // declarations first, so queue work never delays a timeout
-  assign scan_pick = (scan_timeout != '0) ? scan_timeout : scan_hit;
+  // pick stage: serves the found entries of one group one per cycle, declarations first, and
+  // takes the next group when it picks its last one. entries that wait for queue room are not
+  // found, so a full queue cannot hold the scan on one group
+  assign pick_hit    = pick_timeout_r | pick_quar_r | pick_owed_r;
+  assign pick_sel    = (pick_timeout_r != '0) ? pick_timeout_r : pick_hit;
+  assign pick_onehot = pick_sel & ~(pick_sel - 1'b1);
+  assign pick_load   = ((pick_hit & ~pick_onehot) == '0);
 
   always_comb begin
-    scan_lane = '0;
-    for (int lane = SCAN_W - 1; lane >= 0; lane--) begin
-      if (scan_pick[lane]) scan_lane = LANE_W'(lane);
+    pick_lane = '0;
+    for (int lane = 0; lane < SCAN_W; lane++) begin
+      if (pick_onehot[lane]) pick_lane = LANE_W'(lane);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_r        <= '0;
-      scan_group_r <= '0;
-      t2_valid_r   <= 1'b0;
+      now_r          <= '0;
+      scan_group_r   <= '0;
+      pick_timeout_r <= '0;
+      pick_quar_r    <= '0;
+      pick_owed_r    <= '0;
+      t2_valid_r     <= 1'b0;
     end else begin
       now_r      <= now_r + 1'b1;
-      t2_valid_r <= scan_found;
-      // stay on a group while it holds more than one entry to serve; entries that wait for
-      // queue room do not count, so a full queue cannot hold the scan on one group
-      if (!scan_more) begin
-        scan_group_r <= (scan_group_r == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_r + 1'b1;
+      t2_valid_r <= (pick_hit != '0);
+      if (pick_load) begin
+        pick_timeout_r <= scan_timeout;
+        pick_quar_r    <= scan_quar;
+        pick_owed_r    <= scan_owed;
+        scan_group_r   <= (scan_group_r == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_r + 1'b1;
+      end else begin
+        pick_timeout_r <= pick_timeout_r & ~pick_onehot;
+        pick_quar_r    <= pick_quar_r & ~pick_onehot;
+        pick_owed_r    <= pick_owed_r & ~pick_onehot;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    t2_trk_r  <= TRK_W'(int'(scan_group_r) * SCAN_W + int'(scan_lane));
-    t2_quar_r <= scan_quar[scan_lane];
-    t2_owed_r <= scan_owed[scan_lane];
+    if (pick_load) begin
+      pick_gen_r   <= scan_gen;
+      pick_group_r <= scan_group_r;
+    end
+    t2_trk_r  <= TRK_W'(int'(pick_group_r) * SCAN_W + int'(pick_lane));
+    t2_quar_r <= pick_quar_r[pick_lane];
+    t2_owed_r <= pick_owed_r[pick_lane];
+    t2_gen_r  <= pick_gen_r[pick_lane];
   end
 
-  // timer events. an entry picked by the scan cannot be freed and issued again before this
-  // stage, so its live and quarantine bits identify the same snoop. a timer event that meets
+  // timer events. a picked entry may have been answered, or freed and issued again, since its
+  // group was scanned, so its generation and state are checked again here. a timer event that meets
   // a response or data beat of its tracker is dropped and found again by the next scan, so a
   // complete answer in that cycle beats the timeout.
   // a timeout is declared whether or not the result queue has room. without room its result
@@ -447,12 +467,12 @@ module bhm_snp
   assign t_clash = (c_take && (c_idx == t2_trk_r)) || (d_take && (d_idx == t2_trk_r));
 
   assign t_late_done  = t_base.rsp && t_base.modified && t_base.data;
-  assign t_declare    = t2_valid_r && !t_clash && !t2_quar_r && !t2_owed_r && t_base.live
-                        && !t_base.quar;
-  assign t_owed_push  = t2_valid_r && !t_clash && t2_owed_r && t_base.owed && timer_room;
+  assign t_valid      = t2_valid_r && !t_clash && (gen_r[t2_trk_r] == t2_gen_r);
+  assign t_declare    = t_valid && !t2_quar_r && !t2_owed_r && t_base.live && !t_base.quar;
+  assign t_owed_push  = t_valid && t2_owed_r && t_base.owed && timer_room;
   assign t_timeout    = (t_declare && timer_room) || t_owed_push;
   assign t_late_push  = t_owed_push && t_late_done;
-  assign t_quar_done  = t2_valid_r && !t_clash && t2_quar_r && t_base.quar && !t_base.owed
+  assign t_quar_done  = t_valid && t2_quar_r && t_base.quar && !t_base.owed
                         && (timer_room || !t_late_done);
   assign t_data_stray = t_quar_done && t_base.data && !t_base.rsp;
   assign t_write      = t_declare || t_owed_push || t_quar_done;
