@@ -488,7 +488,8 @@ module tb_snp;
     end
     pool.delete();
     for (int i = 0; i < NUM_TRK; i++) order[i] = i;
-    order.shuffle();
+    // a packed pool puts the trackers side by side, so several expire in one scan group
+    if (!$test$plusargs("packed_pool")) order.shuffle();
     for (int i = 0; i < pool_size && i < NUM_TRK; i++) pool.push_back(order[i]);
     accepted_q.delete();
     cresp_at.delete();
