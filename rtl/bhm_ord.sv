@@ -48,6 +48,10 @@ module bhm_ord
   vec_t                             owned_r;
   vec_t                             owned_now;
   vec_t                             owned_arrive;
+  vec_t                             count_arrive;
+  vec_t         [   NUM_SLICES-1:0] evt_sel;
+  vec_t                             grant_sel;
+  vec_t                             fire_sel;
   vec_t                             valid_r;
   vec_t                             abort_r;
   vec_t                             sent_r;
@@ -155,6 +159,19 @@ module bhm_ord
     return (last_excl > first) ? (from_first & ~from_last) : (from_first | ~from_last);
   endfunction
 
+  // one-hot select of an entry, decoded in two levels of four bits
+  function automatic vec_t entry_select(idx_t entry);
+    logic [15:0] high;
+    logic [15:0] low;
+    vec_t        sel;
+    for (int j = 0; j < 16; j++) begin
+      high[j] = (entry[7:4] == 4'(j));
+      low[j]  = (entry[3:0] == 4'(j));
+    end
+    for (int i = 0; i < ORD_DEPTH; i++) sel[i] = high[i/16] && low[i%16];
+    return sel;
+  endfunction
+
   // port requests
   always_comb begin
     alloc_range = i_alloc_valid ? range_mask(i_alloc.base[ORD_IDX_W-1:0], i_alloc.lines) : '0;
@@ -172,9 +189,11 @@ module bhm_ord
   // release test of that cycle agree with the slice
   always_comb begin
     owned_arrive = '0;
+    count_arrive = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_evt_valid[s] && i_evt[s].kind == OEVT_OWNED)
-        owned_arrive[i_evt[s].seq[ORD_IDX_W-1:0]] = 1'b1;
+      evt_sel[s] = i_evt_valid[s] ? entry_select(i_evt[s].seq[ORD_IDX_W-1:0]) : '0;
+      if (i_evt[s].kind == OEVT_OWNED) owned_arrive |= evt_sel[s];
+      if (i_evt[s].kind inside {OEVT_DONE, OEVT_FAILED}) count_arrive |= evt_sel[s];
     end
     owned_now = owned_r | owned_arrive;
   end
@@ -259,31 +278,20 @@ module bhm_ord
   always_comb begin
     // entries the head passed are freed a cycle later, off the head path. they are counted, so
     // no decision reads them in between
-    pass_range  = range_mask(pass_first_r, pass_count_r);
-    alloc_nxt   = (alloc_r & ~pass_range) | alloc_range;
-    owned_nxt   = owned_r & ~alloc_range;
+    pass_range = range_mask(pass_first_r, pass_count_r);
+    alloc_nxt  = (alloc_r & ~pass_range) | alloc_range;
+
+    grant_sel  = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (rel_grant[s]) grant_sel |= entry_select(i_rel[s].seq[ORD_IDX_W-1:0]);
+    end
+    fire_sel    = fire ? entry_select(fire_idx) : '0;
+
+    owned_nxt   = ((owned_r & ~alloc_range) | owned_arrive) & ~grant_sel;
     valid_nxt   = (valid_r & ~alloc_range) | (i_bval.ok ? bval_range : '0);
     abort_nxt   = (abort_r & ~alloc_range) | (i_bval.ok ? '0 : bval_range);
-    sent_nxt    = sent_r & ~alloc_range;
-    counted_nxt = counted_r & ~alloc_range;
-
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_evt_valid[s]) begin
-        case (i_evt[s].kind)
-          OEVT_OWNED: owned_nxt[i_evt[s].seq[ORD_IDX_W-1:0]] = 1'b1;
-          OEVT_DONE, OEVT_FAILED: counted_nxt[i_evt[s].seq[ORD_IDX_W-1:0]] = 1'b1;
-          default: ;
-        endcase
-      end
-    end
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (rel_grant[s]) owned_nxt[i_rel[s].seq[ORD_IDX_W-1:0]] = 1'b0;
-    end
-
-    if (fire) begin
-      sent_nxt[fire_idx] = 1'b1;
-      if (fire_counts) counted_nxt[fire_idx] = 1'b1;
-    end
+    sent_nxt    = (sent_r & ~alloc_range) | fire_sel;
+    counted_nxt = (counted_r & ~alloc_range) | count_arrive | (fire_counts ? fire_sel : '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -322,10 +330,12 @@ module bhm_ord
         class_r[i] <= i_alloc.class_id;
       end
     end
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_evt_valid[s] && i_evt[s].kind == OEVT_OWNED) begin
-        slice_r[i_evt[s].seq[ORD_IDX_W-1:0]] <= i_evt[s].slice;
-        trk_r[i_evt[s].seq[ORD_IDX_W-1:0]]   <= i_evt[s].trk;
+    for (int i = 0; i < ORD_DEPTH; i++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (owned_arrive[i] && evt_sel[s][i]) begin
+          slice_r[i] <= i_evt[s].slice;
+          trk_r[i]   <= i_evt[s].trk;
+        end
       end
     end
   end
@@ -433,7 +443,8 @@ module bhm_ord
   assign window_used = tail_r - head_r;
 
   a_reset_idle :
-  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_commit_valid && o_rel_rsp_valid == '0)
+  assert property (@(posedge i_clk)
+    !i_rst_n ##1 !i_rst_n |-> !o_commit_valid && o_rel_rsp_valid == '0)
   else $error("message sent during reset");
   a_alloc_base :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
