@@ -295,6 +295,8 @@ module bhm_own
   // event, release and local completion pickers
   logic [WR_TRK-1:0] ev_req;
   logic wcpl_load, lc_take, cpl_toggle_r;
+  logic ev_fast;
+  logic [WI_W-1:0] ev_fast_w;
   assign ev_req = ev_owned_r | ev_done_r | ev_failed_r;
 
   bhm_rr_arb #(
@@ -336,6 +338,18 @@ module bhm_own
   assign wcpl_load = (lc_v || cpl_valid) && (!o_wcpl_valid || i_wcpl_ready);
   assign lc_take   = wcpl_load && lc_v && (!cpl_valid || cpl_toggle_r);
   assign cpl_pop   = wcpl_load && !lc_take;
+
+  // an owned report goes out the cycle it arrives when no other report waits
+  always_comb begin
+    ev_fast   = 1'b0;
+    ev_fast_w = '0;
+    for (int w = WR_TRK - 1; w >= 0; w--) begin
+      if (i_owned[w] && !ev_v) begin
+        ev_fast   = 1'b1;
+        ev_fast_w = WI_W'(w);
+      end
+    end
+  end
 
   // ownership state update
   always_comb begin
@@ -398,7 +412,7 @@ module bhm_own
       if (i_owned[w]) begin
         ost_nxt[w]      = ins_v_r[w] ? O_REL : O_OWNED;
         rel_need_nxt[w] = ins_v_r[w];
-        ev_owned_nxt[w] = 1'b1;
+        ev_owned_nxt[w] = !(ev_fast && ev_fast_w == WI_W'(w));
       end
       if (i_failed[w]) begin
         ost_nxt[w]       = O_FAIL;
@@ -523,8 +537,8 @@ module bhm_own
         ins_v_nxt[w]    = 1'b0;
         ans_wait_nxt[w] = 1'b0;
       end
-      if (ost_r[w] == O_FIN && ins_v_r[w] && !ans_wait_r[w]) begin
-        if (fin_miss_r[w]) ans_miss[ins_e_r[w]] = 1'b1;
+      if ((ost_r[w] == O_FIN || ost_nxt[w] == O_FIN) && ins_v_r[w] && !ans_wait_r[w]) begin
+        if (fin_miss_nxt[w]) ans_miss[ins_e_r[w]] = 1'b1;
         else ans_rel[ins_e_r[w]] = 1'b1;
         ans_wait_nxt[w] = 1'b1;
       end
@@ -582,7 +596,7 @@ module bhm_own
       wb_need_r   <= wb_need_nxt;
       o_wfree     <= wfree_nxt;
       o_wrequeue  <= wrequeue_nxt;
-      o_evt_valid <= ev_v;
+      o_evt_valid <= ev_v || ev_fast;
       o_rel_valid <= rel_v;
       if (wcpl_load) o_wcpl_valid <= 1'b1;
       else if (i_wcpl_ready) o_wcpl_valid <= 1'b0;
@@ -610,11 +624,18 @@ module bhm_own
       full_r[WI_W'(i_wa.w)]    <= i_wa.full;
       nosnoop_r[WI_W'(i_wa.w)] <= !i_wa.snoop;
     end
-    o_evt.kind  <= ev_owned_r[ev_idx] ? OEVT_OWNED : ev_done_r[ev_idx] ? OEVT_DONE : OEVT_FAILED;
-    o_evt.port  <= port_r[ev_idx];
-    o_evt.seq   <= seq_r[ev_idx];
+    if (ev_fast) begin
+      o_evt.kind <= OEVT_OWNED;
+      o_evt.port <= port_r[ev_fast_w];
+      o_evt.seq  <= seq_r[ev_fast_w];
+      o_evt.trk  <= trk_idx_t'(RD_TRK) + trk_idx_t'(ev_fast_w);
+    end else begin
+      o_evt.kind <= ev_owned_r[ev_idx] ? OEVT_OWNED : ev_done_r[ev_idx] ? OEVT_DONE : OEVT_FAILED;
+      o_evt.port <= port_r[ev_idx];
+      o_evt.seq  <= seq_r[ev_idx];
+      o_evt.trk  <= trk_idx_t'(RD_TRK) + trk_idx_t'(ev_idx);
+    end
     o_evt.slice <= SLICE_W'(SLICE);
-    o_evt.trk   <= trk_idx_t'(RD_TRK) + trk_idx_t'(ev_idx);
     o_rel.port  <= port_r[rel_idx];
     o_rel.seq   <= seq_r[rel_idx];
     o_rel.slice <= SLICE_W'(SLICE);

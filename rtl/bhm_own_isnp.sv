@@ -61,6 +61,8 @@ module bhm_own_isnp
   logic [INSNP_DEPTH-1:0] new_grant, ans_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic accept, look_load, look_direct, direct_miss, ans_load, stall_evt;
+  logic ans_fast;
+  logic [INSNP_W-1:0] ans_fast_e;
 
   always_comb begin
     for (int e = 0; e < INSNP_DEPTH; e++) begin
@@ -111,6 +113,18 @@ module bhm_own_isnp
   // precedes a later outbound snoop to the same line
   assign direct_miss = i_ilk_rsp_valid && i_ilk_rsp.res == ILK_MISS;
   assign ans_load = ans_v && !direct_miss;
+
+  // an answer goes out the cycle it is given when no other answer waits
+  always_comb begin
+    ans_fast   = 1'b0;
+    ans_fast_e = '0;
+    for (int e = INSNP_DEPTH - 1; e >= 0; e--) begin
+      if ((i_ans_rel[e] || i_ans_miss[e]) && st_r[e] == E_HOLD && !ans_v && !direct_miss) begin
+        ans_fast   = 1'b1;
+        ans_fast_e = INSNP_W'(e);
+      end
+    end
+  end
   assign stall_evt = i_ilk_rsp_valid && i_ilk_rsp.res != ILK_MISS && !stalled_r[i_ilk_rsp.entry];
 
   assign o_hold_valid = i_ilk_rsp_valid && i_ilk_rsp.res == ILK_HOLD;
@@ -147,6 +161,7 @@ module bhm_own_isnp
       if (i_retry[e]) st_nxt[e] = E_NEW;
     end
     if (ans_load) st_nxt[ans_idx] = E_FREE;
+    if (ans_fast) st_nxt[ans_fast_e] = E_FREE;
   end
 
   always_ff @(posedge i_clk) begin
@@ -177,9 +192,10 @@ module bhm_own_isnp
       ready_r <= any_free;
       if (look_load || look_direct) o_ilk_valid <= 1'b1;
       else if (i_ilk_ready) o_ilk_valid <= 1'b0;
-      o_iresp_valid <= direct_miss || ans_load;
+      o_iresp_valid <= direct_miss || ans_load || ans_fast;
       o_answered    <= '0;
       if (ans_load) o_answered[ans_idx] <= 1'b1;
+      if (ans_fast) o_answered[ans_fast_e] <= 1'b1;
       o_perf_insnp <= accept;
       o_perf_stall <= stall_evt;
       o_idle       <= !any_busy && !o_ilk_valid && !o_iresp_valid;
@@ -204,6 +220,9 @@ module bhm_own_isnp
     end else if (ans_load) begin
       o_iresp.resp <= ans_r[ans_idx];
       o_iresp.tag  <= req_r[ans_idx].tag;
+    end else if (ans_fast) begin
+      o_iresp.resp <= i_ans_rel[ans_fast_e] ? IRESP_RELEASED : IRESP_MISS;
+      o_iresp.tag  <= req_r[ans_fast_e].tag;
     end
   end
 

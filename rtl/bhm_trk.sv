@@ -199,6 +199,8 @@ module bhm_trk
   logic                                e_in_v_r;
   logic       [IDX_W-1:0]              e_in_h_r;
   logic       [   NT-1:0]              e_in_cand_r;
+  logic       [   NT-1:0]              e_in_line_r;
+  logic       [   NT-1:0]              e_out_line;
   logic       [   NT-1:0]              e_in_first_r;
   logic       [   NT-1:0][STAMP_W-1:0] stamps;
   logic                                e_out_v;
@@ -330,10 +332,12 @@ module bhm_trk
       .i_cand     (e_in_cand_r),
       .i_first    (e_in_first_r),
       .i_stamp    (stamps),
+      .i_line     (e_in_line_r),
       .o_valid    (e_out_v),
       .o_holder   (e_out_h),
       .o_win_valid(e_out_win_v),
-      .o_win      (e_out_win)
+      .o_win      (e_out_win),
+      .o_line     (e_out_line)
   );
 
   // inbound lookup input queue
@@ -809,13 +813,6 @@ module bhm_trk
       handover = 1'b0;
       ho_state = state_nxt[i];
 
-      // reads learn that a write of their line is present
-      if (!is_rd(
-              i
-          ) && (s2_valid_new || s2_valid_rejoin) && s2_idx_r < IDX_W'(RD_TRK) && req_match[i]) begin
-        rd_seen_nxt[wi(i)] = 1'b1;
-      end
-
       // stage two of the request port
       if (s2_v_r && s2_idx_r == IDX_W'(i)) begin
         if (s2_valid_new || s2_valid_rejoin) begin
@@ -826,8 +823,9 @@ module bhm_trk
           end else begin
             state_nxt[i] = TS_WAIT;
           end
+          // a write that takes the line notes whether fetched reads of it must be marked
           if (!is_rd(i) && s2_valid_new) begin
-            rd_seen_nxt[wi(i)] = (req_match[RD_TRK-1:0] != '0);
+            rd_seen_nxt[wi(i)] = (req_match & fetched_vec) != '0;
           end
         end
         if (s2_repend) rejoin_pend_nxt[i] = 1'b1;
@@ -1052,7 +1050,8 @@ module bhm_trk
       if (e_apply_ok && e_w == IDX_W'(i)) begin
         activate       = 1'b1;
         waiters_nxt[i] = 1'b1;
-        defer_nxt[i]   = iwait_r[e_h] || iwait_set[e_h];
+        if (!is_rd(i)) rd_seen_nxt[wi(i)] = (e_out_line & fetched_vec) != '0;
+        defer_nxt[i] = iwait_r[e_h] || iwait_set[e_h];
       end
 
       if (p0_take_vec && p2_pick == IDX_W'(i)) begin
@@ -1373,6 +1372,7 @@ module bhm_trk
     // a released holder stands for election on its own line
     e_in_cand_r  <= snp_match & wait_vec & (~tok_r | p2_onehot_idx);
     e_in_first_r <= first_vec;
+    e_in_line_r  <= snp_match;
   end
 
   // outputs to the buffers and the ownership logic

@@ -14,12 +14,14 @@ module bhm_trk_elect
     input logic [    N-1:0]              i_cand,
     input logic [    N-1:0]              i_first,
     input logic [    N-1:0][STAMP_W-1:0] i_stamp,
+    input logic [    N-1:0]              i_line,
 
     // elected tracker, LEVELS cycles later
     output logic             o_valid,
     output logic [IDX_W-1:0] o_holder,
     output logic             o_win_valid,
-    output logic [IDX_W-1:0] o_win
+    output logic [IDX_W-1:0] o_win,
+    output logic [    N-1:0] o_line
 );
 
   localparam int LEVELS = (N <= 16) ? 2 : (N <= 64) ? 3 : 4;
@@ -104,9 +106,15 @@ module bhm_trk_elect
     end
   end
 
+  // the line's trackers travel with the election
+  logic [LEVELS-1:0][N-1:0] stage_line_r;
+
   always_ff @(posedge i_clk) begin
     stage_holder_r <= {stage_holder_r[LEVELS-2:0], i_holder};
+    stage_line_r   <= {stage_line_r[LEVELS-2:0], i_line};
   end
+
+  assign o_line      = stage_line_r[LEVELS-1];
 
   assign o_valid     = stage_valid_r[LEVELS-1];
   assign o_holder    = stage_holder_r[LEVELS-1];
