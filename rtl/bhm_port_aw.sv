@@ -200,7 +200,9 @@ module bhm_port_aw
     end else begin
       hs_count_r    <= hs_count_r + COUNT_W'(aw_hs);
       alloc_count_r <= alloc_count_r + COUNT_W'(fire);
-      tail_r        <= tail_r + (fire ? seq_t'(a1_lines) : '0);
+      if (fire) begin
+        tail_r <= tail_r + seq_t'(a1_lines);
+      end
       alloc_valid_r <= fire && !a1_fail;
     end
   end

@@ -44,6 +44,7 @@ module bhm_port_b
   // burst table, allocated and retired in aw order
   logic        [MAX_BURSTS-1:0] valid_r;
   logic        [MAX_BURSTS-1:0] sent_r;
+  logic        [MAX_BURSTS-1:0] done_r;
   logic        [MAX_BURSTS-1:0] wdone_r;
   logic        [MAX_BURSTS-1:0] cpl_r;
   logic        [MAX_BURSTS-1:0] pred_r;
@@ -57,6 +58,8 @@ module bhm_port_b
   burst_tag_t                   tail_r;
   logic        [RING_CNT_W-1:0] count_r;
   logic                         retire;
+  burst_tag_t                   head_nxt;
+  seq_t                         cpl_free_r;
 
   // youngest outstanding burst of every id
   logic        [   NUM_IDS-1:0] last_valid_r;
@@ -71,17 +74,20 @@ module bhm_port_b
   axi_resp_e                    cpl_resp_r;
   burst_tag_t                   cpl_tag;
 
-  // response selection
+  // response selection, one stage to pick and one to answer
   logic        [MAX_BURSTS-1:0] ready;
-  logic                         b_load;
-  burst_tag_t                   b_tag;
+  logic                         pick;
+  burst_tag_t                   pick_tag;
+  logic                         sel_valid_r;
+  burst_tag_t                   sel_tag_r;
+  logic                         sel_fire;
   logic                         bvalid_r;
   axi_id_t                      bid_r;
   axi_resp_e                    bresp_r;
 
   // predecessor of a new burst, unless that burst answers in this cycle
   assign alloc_pred_tag = last_tag_r[i_alloc_id];
-  assign alloc_pred     = last_valid_r[i_alloc_id] && !(b_load && b_tag == alloc_pred_tag);
+  assign alloc_pred = last_valid_r[i_alloc_id] && !(sel_fire && sel_tag_r == alloc_pred_tag);
 
   // completions, one cycle to register and one to update
   always_ff @(posedge i_clk) begin
@@ -108,15 +114,28 @@ module bhm_port_b
   end
 
   // a burst answers once its beats are in, its lines are complete and its id is free
-  assign ready  = valid_r & ~sent_r & wdone_r & cpl_r & ~pred_r;
-  assign b_load = (ready != '0) && (!bvalid_r || i_bready);
-  assign b_tag  = pick_from(ready, head_r);
-  assign retire = (count_r != '0) && sent_r[head_r];
+  assign ready = valid_r & ~sent_r & wdone_r & cpl_r & ~pred_r;
+  assign sel_fire = sel_valid_r && (!bvalid_r || i_bready);
+  assign pick = (ready != '0) && (!sel_valid_r || sel_fire);
+  assign pick_tag = pick_from(ready, head_r);
+  assign retire = (count_r != '0) && done_r[head_r];
+  assign head_nxt = retire ? head_r + 1'b1 : head_r;
+
+  // base of the oldest live burst, taken from the allocation when that burst is new
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid && head_nxt == tail_r) begin
+      cpl_free_r <= i_alloc_base;
+    end else begin
+      cpl_free_r <= base_r[head_nxt];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r      <= '0;
       sent_r       <= '0;
+      done_r       <= '0;
+      sel_valid_r  <= 1'b0;
       wdone_r      <= '0;
       cpl_r        <= '0;
       pred_r       <= '0;
@@ -133,13 +152,19 @@ module bhm_port_b
       end
       count_r <= count_r + RING_CNT_W'(i_alloc_valid) - RING_CNT_W'(retire);
 
-      // response sent: release the next burst of the id
-      if (b_load) begin
-        sent_r[b_tag] <= 1'b1;
-        if (next_valid_r[b_tag]) begin
-          pred_r[next_r[b_tag]] <= 1'b0;
+      // picked, then answered: release the next burst of the id
+      if (sel_fire || !sel_valid_r) begin
+        sel_valid_r <= pick;
+      end
+      if (pick) begin
+        sent_r[pick_tag] <= 1'b1;
+      end
+      if (sel_fire) begin
+        done_r[sel_tag_r] <= 1'b1;
+        if (next_valid_r[sel_tag_r]) begin
+          pred_r[next_r[sel_tag_r]] <= 1'b0;
         end else begin
-          last_valid_r[id_r[b_tag]] <= 1'b0;
+          last_valid_r[id_r[sel_tag_r]] <= 1'b0;
         end
       end
 
@@ -155,6 +180,7 @@ module bhm_port_b
       if (i_alloc_valid) begin
         valid_r[tail_r]      <= 1'b1;
         sent_r[tail_r]       <= 1'b0;
+        done_r[tail_r]       <= 1'b0;
         wdone_r[tail_r]      <= 1'b0;
         cpl_r[tail_r]        <= i_alloc_lines == '0;
         pred_r[tail_r]       <= alloc_pred;
@@ -189,28 +215,34 @@ module bhm_port_b
 
   // write response
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bvalid_r <= 1'b0;
-    end else if (!bvalid_r || i_bready) begin
-      bvalid_r <= b_load;
+    if (pick) begin
+      sel_tag_r <= pick_tag;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (b_load) begin
-      bid_r   <= id_r[b_tag];
-      bresp_r <= resp_r[b_tag];
+    if (!i_rst_n) begin
+      bvalid_r <= 1'b0;
+    end else if (!bvalid_r || i_bready) begin
+      bvalid_r <= sel_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sel_fire) begin
+      bid_r   <= id_r[sel_tag_r];
+      bresp_r <= resp_r[sel_tag_r];
     end
   end
 
   assign o_full     = count_r == RING_CNT_W'(MAX_BURSTS);
   assign o_tag      = tail_r;
   assign o_cpl_busy = count_r != '0;
-  assign o_cpl_free = base_r[head_r];
+  assign o_cpl_free = cpl_free_r;
   assign o_bvalid   = bvalid_r && i_rst_n;
   assign o_bid      = bid_r;
   assign o_bresp    = bresp_r;
-  assign o_idle     = (count_r == '0) && !bvalid_r;
+  assign o_idle     = (count_r == '0) && !sel_valid_r && !bvalid_r;
 
 `ifndef SYNTHESIS
   a_alloc_room :
@@ -240,8 +272,17 @@ module bhm_port_b
   ))
   else $error("b changed while waiting");
   a_b_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_load |-> !pred_r[b_tag])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sel_fire |-> sent_r[sel_tag_r] && !done_r[sel_tag_r] && !pred_r[sel_tag_r])
   else $error("b returned ahead of an older burst of its id");
+  a_retire_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retire |-> !(sel_valid_r && sel_tag_r == head_r))
+  else $error("burst retired while its response is pending");
+  a_cpl_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r != '0 |-> cpl_free_r == base_r[head_r])
+  else $error("oldest burst base out of step with the table");
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= MAX_BURSTS)
   else $error("write burst count out of range");

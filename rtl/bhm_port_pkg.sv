@@ -190,21 +190,29 @@ package bhm_port_pkg;
     return (code == ERR_DECODE) ? RESP_DECERR : RESP_SLVERR;
   endfunction
 
+  // index of the lowest set bit, as a tree of pairwise picks
+  function automatic logic [BURST_TAG_W-1:0] first_set(logic [MAX_BURSTS-1:0] req);
+    logic [MAX_BURSTS-1:0]                  valid;
+    logic [MAX_BURSTS-1:0][BURST_TAG_W-1:0] index;
+    valid = req;
+    index = '0;
+    for (int level = 0; level < BURST_TAG_W; level++) begin
+      for (int n = 0; n < (MAX_BURSTS >> (level + 1)); n++) begin
+        index[n] = valid[2*n] ? index[2*n] : (index[2*n+1] | (BURST_TAG_W'(1) << level));
+        valid[n] = valid[2*n] || valid[2*n+1];
+      end
+    end
+    return index[0];
+  endfunction
+
   // lowest set bit at or above start, else the lowest set bit
   function automatic logic [BURST_TAG_W-1:0] pick_from(logic [MAX_BURSTS-1:0] req,
                                                        logic [BURST_TAG_W-1:0] start);
-    logic [ MAX_BURSTS-1:0] upper;
-    logic [ MAX_BURSTS-1:0] pool;
-    logic [BURST_TAG_W-1:0] pick;
+    logic [MAX_BURSTS-1:0] upper;
     for (int i = 0; i < MAX_BURSTS; i++) begin
       upper[i] = req[i] && (BURST_TAG_W'(i) >= start);
     end
-    pool = (upper != '0) ? upper : req;
-    pick = '0;
-    for (int i = MAX_BURSTS - 1; i >= 0; i--) begin
-      if (pool[i]) pick = BURST_TAG_W'(i);
-    end
-    return pick;
+    return first_set((upper != '0) ? upper : req);
   endfunction
 
 endpackage
