@@ -22,16 +22,20 @@ module bhm_win
                       (i_page <= i_windows[w].limit);
   end
 
-  // lowest matching index wins
+  // lowest matching index wins, picked as a tree of pairs
   always_comb begin
-    hit   = 1'b0;
-    index = '0;
-    for (int w = NUM_WINDOWS - 1; w >= 0; w--) begin
-      if (match[w]) begin
-        hit   = 1'b1;
-        index = WIN_IDX_W'(w);
+    logic [NUM_WINDOWS-1:0]                valid;
+    logic [NUM_WINDOWS-1:0][WIN_IDX_W-1:0] pos;
+    valid = match;
+    pos   = '0;
+    for (int level = 0; level < WIN_IDX_W; level++) begin
+      for (int n = 0; n < (NUM_WINDOWS >> (level + 1)); n++) begin
+        pos[n]   = valid[2*n] ? pos[2*n] : (pos[2*n+1] | (WIN_IDX_W'(1) << level));
+        valid[n] = valid[2*n] || valid[2*n+1];
       end
     end
+    hit   = valid[0];
+    index = pos[0];
   end
 
   // slice hash of the page; the line bits inside the page are folded in per line
@@ -45,5 +49,15 @@ module bhm_win
       o_slice_base <= slice_of(page_line);
     end
   end
+
+`ifndef SYNTHESIS
+  a_lowest :
+  assert property (@(posedge i_clk)
+    hit |-> match[index] && (match & ((NUM_WINDOWS'(1) << index) - 1'b1)) == '0)
+  else $error("window pick is not the lowest match");
+  a_miss :
+  assert property (@(posedge i_clk) !hit |-> match == '0)
+  else $error("window miss with a matching window");
+`endif
 
 endmodule
