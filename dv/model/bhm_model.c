@@ -60,6 +60,8 @@ typedef struct line {
   int capwrites;
   uint64_t mem_writes;
   int last_write;
+  uint64_t own_t[8];
+  int nown;
   uint64_t rd_err_t[8];
   int rd_err_code[8];
   int nrd_err;
@@ -803,11 +805,34 @@ typedef struct {
   uint32_t need;
   int missing;
   wline_t *miss_w;
+  uint64_t t_lo;
+  wline_t *unwritten;
 } read_ctx_t;
+
+/* latest ownership answer (SRI or SI) delivered for the line no later than t */
+static uint64_t own_time(line_t *l, uint64_t t) {
+  uint64_t best = 0;
+  for (int i = 0; i < 8 && i < l->nown; i++)
+    if (l->own_t[i] <= t && l->own_t[i] > best) best = l->own_t[i];
+  return best;
+}
 
 static void read_need(wline_t *w, void *ctx) {
   read_ctx_t *c = (read_ctx_t *)ctx;
-  if (w->line != c->line || w->lands != 1) return;
+  if (w->lands != 1) return;
+  /* the ordering point lies after every required write was counted, which is no earlier than
+     its ownership, or its data handshake when it skipped the snoop */
+  if (!bursts[w->burst]->snoop) {
+    if (w->landed) {
+      if (w->t_land > c->t_lo) c->t_lo = w->t_land;
+    } else if (w->strb) {
+      c->unwritten = w;
+    }
+  } else {
+    uint64_t t = own_time(get_line(w->line), w->landed ? w->t_land : now);
+    if (t > c->t_lo) c->t_lo = t;
+  }
+  if (w->line != c->line) return;
   if (!w->landed) {
     c->missing = 1;
     c->miss_w = w;
@@ -858,8 +883,16 @@ static void check_group(burst_t *b) {
       return;
     }
   }
-  read_ctx_t c = {line, 0, 0, NULL};
+  read_ctx_t c = {line, 0, 0, NULL, b->t_issue, NULL};
   walk_required(b->port, b->widx, b->follow_all, b->follow_cls, b->cls, read_need, &c);
+  if (c.unwritten) {
+    fail("port %d id %d: read of line 0x%llx returned before its ordering point: port %d "
+         "non-snooped write #%u to line 0x%llx has not reached memory",
+         b->port, b->id, (unsigned long long)line, c.unwritten->port, c.unwritten->idx,
+         (unsigned long long)c.unwritten->line);
+    b->group_n = 0;
+    return;
+  }
   for (int k = 0; k < l->nwrites; k++) {
     wline_t *w = &wl[l->writes[k]];
     if (w->visible_due && w->t_due <= b->t_issue && w->lands == 1) {
@@ -883,7 +916,7 @@ static void check_group(burst_t *b) {
     version_t *v = &l->ver[i % NUM_VERSIONS];
     uint64_t end = i == l->nver - 1 ? UINT64_MAX : l->ver[(i + 1) % NUM_VERSIONS].start;
     if (v->start > b->group_t) continue;
-    if (end < b->t_issue && i != first) break;
+    if (end < c.t_lo && i != first) break;
     if (v->landed < c.need) break;
     int ok = 1;
     for (int x = 0; x < LINE_BYTES && ok; x++)
@@ -901,10 +934,11 @@ static void check_group(burst_t *b) {
     int x;
     for (x = 0; x < LINE_BYTES; x++)
       if (b->group_mask >> x & 1 && b->group_data[x] != v->data[x]) break;
-    fail("port %d id %d: read of line 0x%llx (AR at %llu, data at %llu) matches no value the "
-         "line held in that interval; first byte differing from the current value: %d (read %02x, "
-         "current %02x), resp %d ruser %d",
+    fail("port %d id %d: read of line 0x%llx (AR at %llu, ordering point no earlier than %llu, "
+         "data at %llu) matches no value the line held in that interval; first byte differing "
+         "from the current value: %d (read %02x, current %02x), resp %d ruser %d",
          b->port, b->id, (unsigned long long)line, (unsigned long long)b->t_issue,
+         (unsigned long long)c.t_lo,
          (unsigned long long)b->group_t, x, x < 64 ? b->group_data[x] : 0,
          x < 64 ? v->data[x] : 0, b->group_resp[0], b->group_ruser[0]);
   }
@@ -990,6 +1024,13 @@ int m_osnp(int slice, int kind, long long line_in, svBitVecVal *data, long long 
   return resp;
 }
 
+/* an SRI or SI answer reaches the bridge: it owns the line from then on */
+void m_own_answer(long long line_in, long long t) {
+  line_t *l = get_line((uint64_t)line_in);
+  l->own_t[l->nown % 8] = (uint64_t)t;
+  l->nown++;
+}
+
 /* fabric: inbound snoop answered by the bridge */
 void m_isnp_answer(long long line_in, int resp) {
   line_t *l = get_line((uint64_t)line_in);
@@ -1034,8 +1075,19 @@ int m_agent_access(int agent, long long line_in, int op) {
   line_t *l = get_line(line);
   int win = window_of(line * LINE_BYTES, NULL);
   if (win != WIN_COHERENT) {
-    /* uncached load of a non-snooped line */
+    /* uncached access to a non-snooped line */
     if (win == WIN_NONSNOOP && op == OP_LOAD) fill_check(l, agent);
+    if (win == WIN_NONSNOOP && op == OP_STORE) {
+      uint64_t r = rnd64();
+      int first = (int)(r % LINE_BYTES);
+      for (int i = 0; i < 8 && first + i < LINE_BYTES; i++) {
+        l->val[first + i] = (uint8_t)(r >> 16) + (uint8_t)i * 29 + 1;
+        l->val_poison &= ~(1ull << (first + i));
+      }
+      memcpy(l->mem, l->val, LINE_BYTES);
+      l->mem_poison = l->val_poison;
+      add_version(l);
+    }
     return ACC_DONE;
   }
   if (op == OP_EVICT) {

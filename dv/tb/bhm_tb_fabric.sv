@@ -33,6 +33,8 @@ module bhm_tb_fabric
 
   typedef struct {
     int         tag;
+    int         kind;
+    longint     line;
     int         resp;
     longint     due;
     bit [511:0] data;
@@ -183,6 +185,8 @@ module bhm_tb_fabric
           if (line_snoops.exists(longint'(i_osnp_addr[s]))) line_snoops[longint'(i_osnp_addr[s])]++;
           else line_snoops[longint'(i_osnp_addr[s])] = 1;
           cq[s].push_back(c);
+          c.kind = int'(i_osnp_type[s]);
+          c.line = longint'(i_osnp_addr[s]);
           if (trace)
             $display("%0d slice %0d osnp %0d line %h tag %h -> %0d due %0d", i_cycle, s,
                      i_osnp_type[s], i_osnp_addr[s], i_osnp_tag[s], c.resp, c.due);
@@ -209,6 +213,7 @@ module bhm_tb_fabric
             o_cresp_resp[s] <= 2'(c.resp);
             o_cresp_tag[s]  <= 16'(c.tag);
             cq[s].delete(pick);
+            if (c.kind != 0) m_own_answer(c.line, i_cycle + 1);
             if (c.resp == 2) begin
               c.due = i_cycle + 1 + (sdata_delay_max > 0 ? $urandom % (sdata_delay_max + 1) : 0);
               dq[s].push_back(c);

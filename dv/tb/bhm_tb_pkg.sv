@@ -33,6 +33,7 @@ package bhm_tb_pkg;
   import "DPI-C" function int m_mem_current(input longint line);
   import "DPI-C" function int m_osnp(input int slice, input int kind, input longint line,
                                      output bit [511:0] data, output longint poison);
+  import "DPI-C" function void m_own_answer(input longint line, input longint t);
   import "DPI-C" function void m_isnp_answer(input longint line, input int resp);
   import "DPI-C" function int m_agent_access(input int agent, input longint line, input int op);
   import "DPI-C" function int m_agent_state(input int agent, input longint line);

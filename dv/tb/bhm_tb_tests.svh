@@ -943,6 +943,49 @@
     pass();
   endtask
 
+  // a read fetched before its ordering point, an agent reads and then writes the line
+  task automatic t_m1();
+    longint y = coh_line(900);
+    longint x = coh_line(910);
+    u_fabric.slow_line = y;
+    u_fabric.slow_latency = 300;
+    dev(0, mkreq(1, 1, y * 64, 0, 6, 1));
+    dev(0, mkreq(0, 2, x * 64, 0, 6, 1));
+    repeat (100) @(posedge clk);
+    u_fabric.agent_op(2, x, OP_LOAD);
+    repeat (50) @(posedge clk);
+    u_fabric.agent_op(2, x, OP_STORE);
+    wait_quiet();
+    pass();
+  endtask
+
+  // a non-snooped read ordered after a stalled write, its line written by an agent meanwhile
+  task automatic t_r2_nonsnoop_read();
+    longint y = coh_line(920);
+    longint x = (NS_BASE >> 6) + 40;
+    u_fabric.slow_line = y;
+    u_fabric.slow_latency = 300;
+    dev(0, mkreq(1, 3, y * 64, 0, 6, 1));
+    dev(0, mkreq(0, 4, x * 64, 0, 6, 1));
+    repeat (150) @(posedge clk);
+    u_fabric.agent_op(3, x, OP_STORE);
+    wait_quiet();
+    pass();
+  endtask
+
+  // requests of all ports to one line in the same cycles
+  task automatic t_p2();
+    for (int n = 0; n < 24; n++) begin
+      longint x = coh_line(940 + n / 3);
+      for (int p = 0; p < NPORT; p++)
+        dev(p, mkreq(p % 2 == 0 || n % 2 == 0, p, x * 64, 0, 6, 1, 0, (n + p) % 2));
+      repeat (n % 4) @(posedge clk);
+    end
+    wait_quiet();
+    for (int n = 0; n < 8; n++) u_fabric.agent_op(n, coh_line(940 + n), OP_LOAD);
+    pass();
+  endtask
+
   // a commit head stalled for about 200 cycles behind a backlog of owned lines, the backlog snooped
   task automatic t_dr9();
     longint head = coh_line(800);
@@ -1000,6 +1043,9 @@
       "perf_write": t_perf_write();
       "perf_read_latency": t_perf_read_latency();
       "mem_errors": t_mem_errors();
+      "m1": t_m1();
+      "r2_nonsnoop_read": t_r2_nonsnoop_read();
+      "p2": t_p2();
       "dr1": t_dr1();
       "dr2": t_dr2();
       "dr3": t_dr3();
