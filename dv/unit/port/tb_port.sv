@@ -257,36 +257,37 @@ module tb_port;
   int          mode;
 
   // generated traffic
-  burst_c      aw_q          [         $];
-  burst_c      w_q           [         $];
-  burst_c      ar_q          [         $];
+  burst_c      aw_q          [          $];
+  burst_c      w_q           [          $];
+  burst_c      ar_q          [          $];
   int          gen_writes;
   int          gen_reads;
   int          burst_num;
 
   // expectations
-  burst_c      exp_alloc     [         $];
-  burst_c      exp_bval      [         $];
-  burst_c      exp_wline     [         $];
-  int          exp_wline_k   [         $];
-  burst_c      exp_rda       [         $];
-  burst_c      wr_out        [         $];
-  burst_c      rd_out        [         $];
-  err_evt_t    exp_err       [         $];
-  wcpl_c       cpl_pending   [         $];
-  entry_c      rd_entries    [         $];
+  burst_c      exp_alloc     [          $];
+  burst_c      exp_bval      [          $];
+  burst_c      exp_wline     [          $];
+  int          exp_wline_k   [          $];
+  burst_c      exp_rda       [          $];
+  burst_c      wr_out        [          $];
+  burst_c      rd_out        [          $];
+  err_evt_t    exp_err       [          $];
+  wcpl_c       cpl_pending   [          $];
+  entry_c      rd_entries    [          $];
   entry_c      idx_map       [int];
-  bit          idx_busy      [  RD_LINES];
-  bit          seq_busy      [ ORD_DEPTH];
-  bit          tag_live      [MAX_BURSTS];
+  bit          idx_busy      [   RD_LINES];
+  bit          seq_busy      [  ORD_DEPTH];
+  bit          tag_live      [ MAX_BURSTS];
   int          ref_tail;
   int          ord_tail;
   int          head;
-  int          head_hist     [         $];
-  int          w_credit_due  [NUM_SLICES] [$];
-  int          r_credit_due  [NUM_SLICES] [$];
-  int          w_inflight    [NUM_SLICES];
-  int          r_inflight    [NUM_SLICES];
+  int          head_hist     [          $];
+  int          class_hist    [NUM_CLASSES] [$];
+  int          w_credit_due  [ NUM_SLICES] [$];
+  int          r_credit_due  [ NUM_SLICES] [$];
+  int          w_inflight    [ NUM_SLICES];
+  int          r_inflight    [ NUM_SLICES];
   entry_c      dlv_cur;
   bit          offer_valid;
   int unsigned offer_idx;
@@ -810,8 +811,10 @@ module tb_port;
     if (int'(rline_slice) != ref_slice(b.line_addr[e.visit])) fail("rline slice");
     if (r_inflight[rline_slice] >= XQ_DEPTH) fail("rline sent without a credit");
     if (!rline.snoop && head_hist.size() >= 3) begin
-      int h_new = head_hist[head_hist.size()-1];
-      int h_old = head_hist[head_hist.size()-3];
+      bit ido_read = mode == ORD_RO_IDO && b.ido;
+      int cls = ref_class(b.req_id);
+      int h_new = ido_read ? class_hist[cls][head_hist.size()-1] : head_hist[head_hist.size()-1];
+      int h_old = ido_read ? class_hist[cls][head_hist.size()-3] : head_hist[head_hist.size()-3];
       if (!rline.stale && !ref_passed(h_new, b.point))
         fail("non-snooped read not marked stale before its point");
       if (rline.stale && ref_passed(h_old, b.point))
@@ -1026,7 +1029,14 @@ module tb_port;
     if (head_hist.size() > 8) void'(head_hist.pop_front());
     ord_heads.head <= SEQ_W'(head);
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      ord_heads.class_head[c] <= SEQ_W'(head);
+      int ch = (head + ((ord_tail - head + SEQ_MOD) % SEQ_MOD) * c / NUM_CLASSES) % SEQ_MOD;
+      if (class_hist[c].size() != 0) begin
+        int prev = class_hist[c][class_hist[c].size()-1];
+        if (((ch - prev + SEQ_MOD) % SEQ_MOD) > ORD_DEPTH) ch = prev;
+      end
+      class_hist[c].push_back(ch);
+      if (class_hist[c].size() > 8) void'(class_hist[c].pop_front());
+      ord_heads.class_head[c] <= SEQ_W'(ch);
     end
 
     // credits, at most one per slice and queue per cycle
@@ -1171,6 +1181,7 @@ module tb_port;
     rd_entries.delete();
     idx_map.delete();
     head_hist.delete();
+    for (int c = 0; c < NUM_CLASSES; c++) class_hist[c].delete();
     for (int i = 0; i < RD_LINES; i++) idx_busy[i] = 1'b0;
     for (int i = 0; i < ORD_DEPTH; i++) seq_busy[i] = 1'b0;
     for (int i = 0; i < MAX_BURSTS; i++) tag_live[i] = 1'b0;
