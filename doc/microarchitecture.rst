@@ -10,9 +10,9 @@ lookup bhm_win), the port's ordering unit (bhm_ord) and its read return unit (bh
 parameters are in bhm_pkg. The common parts are a FIFO (bhm_fifo), a round-robin arbiter
 (bhm_rr_arb) and a one-read one-write RAM wrapper (bhm_ram_1r1w) with a registered read.
 
-Every unit registers its outputs, so no path crosses a unit boundary unregistered. A pipeline
-stage holds at most one 32-bit add or one 40-bit compare with its reduction, which fits the
-1.74 ns cycle at 575 MHz on ASAP7. Arrays above 4,096 bits sit behind bhm_ram_1r1w.
+Every unit registers its outputs, so no path crosses a unit boundary unregistered. A pipeline stage
+is designed to hold at most one 32-bit add or one 40-bit compare with its reduction, so that it fits
+the 1.74 ns cycle at 575 MHz on ASAP7. Arrays above 4,096 bits sit behind bhm_ram_1r1w.
 
 Units
 =====
@@ -155,7 +155,7 @@ ready, and the receiver takes them in the cycle they are valid.
    * - mwr_req, mwr_hs, mwr_rsp
      - bhm_own and bhm_mem
      - valid/ready, valid-only
-     - write-back or refresh, its W data handshake, its B
+     - write-back or refresh, its data handshake (once AW and W have both passed), its B
    * - err
      - ports and slices, bhm_err
      - valid/ready
@@ -180,7 +180,8 @@ the checks in their fixed order and the room test of the ordering window. The ro
 tail within 256 of both the ordering head and the oldest write line whose completion has not
 arrived. A good burst sends ord_alloc and a context to the W gatherer. Every burst, good or failed,
 takes an entry of the B unit. AWREADY is a register, low while the skid register is full or a
-drain is requested, and gated by i_rst_n.
+drain is requested, and gated by i_rst_n. Every valid output of the port is gated by i_rst_n as
+well, so it is low from the first cycle of a reset.
 
 The W gatherer takes beats into a two-entry buffer with a registered ready, so W beats can arrive
 before their AW. Burst contexts wait in AW order. Each beat is masked by its active lanes and
@@ -194,7 +195,7 @@ The B unit keeps 64 burst entries in a ring, allocated and retired in AW order. 
 predecessors per ID holds a burst until the previous burst of its ID has answered. A 256-entry
 map from sequence number to burst tag counts the line completions. A burst answers once its beats
 are in, all its lines have completed and its ID is free. The first non-OKAY code of a line
-replaces OKAY.
+replaces OKAY. The answering burst is picked by a tree in one stage and answered in the next.
 
 The AR side has the same skid register and decision stage, then walks the lines of the burst at
 one per cycle. The ordering point of a read is the write tail once every AW accepted up to the
@@ -204,7 +205,8 @@ failed burst takes one local entry and sends nothing. A non-snooped read whose o
 not passed at issue is sent with its stale flag set. Burst tags come from a 64-entry free list.
 
 The R unit takes delivered lines into a two-entry buffer and cuts each into its beats (narrow,
-unaligned and WRAP included). RUSER of a beat is the OR of the poison bits of its active lanes. A
+unaligned and WRAP included). A line delivered into an empty buffer gives its first beat in the
+next cycle. RUSER of a beat is the OR of the poison bits of its active lanes. A
 failed burst answers all its beats from its one entry.
 
 Error events of the AW side, the gatherer and the AR side are merged round-robin into a small
@@ -235,17 +237,17 @@ stale head only delays a decision.
 Read return
 ===========
 
-bhm_dat holds the 256-entry read line table of its port. Free indices come from a FIFO that is
-filled with every index once after reset, one per cycle, and then with the indices freed at
-delivery. Each allocation appends the line to the list of its AXI ID. The ordering point of every
+bhm_dat holds the 256-entry read line table of its port. Free indices are handed out one per cycle,
+first every index in turn from reset on (index 0 is offered in the first cycle after reset), then
+from a FIFO of the indices freed at delivery. Each allocation appends the line to the list of its AXI ID. The ordering point of every
 line is compared against the heads a quarter of the table per cycle, so a line sees a head change
 within four cycles.
 
 A line is pulled when it is at the front of its ID's list, its ordering point has passed, its
 slice has reported it ready, and a return buffer slot is free. The pull stage takes, in order of
 priority, a ready report that qualifies at once (the bypass), the next line of the last pulled
-burst, and a two-stage pick over the table. The return buffer has eight line slots in a RAM, and
-the last free slot is kept for a line that is next to deliver. A dispatch stage moves one line per
+burst, and a two-stage pick over the table. The return buffer has 16 line slots in a RAM, enough
+for the pull round trip, and the last free slot is kept for a line that is next to deliver. A dispatch stage moves one line per
 cycle into a two-line output queue in per-ID order, bypassing the RAM when the pulled data is next.
 A refetch answer clears the ready report, and the line waits for a new one.
 
@@ -257,7 +259,10 @@ queues in all. A port holds a credit per queue and sends only with one. The cred
 cycle after the slice pops the entry. Write completions, ready reports and pulled data run from
 the slices to the ports, and pulls from the ports to the slices, each through a route with a
 two-entry skid buffer per source, a round-robin arbiter per destination and an output register.
-The sideband runs through one register in each direction.
+An item that finds its skid buffer empty and its destination free passes in one cycle. A
+ready report is held while a refetch answer from its slice to its port is still in the pulled-data
+route, so it never overtakes that answer. The sideband runs through one register in each
+direction.
 
 Slice
 =====
@@ -289,12 +294,15 @@ slice in reserve, and no port holds more than 24 write trackers or 64 read track
 a tracker when it is below its cap, a tracker is free, and taking it leaves enough free trackers for
 the reserves of the other ports. One read and one write tracker return to the pool per cycle.
 
-A second search port serves four kinds of lookups, taken round-robin and alternated with the
-inbound snoops: an election after the active tracker leaves, the marking of fetched reads as stale
-when a write gains ownership, the yield check of a waiting write that is its port's commit head, and
-inbound snoop lookups. It has the same two CAM stages. A write that gains ownership of a line on
-which reads have been seen first marks those reads stale and only then reports OWNED, so the mark
-always precedes the commit.
+A second search port serves the other lookups of a line, with the same two CAM stages. In order of
+priority they are: the marking of fetched reads as stale when a write gains ownership, a repeated
+lookup of an inbound snoop woken from a wait, and then elections and yield checks, taken in turns
+with new inbound snoop lookups. A yield check is the search of a waiting write that is its port's
+commit head for an owned, uncommitted holder of its line. A write that gains ownership of a line on
+which reads have been fetched first marks those reads stale and only then reports OWNED, so the mark
+always precedes the commit. A line handed over while an inbound snoop waits on it holds its next
+snoop back until that inbound snoop has looked the line up again, so the inbound snoop is answered
+MISS instead of waiting for the new snoop.
 
 The election (bhm_trk_elect) reduces the waiter set of a line in a tree of four-way comparisons, one
 level per cycle, four levels for 192 trackers. Reads and writes that are their port's commit head
@@ -304,10 +312,12 @@ applied, so requests that arrive meanwhile join its waiter set, and the election
 its winner can no longer take the line and a request has joined. Round-robin pickers then hand the
 active trackers to snoop issue, memory read issue, refresh issue and ready reporting.
 
-A read tracker issues SR. When speculation is on it issues its memory read on the ISSUED result of
-the snoop unit, otherwise after MISS or CLEAN. A non-snooped read issues the memory read at once.
+A request that becomes active in an idle slice goes from stage 2 straight into the snoop output
+register. A read tracker issues SR. When speculation is on it issues its memory read on the ISSUED
+result of the snoop unit, directly into the memory read output register, otherwise after MISS or
+CLEAN. A non-snooped read issues the memory read at once.
 The tracker keeps the read's watch and stale mark, reports ready (with SLVERR for poison under the
-fatal policy, timeouts and memory errors) and answers the pull in one step with the watch. A read
+fatal policy, timeouts and memory errors) and answers the pull in one step with the watch. A slice takes at most one pull every second cycle. A read
 whose memory read is still outstanding when it is pulled or fails waits in a drain state until the
 data returns, so its ARID is never reused early. The tracker logs RPOISON when it reports a poisoned
 line ready.
@@ -356,15 +366,20 @@ is counted as ILLEGAL, and a tag that is not live, carries an old generation or 
 counted as STRAY. The counts are drained into error records. The snoop data is written into a RAM
 by tracker and read when the result leaves.
 
-Timeouts are found by a scan of 16 trackers per cycle against a free-running 12-bit cycle count
-and a stamp taken at the snoop handshake. The scan stays on a group while it holds more than one
-expired tracker. The quarantine ends 1,028 cycles after the handshake at the earliest, four cycles
-past the response bound to cover the input registers.
+At the snoop handshake the unit stores, per tracker, the cycle counts at which the timeout and the
+quarantine end, on a free-running 12-bit count. A scan stage compares one group of 16 trackers per
+cycle with their ends, and a pick stage serves the expired entries of that group one per cycle,
+timeouts first, before it takes the next group. A timeout is therefore declared at most 15 cycles
+after it expires, plus one cycle for every other timer event served ahead of it. It is declared
+even when the result queue is full, and its result is then queued by a later scan. The quarantine
+ends 1,028 cycles after the handshake at the earliest, four cycles past the response bound to cover
+the input registers.
 
-Results (ISSUED, MISS, CLEAN, MODIFIED, TIMEOUT, LATE_MOD, QUAR_DONE) enter a 256-entry result
-queue, up to four in a cycle (bhm_snp_resq), in the order they must reach the tracker. Room for one
-result of every live snoop is reserved at issue. A result leaves through two register stages, the
-second reading the snoop data RAM.
+ISSUED leaves in the cycle after the snoop handshake, ahead of the queue. The other results (MISS,
+CLEAN, MODIFIED, TIMEOUT, LATE_MOD, QUAR_DONE) enter a 256-entry result queue, up to four in a cycle
+(bhm_snp_resq), in the order they must reach the tracker. Room for the answer of every live snoop
+is reserved at issue. A queued result leaves through two register stages, the second reading the
+snoop data RAM.
 
 Memory master
 -------------
@@ -375,8 +390,9 @@ error is queued with its line address (a 192-entry line RAM by tracker) in a 256
 (bhm_mem_ramq) and becomes a record.
 
 Writes wait in a normal queue of four and an urgent queue of two, the urgent queue first. AW and W
-of a write are loaded together, so W data follows AW order, and AWID is 0. The W handshake is
-reported as mwr_hs in the next cycle. Every issued write enters a 256-entry completion queue in
+of a write are loaded together, so W data follows AW order, and AWID is 0. The data handshake is
+reported as mwr_hs in the cycle after both AW and W have passed, because a home node that takes W
+first cannot order the write before it has the address. Every issued write enters a 256-entry completion queue in
 issue order, and B is taken only when a completion is at its head and the error queue has room. An
 error on a refresh becomes a REFRESH record, on a write-back a MEM_SLVERR or MEM_DECERR record and
 the line's completion code.
@@ -461,7 +477,7 @@ Storage
      - bhm_dat
      - flops
    * - return buffer
-     - 8 x (512 data + 64 poison)
+     - 16 x (512 data + 64 poison)
      - bhm_dat
      - RAM wrapper
    * - (slice, port) request queues
@@ -482,51 +498,96 @@ cycles from the memory R to the device R. The memory AR of a speculative read ma
 the cycle after its SR's snoop handshake, so the snoop handshake must fall within the first 7
 cycles.
 
-.. list-table:: AR handshake to memory AR
+The tables give each step of the built design with the cycle, counted from the RTL for an idle block
+with every ready high, in which its result is first visible. They are not measurements. The read
+latency test of ``make test`` (top_perf_read_latency) measures the figure.
+
+.. list-table:: AR handshake (cycle 0) to memory AR
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 20 10 70
 
    * - Unit
-     - Cycles
-     - Steps
+     - Cycle
+     - Step
+   * - bhm_port
+     - 1
+     - decision stage (window, shape, checks)
+   * - bhm_port
+     - 2
+     - line issue, read table entry offered to bhm_dat
    * - bhm_port
      - 3
-     - decision stage, line issue and read table entry, rline register
+     - rline register, after the read table handshake
    * - bhm_xbar
-     - 1
-     - request queue
+     - 4
+     - read queue head visible to the slice, stage 0 of the tracker
    * - bhm_trk
-     - 2
-     - CAM compare, CAM reduce with allocation and snoop request
+     - 5
+     - CAM compare (stage 1)
+   * - bhm_trk
+     - 6
+     - CAM reduce and activation (stage 2)
+   * - bhm_trk
+     - 7
+     - snoop request register (direct from stage 2)
    * - bhm_snp
-     - 1
-     - outbound snoop register and handshake
-   * - bhm_trk, bhm_mem
-     - 1
-     - memory read on the ISSUED report, AR register
+     - 8
+     - outbound snoop register, handshake
+   * - bhm_snp
+     - 9
+     - ISSUED result
+   * - bhm_trk
+     - 10
+     - memory read register
+   * - bhm_mem
+     - 11
+     - memory AR
 
-.. list-table:: Memory R to device R
+.. list-table:: Memory R handshake (cycle 0) to device R
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 20 10 70
 
    * - Unit
-     - Cycles
-     - Steps
+     - Cycle
+     - Step
    * - bhm_mem
      - 1
-     - R register
-   * - bhm_own, bhm_trk
+     - R register to the tracker and the line buffers
+   * - bhm_trk
      - 2
-     - buffer write with bypass, ready report
-   * - bhm_xbar, bhm_dat
-     - 2
-     - route to the read return unit, pull and answer through the bypass
+     - read ready, ready report picked
+   * - bhm_trk
+     - 3
+     - ready report register
+   * - bhm_xbar
+     - 4
+     - ready report at bhm_dat
    * - bhm_dat
-     - 1
-     - dispatch into the output queue
+     - 5
+     - pull register (ready report bypass)
+   * - bhm_xbar
+     - 6
+     - pull at the slice
+   * - bhm_trk
+     - 7
+     - pull command to bhm_own
+   * - bhm_own
+     - 8 to 10
+     - answer queue, read buffer read, pulled data register
+   * - bhm_xbar
+     - 11
+     - pulled data at bhm_dat
+   * - bhm_dat
+     - 12
+     - output queue, delivered to the port
    * - bhm_port
-     - 2
-     - delivered line buffer, first R beat
+     - 13
+     - first R beat
+
+As built, the request path takes 11 cycles against its budget of 8 and the return path 13 against
+8, so with a 160-cycle memory round trip the first R beat comes about 8 cycles later than the
+requirement allows. The bypass of the plan, in which memory data answers a pull that is already
+waiting, is not built: a pull is issued only after the slice has reported the line ready.
 
 An inbound snoop must be answered within 64 cycles. Without a commit backlog the longest wait is a
 release of an owned line with a held CPU line: queue and CAM lookup, the release round trip through
