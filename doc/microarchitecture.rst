@@ -239,17 +239,17 @@ Read return
 
 bhm_dat holds the 256-entry read line table of its port. Free indices are handed out one per cycle,
 first every index in turn from reset on (index 0 is offered in the first cycle after reset), then
-from a FIFO of the indices freed at delivery. Each allocation appends the line to the list of its AXI ID. The ordering point of every
-line is compared against the heads a quarter of the table per cycle, so a line sees a head change
-within four cycles.
+from a FIFO of the indices freed at delivery. Each allocation appends the line to the list of its
+AXI ID. The ordering point of every line is compared against the heads a quarter of the table per
+cycle, so a line sees a head change within four cycles.
 
-A line is pulled when it is at the front of its ID's list, its ordering point has passed, its
-slice has reported it ready, and a return buffer slot is free. The pull stage takes, in order of
-priority, a ready report that qualifies at once (the bypass), the next line of the last pulled
-burst, and a two-stage pick over the table. The return buffer has 16 line slots in a RAM, enough
-for the pull round trip, and the last free slot is kept for a line that is next to deliver. A dispatch stage moves one line per
-cycle into a two-line output queue in per-ID order, bypassing the RAM when the pulled data is next.
-A refetch answer clears the ready report, and the line waits for a new one.
+A line is pulled when it is at the front of its ID's list, its ordering point has passed, its slice
+has reported it ready, and a return buffer slot is free. The pull stage takes, in order of priority,
+a ready report that qualifies at once (the bypass), the next line of the last pulled burst, and a
+two-stage pick over the table. The return buffer has 16 line slots in a RAM, enough for the pull
+round trip, and the last free slot is kept for a line that is next to deliver. A dispatch stage
+moves one line per cycle into a two-line output queue in per-ID order, bypassing the RAM when the
+pulled data is next. A refetch answer clears the ready report, and the line waits for a new one.
 
 Crossbar
 ========
@@ -315,12 +315,12 @@ active trackers to snoop issue, memory read issue, refresh issue and ready repor
 A request that becomes active in an idle slice goes from stage 2 straight into the snoop output
 register. A read tracker issues SR. When speculation is on it issues its memory read on the ISSUED
 result of the snoop unit, directly into the memory read output register, otherwise after MISS or
-CLEAN. A non-snooped read issues the memory read at once.
-The tracker keeps the read's watch and stale mark, reports ready (with SLVERR for poison under the
-fatal policy, timeouts and memory errors) and answers the pull in one step with the watch. A slice takes at most one pull every second cycle. A read
-whose memory read is still outstanding when it is pulled or fails waits in a drain state until the
-data returns, so its ARID is never reused early. The tracker logs RPOISON when it reports a poisoned
-line ready.
+CLEAN. A non-snooped read issues the memory read at once. The tracker keeps the read's watch and
+stale mark, reports ready (with SLVERR for poison under the fatal policy, timeouts and memory
+errors) and answers the pull in one step with the watch. A slice takes at most one pull every second
+cycle. A read whose memory read is still outstanding when it is pulled or fails waits in a drain
+state until the data returns, so its ARID is never reused early. The tracker logs RPOISON when it
+reports a poisoned line ready.
 
 Owned lines
 -----------
@@ -392,10 +392,10 @@ error is queued with its line address (a 192-entry line RAM by tracker) in a 256
 Writes wait in a normal queue of four and an urgent queue of two, the urgent queue first. AW and W
 of a write are loaded together, so W data follows AW order, and AWID is 0. The data handshake is
 reported as mwr_hs in the cycle after both AW and W have passed, because a home node that takes W
-first cannot order the write before it has the address. Every issued write enters a 256-entry completion queue in
-issue order, and B is taken only when a completion is at its head and the error queue has room. An
-error on a refresh becomes a REFRESH record, on a write-back a MEM_SLVERR or MEM_DECERR record and
-the line's completion code.
+first cannot order the write before it has the address. Every issued write enters a 256-entry
+completion queue in issue order, and B is taken only when a completion is at its head and the error
+queue has room. An error on a refresh becomes a REFRESH record, on a write-back a MEM_SLVERR or
+MEM_DECERR record and the line's completion code.
 
 Error unit
 ==========
