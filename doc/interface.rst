@@ -404,11 +404,11 @@ A write line is served as follows:
    every later observer.
 4. At commit the line is written to memory at once:
 
-   - a full line is written alone with all strobes, and a CPU line held for it is dropped, so the
-     line is never written twice;
-   - a partial line with a CPU line held is written as one merged full line, device bytes over the
-     CPU line, with all strobes;
-   - a partial line without a CPU line is written with the device strobes.
+   - A full line is written alone with all strobes, and a CPU line held for it is dropped, so the
+     line is never written twice.
+   - A partial line with a CPU line held is written as one merged full line, device bytes over the
+     CPU line, with all strobes.
+   - A partial line without a CPU line is written with the device strobes.
 
 5. The line completes when its memory B arrives. The B code is the line's code.
 
