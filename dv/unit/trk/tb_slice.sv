@@ -195,6 +195,7 @@ module tb_slice;
   int late_pct = 0;
   int req_tmo = TIMEOUT_MAX;
   int rerr_pct = 0;
+  int wpoison_pct = 0;
   bit rerr_seen[256];
   int err_count[err_code_e];
 
@@ -322,6 +323,7 @@ module tb_slice;
     wr[p][s%SEQ_MOD].addr  = a;
     wr[p][s%SEQ_MOD].strb  = strb;
     wr[p][s%SEQ_MOD].data  = d;
+    wr[p][s%SEQ_MOD].poison = pct(wpoison_pct);
     l = '0;
     l.port    = PORT_W'(p);
     l.addr    = a;
@@ -329,6 +331,7 @@ module tb_slice;
     l.snoop   = 1'b1;
     l.timeout = timeout_t'(req_tmo);
     l.strb    = strb;
+    l.poison  = wr[p][s%SEQ_MOD].poison;
     l.data    = d;
     wq_q[p].push_back(l);
     wr_tail[p]++;
@@ -645,6 +648,7 @@ module tb_slice;
             sdata       <= fab_q[k].d;
           end
           osnp_out[fab_q[k].addr] = 0;
+          if (trace) $display("%0d cresp tag %h %s", cyc, fab_q[k].c.tag, fab_q[k].c.resp.name());
           last_cresp_cyc[fab_q[k].addr] = cyc;
           fab_q.delete(k);
           break;
@@ -706,7 +710,10 @@ module tb_slice;
             begin
               line_mask_t np;
               np = exp_p[a];
-              for (int b = 0; b < STRB_W; b++) if (wr[p][s%SEQ_MOD].strb[b]) np[b] = 1'b0;
+              // device bytes carry the write's poison, cpu bytes keep their marks
+              for (int b = 0; b < STRB_W; b++) begin
+                if (wr[p][s%SEQ_MOD].strb[b]) np[b] = wr[p][s%SEQ_MOD].poison;
+              end
               set_exp(a, merge(exp_d[a], wr[p][s%SEQ_MOD].data, wr[p][s%SEQ_MOD].strb), np);
             end
             c.kind  = CMT_COMMIT;
@@ -786,6 +793,14 @@ module tb_slice;
       if (trace && dut.ilk_valid && dut.ilk_ready) $display("%0d ilk entry %0d", cyc, dut.ilk.entry);
       if (trace && dut.u_own.hold_valid) $display("%0d hold w %0d entry %0d ost %0d", cyc, dut.u_own.hold_w, dut.u_own.hold_entry, dut.u_own.ost_r[dut.u_own.hold_w]);
       if (trace && (dut.u_own.ans_rel != 0 || dut.u_own.ans_miss != 0 || dut.u_own.retry != 0)) $display("%0d ans rel %h miss %h retry %h", cyc, dut.u_own.ans_rel, dut.u_own.ans_miss, dut.u_own.retry);
+      if (trace && cyc % 50 == 0) begin
+        int nw;
+        nw = 0;
+        for (int i = RD_TRK; i < RD_TRK + WR_TRK; i++) if (dut.u_trk.state_r[i] != 0) nw++;
+        $display("%0d write trackers in use %0d cnt %0d %0d %0d %0d can %b", cyc, nw, dut.u_trk.wr_cnt_r[0],
+                 dut.u_trk.wr_cnt_r[1], dut.u_trk.wr_cnt_r[2], dut.u_trk.wr_cnt_r[3], dut.u_trk.can_wr_r);
+      end
+      if (trace && dut.snp_rsp_valid) $display("%0d snp_rsp trk %0d %s", cyc, dut.snp_rsp.trk, dut.snp_rsp.kind.name());
       if (trace && evt_valid) $display("%0d evt %s port %0d seq %0d trk %0d", cyc, evt.kind.name(), evt.port, evt.seq, evt.trk);
       if (trace && dut.u_trk.p2_v_r) $display("%0d p2 op %s idx %0d line %h match %h", cyc, dut.u_trk.p2_op_r.name(), dut.u_trk.p2_idx_r, dut.u_trk.keys[dut.u_trk.p2_idx_r], dut.u_trk.snp_match);
       if (trace && dut.u_trk.s2_v_r) $display("%0d s2 idx %0d new %0d line %h match %h", cyc, dut.u_trk.s2_idx_r, dut.u_trk.s2_new_r, dut.u_trk.keys[dut.u_trk.s2_idx_r], dut.u_trk.req_match);
@@ -909,7 +924,8 @@ module tb_slice;
 
       if (err_valid) begin
         if (!(err.code == ERR_CLEAN_INV && clean_pct > 0) && !(err.code == ERR_TIMEOUT && late_pct > 0) &&
-            !(err.code == ERR_MEM_SLVERR && rerr_pct > 0)) begin
+            !(err.code == ERR_MEM_SLVERR && rerr_pct > 0) &&
+            !(err.code == ERR_RPOISON && wpoison_pct > 0 && !err.fatal)) begin
           $display("error event %s", err.code.name());
           fail("unexpected error event");
         end
@@ -1023,6 +1039,7 @@ module tb_slice;
     void'($value$plusargs("late_pct=%d", late_pct));
     void'($value$plusargs("tmo=%d", req_tmo));
     void'($value$plusargs("rerr_pct=%d", rerr_pct));
+    void'($value$plusargs("wpoison_pct=%d", wpoison_pct));
     trace = $test$plusargs("trace");
     seed_dummy        = $urandom;
     first_ar_cyc      = -1;

@@ -343,6 +343,7 @@ task automatic t_random();
   if (rerr_pct > 0 && rd_err_count == 0) fail("no read failed on a memory error");
   if (late_pct > 0 && !err_count.exists(ERR_TIMEOUT)) fail("no snoop timed out");
   if (clean_pct > 0 && !err_count.exists(ERR_CLEAN_INV)) fail("no CLEAN on SRI or SI reported");
+  if (wpoison_pct > 0 && !err_count.exists(ERR_RPOISON)) fail("no poisoned read reported");
 endtask
 
 // requests and inbound snoops meeting on one line at every offset of a few cycles
@@ -389,6 +390,36 @@ task automatic t_races();
   drain(20000);
 endtask
 
+// one new line per cycle into the slice from four ports
+task automatic t_rate();
+  int n;
+  int t0;
+  int t1;
+  int total;
+  n = 150;
+  snp_lat_min = 10;
+  snp_lat_max = 20;
+  for (int k = 0; k < n; k++) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      put_write(p, line_of(1000 + k * NUM_PORTS + p), rand_strb(k % 2 == 0), rand_line());
+    end
+  end
+  t0 = -1;
+  t1 = -1;
+  total = 0;
+  while (total < n * NUM_PORTS) begin
+    @(posedge clk);
+    total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) total += wpops[p] + rpops[p];
+    if (t0 < 0 && total >= 100) t0 = cyc;
+    if (t1 < 0 && total >= n * NUM_PORTS - 100) t1 = cyc;
+    if (cyc > 20000) fail("queues did not drain");
+  end
+  $display("%0d lines placed in %0d cycles", n * NUM_PORTS - 200, t1 - t0);
+  if (real'(n * NUM_PORTS - 200) / real'(t1 - t0) < 0.95) fail("slice took less than one line per cycle");
+  drain(40000);
+endtask
+
 task automatic run_test();
   case (test)
     "basic":     t_basic();
@@ -399,6 +430,7 @@ task automatic run_test();
     "yield":     t_yield();
     "random":    t_random();
     "races":     t_races();
+    "rate":      t_rate();
     default:     fail("unknown test");
   endcase
 endtask
