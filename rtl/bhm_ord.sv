@@ -502,15 +502,17 @@ module bhm_ord
         slice_r[i_rel[s].seq[ORD_IDX_W-1:0]] == i_rel[s].slice &&
         trk_r[i_rel[s].seq[ORD_IDX_W-1:0]] == i_rel[s].trk)
     else $error("release request from a tracker that does not own the write");
+    // a release that crossed its commit can arrive after the head has freed the entry; it is
+    // refused like any release of a committed write
     a_rel_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_valid[s] |->
+      i_rel_valid[s] && alloc_r[i_rel[s].seq[ORD_IDX_W-1:0]] |->
         owned_now[i_rel[s].seq[ORD_IDX_W-1:0]] || sent_r[i_rel[s].seq[ORD_IDX_W-1:0]])
     else $error("release request for a write that is neither owned nor committed");
-    a_rel_live :
+    a_rel_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_valid[s] |-> i_rel[s].port == PORT_W'(PORT) && alloc_r[i_rel[s].seq[ORD_IDX_W-1:0]])
-    else $error("release request for an entry not allocated");
+      i_rel_valid[s] |-> i_rel[s].port == PORT_W'(PORT))
+    else $error("release request routed to another port");
     a_grant_no_commit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rel_grant[s] |-> !(fire && fire_idx == i_rel[s].seq[ORD_IDX_W-1:0]))
