@@ -79,6 +79,10 @@ module bhm_tb_axi_master
   bit     r_first[256];
   longint last_resp_cycle;
   longint last_ar_cycle;
+  // cycles a valid waited for ready
+  longint aw_wait;
+  longint w_wait;
+  longint ar_wait;
   bit [1:0] last_bresp;
 
   function automatic int idle();
@@ -203,6 +207,10 @@ module bhm_tb_axi_master
         if (i_rlast && ar_time[i_rid].size() > 0) void'(ar_time[i_rid].pop_front());
         last_resp_cycle = i_cycle;
       end
+
+      if (o_awvalid && !i_awready) aw_wait++;
+      if (o_wvalid && !i_wready) w_wait++;
+      if (o_arvalid && !i_arready) ar_wait++;
 
       // next cycle
       if (!(o_awvalid && !i_awready)) begin

@@ -95,6 +95,15 @@
     endcase
   endfunction
 
+  function automatic longint wait_cycles(int p, int channel);
+    case (p)
+      0: return channel == 0 ? g_port[0].u_master.aw_wait : g_port[0].u_master.w_wait;
+      1: return channel == 0 ? g_port[1].u_master.aw_wait : g_port[1].u_master.w_wait;
+      2: return channel == 0 ? g_port[2].u_master.aw_wait : g_port[2].u_master.w_wait;
+      default: return channel == 0 ? g_port[3].u_master.aw_wait : g_port[3].u_master.w_wait;
+    endcase
+  endfunction
+
   function automatic longint rd_lat_last(int p);
     case (p)
       0: return g_port[0].u_master.rd_lat_last;
@@ -743,6 +752,8 @@
   task automatic t_perf_write();
     longint start_lines[NPORT];
     longint start_b[NPORT];
+    longint start_aw[NPORT];
+    longint start_w[NPORT];
     longint next_addr[NPORT];
     longint window = 20000;
     longint warm = 2000;
@@ -771,14 +782,17 @@
         for (int p = 0; p < NPORT; p++) begin
           start_lines[p] = w_lines(p);
           start_b[p] = b_done(p);
+          start_aw[p] = wait_cycles(p, 0);
+          start_w[p] = wait_cycles(p, 1);
         end
         repeat (window) @(posedge clk);
         $display("agents: %0d flag-after-data loads, %0d inbound snoops, longest answer %0d cycles",
                  u_fabric.agent_ops.sum(), u_fabric.isnp_count, u_fabric.isnp_max);
         for (int p = 0; p < NPORT; p++) begin
           rate = real'(w_lines(p) - start_lines[p]) / real'(window);
-          $display("port %0d: %0d lines accepted in %0d cycles, %.3f lines per cycle (target 0.76), %0d bursts completed",
-                   p, w_lines(p) - start_lines[p], window, rate, b_done(p) - start_b[p]);
+          $display("port %0d: %0d lines accepted in %0d cycles, %.3f lines per cycle (target 0.76), %0d bursts completed, AWVALID waited %0d cycles, WVALID waited %0d cycles",
+                   p, w_lines(p) - start_lines[p], window, rate, b_done(p) - start_b[p],
+                   wait_cycles(p, 0) - start_aw[p], wait_cycles(p, 1) - start_w[p]);
           if (rate < 0.76) miss = 1'b1;
         end
       end
