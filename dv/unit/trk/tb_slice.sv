@@ -274,6 +274,7 @@ module tb_slice;
     bit         cmt_sent;
     bit         cpl;
     bit         failed;
+    bit         ns_done;
     int         owned_count;
   } wr_t;
 
@@ -328,7 +329,7 @@ module tb_slice;
     l.port    = PORT_W'(p);
     l.addr    = a;
     l.seq     = seq_t'(s);
-    l.snoop   = 1'b1;
+    l.snoop   = !is_ns(a);
     l.timeout = timeout_t'(req_tmo);
     l.strb    = strb;
     l.poison  = wr[p][s%SEQ_MOD].poison;
@@ -352,7 +353,9 @@ module tb_slice;
     l.port    = PORT_W'(p);
     l.addr    = a;
     l.rd_idx  = RD_IDX_W'(s);
-    l.snoop   = 1'b1;
+    l.snoop   = !is_ns(a);
+    // a non-snooped read ahead of its ordering point is fetched with its watch fired
+    l.stale   = is_ns(a) && wr_head[p] < wr_tail[p];
     l.spec    = spec[0];
     l.timeout = timeout_t'(req_tmo);
     rq_q[p].push_back(l);
@@ -670,6 +673,10 @@ module tb_slice;
             wr[p][s%SEQ_MOD].trk   = evt.trk;
             wr[p][s%SEQ_MOD].owned_count++;
           end
+          OEVT_DONE: begin
+            if (!is_ns(wr[p][s%SEQ_MOD].addr) || !wr[p][s%SEQ_MOD].committed) fail("DONE for a snooped or uncommitted write");
+            wr[p][s%SEQ_MOD].ns_done = 1'b1;
+          end
           OEVT_FAILED: begin
             if (clean_pct == 0 && late_pct == 0) fail("write failed without an injected fault");
             wr[p][s%SEQ_MOD].done   = 1'b1;
@@ -694,8 +701,11 @@ module tb_slice;
             sent = 1'b1;
           end
         end
+        // a non-snooped write counts once its data handshake is reported
         while (wr_head[p] < wr_tail[p] &&
-               (wr[p][wr_head[p]%SEQ_MOD].committed || wr[p][wr_head[p]%SEQ_MOD].done)) begin
+               ((wr[p][wr_head[p]%SEQ_MOD].committed &&
+                 (!is_ns(wr[p][wr_head[p]%SEQ_MOD].addr) || wr[p][wr_head[p]%SEQ_MOD].ns_done)) ||
+                wr[p][wr_head[p]%SEQ_MOD].done)) begin
           wr_head[p]++;
         end
         if (!sent && !ord_stop[p] && wr_head[p] < wr_tail[p]) begin
@@ -1012,6 +1022,15 @@ module tb_slice;
       end
     end
   endtask
+
+  // lines of a non-snooped window
+  function automatic bit is_ns(line_addr_t a);
+    return a >= line_addr_t'(32'h0008_0000) && a < line_addr_t'(32'h0009_0000);
+  endfunction
+
+  function automatic line_addr_t ns_line_of(int k);
+    return line_of(k + (32'h0004_0000 / 4));
+  endfunction
 
   function automatic line_addr_t line_of(int k);
     // every line of the slice under test

@@ -278,13 +278,22 @@ task automatic t_yield();
   drain(4000);
 endtask
 
+function automatic line_addr_t pick_line(int lines, int ns_lines);
+  int k;
+  k = $urandom_range(lines + ns_lines - 1);
+  return (k < lines) ? line_of(k) : ns_line_of(k - lines);
+endfunction
+
 // random traffic of four ports and the cpu side on a few lines
 task automatic t_random();
   int ops;
   int lines;
   int issued;
   int agent_pct;
+  int ns_lines;
   agent_pct = 6;
+  ns_lines  = 0;
+  void'($value$plusargs("ns_lines=%d", ns_lines));
   ops   = 600;
   lines = 6;
   void'($value$plusargs("ops=%d", ops));
@@ -306,7 +315,7 @@ task automatic t_random();
     @(posedge clk);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (pct(20) && wr_tail[p] - wr_head[p] < 16 && wq_q[p].size() < 4) begin
-        put_write(p, line_of($urandom_range(lines - 1)), rand_strb(pct(35)), rand_line());
+        put_write(p, pick_line(lines, ns_lines), rand_strb(pct(35)), rand_line());
         issued++;
       end
       if (pct(12) && rq_q[p].size() < 4 && rd_tail[p] - rd_done_count < 64) begin
@@ -314,7 +323,7 @@ task automatic t_random();
         open = 0;
         for (int k = 0; k < RD_LINES; k++) if (rd[p][k].st != RD_DONE) open++;
         if (open < 8) begin
-          put_read(p, line_of($urandom_range(lines - 1)));
+          put_read(p, pick_line(lines, ns_lines));
           issued++;
         end
       end
