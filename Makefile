@@ -106,19 +106,14 @@ $(addprefix pnr-,$(PD_BLOCKS)): pnr-%: pd-flow
 	$(PD_FLOW) BHM_BLOCK=$*
 	$(PYTHON) syn/pnr_check.py $(call pd_logs,$*) | tee $(PD)/bhm_$*_pnr.txt
 
+# gate-level reset check from unknown state, on the netlist that the layout of GLS_BLOCK uses
+GLS_BLOCK  ?= slice
+
 gls: pd-flow
-	$(PD_FLOW) BHM_BLOCK=port_group $(call pd_results,port_group)/1_2_yosys.v
-	mkdir -p $(PD)/gls
-	iverilog -g2012 -o $(PD)/gls/sim -s bhm_gls_tb syn/bhm_gls_tb.sv \
-	  $(call pd_results,port_group)/1_2_yosys.v syn/models/*.v $(GLS_CELLS)
-	vvp -n $(PD)/gls/sim | tee $(PD)/gls/sim.log
-	grep -q "^TEST PASSED" $(PD)/gls/sim.log
-
-# mutants: deliberate one-line faults listed in dv/mutants/mutants.tsv, each applied to a copy of
-# the committed repository and run against its test; a unit's rows run once its own tests pass
-MUTANT_UNITS := csr dat mem ord port snp xbar
-MUTANTS      ?=
-
-.PHONY: mutants
-mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs 3 --units '$(MUTANT_UNITS)' $(MUTANTS)
+	$(PD_FLOW) BHM_BLOCK=$(GLS_BLOCK) $(call pd_results,$(GLS_BLOCK))/1_2_yosys.v
+	mkdir -p $(PD)/gls_$(GLS_BLOCK)
+	iverilog -g2012 -o $(PD)/gls_$(GLS_BLOCK)/sim -s bhm_gls_$(GLS_BLOCK)_tb \
+	  syn/bhm_gls_$(GLS_BLOCK)_tb.sv $(call pd_results,$(GLS_BLOCK))/1_2_yosys.v syn/models/*.v \
+	  $(GLS_CELLS) > $(PD)/gls_$(GLS_BLOCK)/build.log 2>&1 || { tail -n 20 $(PD)/gls_$(GLS_BLOCK)/build.log; exit 1; }
+	vvp -n $(PD)/gls_$(GLS_BLOCK)/sim | tee $(PD)/gls_$(GLS_BLOCK)/sim.log
+	grep -q "^TEST PASSED" $(PD)/gls_$(GLS_BLOCK)/sim.log

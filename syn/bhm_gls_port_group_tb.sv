@@ -2,7 +2,7 @@
 
 // gate-level reset check of the synthesized port group: every flop starts unknown, data inputs
 // stay unknown, and every control output must be known from the first cycle after reset
-module bhm_gls_tb;
+module bhm_gls_port_group_tb;
 
   localparam int RESET_CYCLES = 16;
   localparam int CHECK_CYCLES = 200;
