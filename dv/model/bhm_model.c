@@ -427,8 +427,6 @@ int m_errors(void) { return errors; }
 
 int m_slice_of(long long line) { return slice_of((uint64_t)line); }
 
-int m_window_of(long long addr) { return window_of((uint64_t)addr, NULL); }
-
 /* reset of the whole system: every outstanding transaction is abandoned */
 void m_reset(void) {
   for (int p = 0; p < NUM_PORTS; p++) {
@@ -1150,8 +1148,6 @@ int m_agent_access(int agent, long long line_in, int op) {
   }
   return ACC_DONE;
 }
-
-int m_agent_state(int agent, long long line) { return get_line((uint64_t)line)->state[agent]; }
 
 /* outstanding requests older than the limit */
 int m_overdue(long long limit) {

@@ -70,20 +70,15 @@ module bhm_tb_axi_master
   longint ar_count;
   longint b_count;
   longint r_beats;
-  longint b_err;
   longint r_err;
   longint rd_lat_max;
-  longint rd_lat_min;
   longint rd_lat_last;
   longint ar_time[256][$];
   bit     r_first[256];
-  longint last_resp_cycle;
   longint last_ar_cycle;
   // cycles a valid waited for ready
   longint aw_wait;
   longint w_wait;
-  longint ar_wait;
-  bit [1:0] last_bresp;
 
   function automatic int idle();
     return aw_q.size() == 0 && ar_q.size() == 0 && w_q.size() == 0 && !o_awvalid && !o_arvalid &&
@@ -148,7 +143,6 @@ module bhm_tb_axi_master
   initial begin
     trace = $test$plusargs("trace");
     rd_lat_max = 0;
-    rd_lat_min = 64'h7fff_ffff;
     clear();
   end
 
@@ -189,9 +183,6 @@ module bhm_tb_axi_master
         m_b(PORT, int'(i_bid), int'(i_bresp));
         if (trace) $display("%0d port %0d B id %0d resp %0d", i_cycle, PORT, i_bid, i_bresp);
         b_count++;
-        if (i_bresp != 0) b_err++;
-        last_bresp <= i_bresp;
-        last_resp_cycle = i_cycle;
       end
       if (i_rvalid && o_rready) begin
         m_r_beat(PORT, int'(i_rid), i_rdata, int'(i_rresp), int'(i_ruser), int'(i_rlast));
@@ -201,16 +192,13 @@ module bhm_tb_axi_master
         if (r_first[i_rid] && ar_time[i_rid].size() > 0) begin
           rd_lat_last = i_cycle - ar_time[i_rid][0];
           if (rd_lat_last > rd_lat_max) rd_lat_max = rd_lat_last;
-          if (rd_lat_last < rd_lat_min) rd_lat_min = rd_lat_last;
         end
         r_first[i_rid] = i_rlast;
         if (i_rlast && ar_time[i_rid].size() > 0) void'(ar_time[i_rid].pop_front());
-        last_resp_cycle = i_cycle;
       end
 
       if (o_awvalid && !i_awready) aw_wait++;
       if (o_wvalid && !i_wready) w_wait++;
-      if (o_arvalid && !i_arready) ar_wait++;
 
       // next cycle
       if (!(o_awvalid && !i_awready)) begin

@@ -78,7 +78,6 @@ module bhm_tb_fabric
   longint   isnp_late;
   longint   isnp_max;
   longint   isnp_released;
-  longint   isnp_sum;
   longint   line_snoops[longint];
 
   // agent programs: 0 idle, 1 random over pool, 2 flag-after-data over the port streams
@@ -255,7 +254,6 @@ module bhm_tb_fabric
       end else begin
         automatic longint lat = i_cycle - 1 - outstanding[s][t].t_valid;
         isnp_count++;
-        isnp_sum += lat;
         if (lat > isnp_max) isnp_max = lat;
         if (lat > isnp_limit) begin
           isnp_late++;

@@ -1,4 +1,3 @@
-// serial behavioural bridge used only to check the testbench against itself
 module bhm_tb_loopback
   import bhm_pkg::*;
   import bhm_tb_pkg::*;

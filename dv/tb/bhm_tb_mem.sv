@@ -75,7 +75,6 @@ module bhm_tb_mem
   bit     rready_seen;
   longint writes;
   longint reads;
-  longint line_reads[longint];
   longint last_ar_cycle;
   bit     trace = $test$plusargs("trace");
   longint last_r_cycle;
@@ -136,8 +135,6 @@ module bhm_tb_mem
         m_mem_read(SLICE, m.line, m.data, m.poison);
         last_ar_cycle = i_cycle;
         reads++;
-        if (line_reads.exists(m.line)) line_reads[m.line]++;
-        else line_reads[m.line] = 1;
         m.due = i_cycle + rd_latency + (rd_jitter > 0 ? $urandom % rd_jitter : 0);
         m.resp = (rd_err_every > 0 && reads % rd_err_every == 0) ? err_code : 0;
         if (m.resp != 0) m_mem_error(m.line, m.resp, 0);

@@ -9,7 +9,6 @@ package bhm_tb_pkg;
   import "DPI-C" function void m_set_policy(input int fatal);
   import "DPI-C" function int m_errors();
   import "DPI-C" function int m_slice_of(input longint line);
-  import "DPI-C" function int m_window_of(input longint addr);
   import "DPI-C" function void m_reset();
   import "DPI-C" function int m_aw(input int port, input int id, input longint addr, input int len,
                                    input int size, input int kind, input int lock, input int user);
@@ -36,7 +35,6 @@ package bhm_tb_pkg;
   import "DPI-C" function void m_own_answer(input longint line, input longint t);
   import "DPI-C" function void m_isnp_answer(input longint line, input int resp);
   import "DPI-C" function int m_agent_access(input int agent, input longint line, input int op);
-  import "DPI-C" function int m_agent_state(input int agent, input longint line);
   import "DPI-C" function int m_overdue(input longint limit);
   import "DPI-C" function int m_outstanding();
   import "DPI-C" function void m_final();

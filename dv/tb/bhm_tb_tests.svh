@@ -271,10 +271,6 @@
     return (COH_BASE >> 6) + n;
   endfunction
 
-  function automatic longint snoops_of(longint line);
-    return u_fabric.line_snoops.exists(line) ? u_fabric.line_snoops[line] : 0;
-  endfunction
-
   // directed coherent reads: miss, clean hit, modified hit
   task automatic t_dir_read();
     longint x;
