@@ -117,3 +117,12 @@ gls: pd-flow
 	  $(GLS_CELLS) > $(PD)/gls_$(GLS_BLOCK)/build.log 2>&1 || { tail -n 20 $(PD)/gls_$(GLS_BLOCK)/build.log; exit 1; }
 	vvp -n $(PD)/gls_$(GLS_BLOCK)/sim | tee $(PD)/gls_$(GLS_BLOCK)/sim.log
 	grep -q "^TEST PASSED" $(PD)/gls_$(GLS_BLOCK)/sim.log
+
+# mutants: deliberate one-line faults listed in dv/mutants/mutants.tsv, each applied to a copy of
+# the committed repository and run against its test; a unit's rows run once its own tests pass
+MUTANT_UNITS := csr dat mem ord port snp xbar
+MUTANTS      ?=
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs 3 --units '$(MUTANT_UNITS)' $(MUTANTS)
