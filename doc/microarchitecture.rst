@@ -10,9 +10,11 @@ lookup bhm_win), the port's ordering unit (bhm_ord) and its read return unit (bh
 parameters are in bhm_pkg. The common parts are a FIFO (bhm_fifo), a round-robin arbiter
 (bhm_rr_arb) and a one-read one-write RAM wrapper (bhm_ram_1r1w) with a registered read.
 
-Every unit registers its outputs, so no path crosses a unit boundary unregistered. A pipeline stage
-is designed to hold at most one 32-bit add or one 40-bit compare with its reduction, so that it fits
-the 1.74 ns cycle at 575 MHz on ASAP7. Arrays above 4,096 bits sit behind bhm_ram_1r1w.
+Every unit registers its outputs, so no path crosses a unit boundary unregistered. The one exception
+is the gating of valid and ready outputs with i_rst_n, which keeps them low for the whole reset. A
+pipeline stage is designed to hold at most one 32-bit add or one 40-bit compare with its reduction,
+so that it fits the 1.74 ns cycle at 575 MHz on ASAP7. Arrays above 4,096 bits sit behind
+bhm_ram_1r1w.
 
 Units
 =====
