@@ -586,10 +586,10 @@ latency test of ``make test`` (top_perf_read_latency) measures the figure.
      - 13
      - first R beat
 
-As built, the request path takes 11 cycles against its budget of 8 and the return path 13 against
-8, so with a 160-cycle memory round trip the first R beat comes about 8 cycles later than the
-requirement allows. The bypass of the plan, in which memory data answers a pull that is already
-waiting, is not built: a pull is issued only after the slice has reported the line ready.
+As built, the request path takes 11 cycles against its budget of 8 and the return path 13 against 8,
+so with a 160-cycle memory round trip the first R beat comes about 8 cycles later than the
+requirement allows. A bypass in which memory data answers a pull that is already waiting is not
+built: a pull is issued only after the slice has reported the line ready.
 
 An inbound snoop must be answered within 64 cycles. Without a commit backlog the longest wait is a
 release of an owned line with a held CPU line: queue and CAM lookup, the release round trip through
