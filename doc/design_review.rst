@@ -2,11 +2,11 @@
 Design review
 =============
 
-The architecture was reviewed twice. Both reviews worked concrete cases through the architecture
-(requests that meet on one line, full tables, errors and mode changes in mid-operation), and the
-first also recomputed its budgets. Every fault that a case showed is listed below with the fix that
-was made to the architecture. The rules that the fixes introduced are stated in the interface
-specification, and the section that states each one is named in the fix column.
+The architecture was reviewed twice. Both reviews worked concrete cases through it (requests that
+meet on one line, full tables, errors and mode changes in mid-operation), and the first also
+recomputed its budgets. Every fault that a case showed is listed below with the fix that was made to
+the architecture. Where a fix introduced a rule of the interface specification, the fix column names
+the section that states it.
 
 Rows DR-1 to DR-10 come from the first review and rows R2-1 to R2-6 from the second. The protocol
 models (see *Protocol models*) found the cases of rows M1 and P1 to P4, and their findings M2 to M5
