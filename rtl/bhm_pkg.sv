@@ -339,8 +339,7 @@ package bhm_pkg;
     SRES_MODIFIED  = 3'd2,
     SRES_TIMEOUT   = 3'd3,
     SRES_LATE_MOD  = 3'd4,
-    SRES_QUAR_DONE = 3'd5,
-    SRES_ISSUED    = 3'd6
+    SRES_QUAR_DONE = 3'd5
   } snp_res_e;
 
   typedef struct packed {

@@ -23,6 +23,8 @@ module bhm_snp
   // decoded results
   output logic                       o_rsp_valid,
   output snp_rsp_t                   o_rsp,
+  output logic                       o_issued_valid,
+  output trk_idx_t                   o_issued_trk,
 
   // status
   output logic                       o_err_valid,
@@ -201,6 +203,8 @@ module bhm_snp
   line_addr_t             addr_q;
   logic                   rsp_valid_r;
   snp_rsp_t               rsp_r;
+  logic                   issued_valid_r;
+  trk_idx_t               issued_trk_r;
 
   // error events
   logic                   err_push;
@@ -606,21 +610,22 @@ module bhm_snp
     end
   end
 
-  // ISSUED skips the queue and goes out in the cycle after the handshake; a queued result
-  // meeting it waits in its stage, where the RAM outputs hold because no new read is issued.
+  // the issue report has its own channel and goes out in the cycle after the handshake.
   // a result with an error record leaves the queue only when the event fifo has room for it
   assign err_room  = (err_count <= ERR_CNT_W'(ERR_DEPTH - 2));
   assign head_data = (res_head.kind == SRES_MODIFIED) || (res_head.kind == SRES_LATE_MOD);
-  assign p1_go     = p1_valid_r && !handshake;
+  assign p1_go     = p1_valid_r;
   assign res_pop   = !res_empty && (!p1_valid_r || p1_go) && (!res_head.err || err_room);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_valid_r  <= 1'b0;
       rsp_valid_r <= 1'b0;
+      issued_valid_r <= 1'b0;
     end else begin
       if (!p1_valid_r || p1_go) p1_valid_r <= res_pop;
-      rsp_valid_r <= handshake || p1_valid_r;
+      rsp_valid_r <= p1_valid_r;
+      issued_valid_r <= handshake;
     end
   end
 
@@ -630,11 +635,9 @@ module bhm_snp
       p1_data_r <= head_data;
     end
     if (handshake) begin
-      rsp_r.trk    <= hs_trk;
-      rsp_r.kind   <= SRES_ISSUED;
-      rsp_r.poison <= '0;
-      rsp_r.data   <= '0;
-    end else if (p1_valid_r) begin
+      issued_trk_r <= hs_trk;
+    end
+    if (p1_valid_r) begin
       rsp_r.trk    <= p1_r.trk;
       rsp_r.kind   <= p1_r.kind;
       rsp_r.poison <= p1_data_r ? data_q[DATA_RAM_W-1-:STRB_W] : '0;
@@ -642,8 +645,10 @@ module bhm_snp
     end
   end
 
-  assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp       = rsp_r;
+  assign o_rsp_valid    = rsp_valid_r;
+  assign o_rsp          = rsp_r;
+  assign o_issued_valid = issued_valid_r;
+  assign o_issued_trk   = issued_trk_r;
 
   // error events
 
@@ -727,7 +732,7 @@ module bhm_snp
       perf_timeout_r <= t_declare;
       idle_r <= !any_busy && !out_valid_r && !skid_valid_r && res_empty && (res_push_r == '0)
                 && !p1_valid_r
-                && !rsp_valid_r && err_empty && (stray_pend_r == '0) && (illegal_pend_r == '0)
+                && !rsp_valid_r && !issued_valid_r && err_empty && (stray_pend_r == '0) && (illegal_pend_r == '0)
                 && (stray_new_r == '0) && !illegal_new_r
                 && !cin_valid_r && !din_valid_r;
     end

@@ -28,6 +28,8 @@ module bhm_trk
     // snoop and memory data go to the buffers in bhm_own
     /* verilator lint_off UNUSEDSIGNAL */
     input  snp_rsp_t i_snp_rsp,
+    input  logic     i_snp_issued_valid,
+    input  trk_idx_t i_snp_issued_trk,
 
     // memory unit
     output logic     o_mrd_valid,
@@ -872,20 +874,22 @@ module bhm_trk
           end
         end
 
+        // speculative memory read once the snoop has been handed over
+        if (i_snp_issued_valid && i_snp_issued_trk == trk_idx_t'(i)) begin
+          if (spec_r[i] && state_r[i] == TS_SNOOP) begin
+            mrd_out_nxt[i] = 1'b1;
+            if (mrd_fast_ok) begin
+              mrd_fast     = 1'b1;
+              mrd_fast_idx = RI_W'(i);
+            end else begin
+              need_mrd_nxt[i] = 1'b1;
+            end
+          end
+        end
+
         // snoop results
         if (i_snp_rsp_valid && i_snp_rsp.trk == trk_idx_t'(i)) begin
           unique case (i_snp_rsp.kind)
-            SRES_ISSUED: begin
-              if (spec_r[i] && state_r[i] == TS_SNOOP) begin
-                mrd_out_nxt[i] = 1'b1;
-                if (mrd_fast_ok) begin
-                  mrd_fast     = 1'b1;
-                  mrd_fast_idx = RI_W'(i);
-                end else begin
-                  need_mrd_nxt[i] = 1'b1;
-                end
-              end
-            end
             SRES_MISS, SRES_CLEAN: begin
               if (mdata_nxt[i]) begin
                 handover = 1'b1;
@@ -894,7 +898,8 @@ module bhm_trk
                 state_nxt[i] = TS_MEMWAIT;
                 if (!mrd_out_nxt[i]) begin
                   mrd_out_nxt[i] = 1'b1;
-                  if (mrd_fast_ok) begin
+                  // the direct slot goes to an issue report of the same cycle
+                  if (mrd_fast_ok && !i_snp_issued_valid) begin
                     mrd_fast     = 1'b1;
                     mrd_fast_idx = RI_W'(i);
                   end else begin

@@ -24,6 +24,10 @@ module tb_snp;
   logic        sdata_valid;
   sdata_t      sdata;
   logic        rsp_valid;
+  logic        issued_valid;
+  trk_idx_t    issued_trk;
+  int          issued_at[$];
+  trk_idx_t    issued_q[$];
   snp_rsp_t    rsp;
   logic        err_valid;
   logic        err_ready;
@@ -50,6 +54,8 @@ module tb_snp;
     .i_sdata       (sdata),
     .o_rsp_valid   (rsp_valid),
     .o_rsp         (rsp),
+    .o_issued_valid(issued_valid),
+    .o_issued_trk  (issued_trk),
     .o_err_valid   (err_valid),
     .i_err_ready   (err_ready),
     .o_err         (err),
@@ -414,10 +420,6 @@ module tb_snp;
     if (e.kind != rsp.kind)
       fail($sformatf("tracker %0d result %s, expected %s", rsp.trk, rsp.kind.name(), e.kind.name()
            ));
-    // timer results may also wait behind every ISSUED report sent since, because ISSUED goes
-    // out ahead of the result queue
-    if (late_check && (e.kind == SRES_TIMEOUT || e.kind == SRES_QUAR_DONE))
-      e.hi += handshakes - e.hs_at;
     if (cyc < e.lo || cyc > e.hi)
       fail(
         $sformatf(
@@ -435,6 +437,15 @@ module tb_snp;
       pool.push_back(int'(rsp.trk));
       finished++;
     end
+  endfunction
+
+  function automatic void check_issued();
+    if (issued_q.size() == 0) fail($sformatf("unexpected issue report for tracker %0d", issued_trk));
+    if (issued_trk != issued_q[0] || cyc != issued_at[0])
+      fail($sformatf("issue report for tracker %0d at %0d, expected tracker %0d at %0d", issued_trk,
+                     cyc, issued_q[0], issued_at[0]));
+    void'(issued_q.pop_front());
+    void'(issued_at.pop_front());
   endfunction
 
   function automatic void check_err();
@@ -476,6 +487,8 @@ module tb_snp;
   // everything outstanding is abandoned by a reset, and records in flight are lost
   function automatic void clear_model();
     int order[NUM_TRK];
+    issued_q.delete();
+    issued_at.delete();
     for (int t = 0; t < NUM_TRK; t++) begin
       busy[t]      = 1'b0;
       live[t]      = 1'b0;
@@ -563,7 +576,7 @@ module tb_snp;
       if (reset_at != 0 && cyc == reset_at) rst_n <= 1'b0;
       if (reset_at != 0 && cyc > reset_at && cyc <= reset_at + reset_len + 1) begin
         if (cyc == reset_at + 1) clear_model();
-        if (cyc >= reset_at + 2 && (req_ready || osnp_valid || rsp_valid || err_valid))
+        if (cyc >= reset_at + 2 && (req_ready || osnp_valid || rsp_valid || issued_valid || err_valid))
           fail("output valid or ready during reset");
         if (cyc == reset_at + reset_len) rst_n <= 1'b1;
         req_valid   <= 1'b0;
@@ -607,7 +620,8 @@ module tb_snp;
         kind_of[t]   = a.kind;
         addr_of[t]   = a.addr;
         exp_perf_snoop[a.kind]++;
-        expect_result(t, SRES_ISSUED, cyc + 1, cyc + 1);
+        issued_q.push_back(t);
+        issued_at.push_back(cyc + 1);
         plan_answer(t, cyc);
       end
 
@@ -621,6 +635,8 @@ module tb_snp;
 
       // outputs
       if (rsp_valid) check_result();
+      if (issued_valid) check_issued();
+      if (issued_at.size() != 0 && issued_at[0] < cyc) fail("issue report missing");
       if (err_valid && err_ready) check_err();
       for (int k = 0; k < 3; k++) begin
         got_perf_snoop[k] += int'(perf_snoop[k]);
