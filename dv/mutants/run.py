@@ -82,10 +82,12 @@ def run_row(row, work):
     path.write_text("".join(lines))
     start = time.monotonic()
     # later tests in the test column were added for survivors of the earlier ones
+    passed = []
     for test in test.split(","):
         kind, reason = run_test(copy, test)
         if kind != "pass":
             break
+        passed.append(test)
     elapsed = time.monotonic() - start
     (work / "logs").mkdir(exist_ok=True)
     log = copy / "build/tests" / f"{test}.log"
@@ -94,7 +96,7 @@ def run_row(row, work):
     shutil.rmtree(copy)
     print(f"{mutant_id} {test} {kind} {elapsed:.0f} s {reason}", flush=True)
     return {
-        "fail": f"killed by {test}: {reason}",
+        "fail": f"killed by {test}{' after ' + ', '.join(passed) + ' passed' if passed else ''}: {reason}",
         "pass": "survived",
         "no build": "no build",
         "time-out": f"not killed, {reason}",
@@ -142,6 +144,7 @@ def main():
     for number, fields in rows.items():
         unit = units[fields[6].split(",")[0]][1]
         if fields[7].startswith(("equivalent", "waived")):
+            results[number] = fields[7]
             continue
         if unit in joined:
             run[number] = fields
@@ -171,7 +174,7 @@ def main():
         counts[key] = counts.get(key, 0) + 1
     summary = ", ".join(f"{n} {k}" for k, n in sorted(counts.items()))
     print(f"mutants: {summary} ({time.monotonic() - start:.0f} s)")
-    return 1 if set(counts) - {"killed", "pending"} else 0
+    return 1 if set(counts) - {"killed", "pending", "equivalent", "waived"} else 0
 
 
 if __name__ == "__main__":
