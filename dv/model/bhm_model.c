@@ -180,6 +180,7 @@ static uint64_t now;
 static int errors;
 static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
 
+static uint64_t longest_request;
 static uint64_t count_mem_writes, count_lands, count_refresh, count_reads_checked,
     count_agent_obs, count_osnp[3], count_cresp[3], count_isnp;
 
@@ -782,6 +783,10 @@ void m_b(int port, int id, int resp) {
   q_pop(&wq[port][id]);
   burst_t *b = bursts[h];
   b->done = 1;
+  {
+    uint64_t start = b->t_last_w > b->t_issue ? b->t_last_w : b->t_issue;
+    if (now - start > longest_request) longest_request = now - start;
+  }
   int allowed = b->alt_resp ? b->alt_resp | (b->exp_resp == RESP_SLVERR ? 1 << RESP_SLVERR : 0)
                             : 1 << b->exp_resp;
   if (!(allowed >> resp & 1))
@@ -972,6 +977,7 @@ void m_r_beat(int port, int id, const svBitVecVal *data, int resp, int ruser, in
     check_group(b);
     q_pop(&rq[port][id]);
     b->done = 1;
+    if (now - b->t_issue > longest_request) longest_request = now - b->t_issue;
   }
 }
 
@@ -1200,6 +1206,9 @@ void m_final(void) {
          (unsigned long long)count_osnp[2], (unsigned long long)count_cresp[0],
          (unsigned long long)count_cresp[1], (unsigned long long)count_cresp[2],
          (unsigned long long)count_isnp);
+  printf("model: longest request %llu cycles (write from its last W or AW, read from AR, to its "
+         "response)\n",
+         (unsigned long long)longest_request);
   fflush(stdout);
 }
 
