@@ -65,7 +65,7 @@ dict for {unit info} $worst {
 
 set sh [open $out_dir/${top}_timing.txt w]
 puts $sh "clock period: [get_property [get_clocks clk] period] ps"
-puts $sh "worst negative slack: [format %.1f [worst_slack -max]] ps"
+puts $sh "worst setup slack: [format %.1f [worst_slack -max]] ps"
 puts $sh "total negative slack: [format %.1f [total_negative_slack -max]] ps"
 puts $sh "failing endpoints: $failing"
 puts $sh ""
