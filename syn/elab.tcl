@@ -6,7 +6,7 @@ foreach line [split [read $fh] "\n"] {
 }
 close $fh
 
-yosys read_slang --top bhm_top {*}$files
+yosys read_slang --top bhm_top -G RD_TRK=16 -G WR_TRK=8 {*}$files
 yosys hierarchy -check -top bhm_top
 yosys proc
 yosys flatten
