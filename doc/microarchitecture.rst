@@ -146,10 +146,10 @@ ready, and the receiver takes them in the cycle they are valid.
      - bhm_ord, slice
      - level, one register
      - commit head sequence number of every port
-   * - snp_req, snp_rsp
+   * - snp_req, snp_issued, snp_rsp
      - bhm_trk and bhm_snp
      - valid/ready, valid-only
-     - snoop issue, then ISSUED at the fabric handshake and exactly one result
+     - snoop issue, the report of its fabric handshake, then exactly one result
    * - mrd_req, mrd_rsp
      - bhm_trk and bhm_mem
      - valid/ready, valid-only
@@ -315,8 +315,8 @@ its winner can no longer take the line and a request has joined. Round-robin pic
 active trackers to snoop issue, memory read issue, refresh issue and ready reporting.
 
 A request that becomes active in an idle slice goes from stage 2 straight into the snoop output
-register. A read tracker issues SR. When speculation is on it issues its memory read on the ISSUED
-result of the snoop unit, directly into the memory read output register, otherwise after MISS or
+register. A read tracker issues SR. When speculation is on it issues its memory read on the issue
+report of the snoop unit, directly into the memory read output register, otherwise after MISS or
 CLEAN. A non-snooped read issues the memory read at once. The tracker keeps the read's watch and
 stale mark, reports ready (with SLVERR for poison under the fatal policy, timeouts and memory
 errors) and answers the pull in one step with the watch. A slice takes at most one pull every second
@@ -377,11 +377,11 @@ even when the result queue is full, and its result is then queued by a later sca
 ends 1,028 cycles after the handshake at the earliest, four cycles past the response bound to cover
 the input registers.
 
-ISSUED leaves in the cycle after the snoop handshake, ahead of the queue. The other results (MISS,
-CLEAN, MODIFIED, TIMEOUT, LATE_MOD, QUAR_DONE) enter a 256-entry result queue, up to four in a cycle
-(bhm_snp_resq), in the order they must reach the tracker. Room for the answer of every live snoop
-is reserved at issue. A queued result leaves through two register stages, the second reading the
-snoop data RAM.
+The issue report has its own channel and leaves in the cycle after the snoop handshake, so a slice
+can issue one snoop per cycle. The results (MISS, CLEAN, MODIFIED, TIMEOUT, LATE_MOD, QUAR_DONE)
+enter a 256-entry result queue, up to four in a cycle (bhm_snp_resq), in the order they must reach
+the tracker. Room for the answer of every live snoop is reserved at issue. A queued result leaves
+through two register stages, the second reading the snoop data RAM.
 
 Memory master
 -------------
@@ -537,7 +537,7 @@ latency test of ``make test`` (top_perf_read_latency) measures the figure.
      - outbound snoop register, handshake
    * - bhm_snp
      - 9
-     - ISSUED result
+     - issue report
    * - bhm_trk
      - 10
      - memory read register
