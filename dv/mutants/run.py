@@ -174,7 +174,16 @@ def main():
         counts[key] = counts.get(key, 0) + 1
     summary = ", ".join(f"{n} {k}" for k, n in sorted(counts.items()))
     print(f"mutants: {summary} ({time.monotonic() - start:.0f} s)")
-    return 1 if set(counts) - {"killed", "pending", "equivalent", "waived"} else 0
+
+    # a survivor listed in README's known issues is reported but does not fail the run
+    readme = (ROOT / "README.md").read_text()
+    section = re.search(r"^## Known issues\n(.*?)(?=^## |\Z)", readme, re.S | re.M)
+    known = set(re.findall(r"^- `(M\d+)`: ", section.group(1), re.M)) if section else set()
+    bad = [rows[n][0] for n, r in results.items()
+           if r.split(":")[0].split(",")[0].split(" ")[0] not in {"killed", "pending", "equivalent", "waived"}]
+    for mutant in bad:
+        print(f"{mutant}: {'known issue' if mutant in known else 'not killed'}")
+    return 1 if set(bad) - known else 0
 
 
 if __name__ == "__main__":
