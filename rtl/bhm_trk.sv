@@ -196,6 +196,7 @@ module bhm_trk
   isnp_type_e p1_kind_r, p2_kind_r;
   line_addr_t                          p1_addr_r;
   logic                                p2_toggle_r;
+  logic                                p1_wake_r;
 
   // election
   logic                                e_in_v_r;
@@ -294,6 +295,7 @@ module bhm_trk
   logic                  s2_valid_new;
   logic                  s2_valid_rejoin;
   logic                  s2_activate;
+  logic                  s2_defer;
   logic                  s2_repend;
   logic      [IDX_W-1:0] p2_hold_idx;
   ilk_res_e              p2_res;
@@ -611,7 +613,8 @@ module bhm_trk
   assign mrd_load = mr_pick_v && (!o_mrd_valid || i_mrd_ready);
 
   // an idle slice hands a new request straight to the output register, one cycle earlier
-  assign snp_fast = s2_activate && snoop_r[s2_idx_r] && !sn_pick_v && (!o_snp_valid || i_snp_ready) &&
+  assign snp_fast = s2_activate && snoop_r[s2_idx_r] && !s2_defer && !sn_pick_v &&
+                    (!o_snp_valid || i_snp_ready) &&
                     !(p2_v_r && p2_op_r == P2_INSNP && snp_match[s2_idx_r]);
   assign snp_go = snp_load || snp_fast;
   assign snp_sel = snp_fast ? s2_idx_r : sn_pick;
@@ -675,6 +678,9 @@ module bhm_trk
       waiters_set = s2_hold;
       joined_set  = s2_hold & hov_r;
     end
+
+    // an inbound snoop woken on this line has not looked it up again yet
+    s2_defer = (req_match & iwait_r) != '0 || (p1_v_r && p1_wake_r && req_match[p1_idx_r]);
 
     p2_hold = snp_match & tok_r;
     p2_onehot_idx = '0;
@@ -822,6 +828,7 @@ module bhm_trk
             activate = 1'b1;
             waiters_nxt[i] = (req_match & wait_vec & ~s2_onehot) != '0;
             joined_nxt[i] = 1'b0;
+            defer_nxt[i] = s2_defer && snoop_nxt[i];
           end else begin
             state_nxt[i] = TS_WAIT;
           end
@@ -1328,10 +1335,12 @@ module bhm_trk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_v_r      <= 1'b0;
+      p1_wake_r   <= 1'b0;
       p2_v_r      <= 1'b0;
       p2_toggle_r <= 1'b0;
     end else begin
       p1_v_r <= p0_take_vec || p0_take_ilk || p0_take_wake || p0_take_mark;
+      p1_wake_r <= p0_take_wake;
       p2_v_r <= p1_v_r;
       if (p0_take_vec || p0_take_ilk) p2_toggle_r <= p0_take_vec;
     end

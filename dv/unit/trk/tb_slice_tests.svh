@@ -71,7 +71,7 @@ task automatic t_rd_idle();
   while (rd_done_count == 0) begin
     @(posedge clk);
     if (t_snp < 0 && dut.snp_req_valid) t_snp = cyc;
-    if (t_issued < 0 && dut.snp_rsp_valid && dut.snp_rsp.kind == SRES_ISSUED) t_issued = cyc;
+    if (t_issued < 0 && dut.snp_issued_valid) t_issued = cyc;
     if (t_mrd < 0 && dut.mrd_valid) t_mrd = cyc;
     if (t_r < 0 && m_rvalid && m_rready) t_r = cyc;
     if (t_rrdy < 0 && rrdy_valid) t_rrdy = cyc;
