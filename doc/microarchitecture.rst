@@ -302,9 +302,10 @@ lookup of an inbound snoop woken from a wait, and then elections and yield check
 with new inbound snoop lookups. A yield check is the search of a waiting write that is its port's
 commit head for an owned, uncommitted holder of its line. A write that gains ownership of a line on
 which reads have been fetched first marks those reads stale and only then reports OWNED, so the mark
-always precedes the commit. A line handed over while an inbound snoop waits on it holds its next
-snoop back until that inbound snoop has looked the line up again, so the inbound snoop is answered
-MISS instead of waiting for the new snoop.
+always precedes the commit. When a line gets a new active tracker, by election or by a new request,
+while an inbound snoop waits on it, the new tracker holds its snoop back until that inbound snoop
+has looked the line up again, so the inbound snoop is answered MISS instead of waiting for the new
+snoop.
 
 The election (bhm_trk_elect) reduces the waiter set of a line in a tree of four-way comparisons, one
 level per cycle, four levels for 192 trackers. Reads and writes that are their port's commit head
