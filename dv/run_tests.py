@@ -52,8 +52,11 @@ def build(builds, build_dir, jobs):
     result = subprocess.run(["make", "-k", f"-j{max(1, jobs // 2)}", f"BUILD={build_dir}"] + targets,
                             cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
+        # a build whose target is still out of date failed, even where an older binary remains
         for b in builds:
-            if not (ROOT / build_dir / "sim" / b / "sim").exists():
+            query = subprocess.run(["make", "-q", f"BUILD={build_dir}", f"{build_dir}/sim/{b}/sim"],
+                                   cwd=ROOT, capture_output=True, text=True)
+            if query.returncode != 0:
                 failed.add(b)
         print(result.stdout[-4000:], result.stderr[-4000:], sep="\n")
     return failed
