@@ -80,14 +80,12 @@ pd-flow:
 
 # synthesis and setup timing of one block at the slow corner
 $(addprefix synth-,top slice $(PD_UNITS)): synth-%: pd-flow
-	start=$$(date +%s); \
-	$(PD_FLOW) BHM_BLOCK=$* $(call pd_results,$*)/1_2_yosys.v; \
-	echo "synthesis time: $$(( $$(date +%s) - start )) s" > $(PD)/bhm_$*_synth_time.txt
+	$(PD_FLOW) BHM_BLOCK=$* $(call pd_results,$*)/1_2_yosys.v
 	BHM_TOP=bhm_$* BHM_NETLIST=$(call pd_results,$*)/1_2_yosys.v BHM_SDC=syn/bhm.sdc BHM_OUT=$(PD) \
 	  BHM_LIBS="$$($(PD_FLOW) -s BHM_BLOCK=$* print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(PD)/bhm_$*_sta.log
 	{ echo "== bhm_$* at the slow corner, before placement"; \
-	  cat $(PD)/bhm_$*_synth_time.txt; \
+	  grep -h "^Elapsed time" $(addprefix $(call pd_logs,$*)/,1_1_yosys_canonicalize.log 1_2_yosys.log); \
 	  grep -m1 -iE "cells" $(call pd_reports,$*)/synth_stat.txt; \
 	  grep -m1 -i "chip area" $(call pd_reports,$*)/synth_stat.txt; \
 	  cat $(PD)/bhm_$*_timing.txt; echo; } > $(PD)/bhm_$*_summary.txt
