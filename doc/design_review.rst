@@ -30,36 +30,35 @@ switched off. A row whose covering test has not been written yet says so and nam
      - data corruption
      - MODIFIED data is kept for SI as for SRI. It is dropped at commit and written back on a
        release, yield, abort or failure (Line transactions, Writes).
-     - not yet covered, planned top_dr1_full_line_release and a WLAST abort variant
+     - top_dr1_full_line_release (passes, make test); the WLAST abort variant is not yet covered
    * - DR-2
      - With a shared pool of 32 buffers for CPU lines, 32 partial writes behind a blocked commit
        head took every buffer, and the head could never issue its SRI.
      - deadlock
      - One refresh buffer per write tracker, no pool.
-     - not yet covered, planned top_dr2_dirty_trackers
+     - top_dr2_dirty_trackers (passes, make test)
    * - DR-3
      - After an SR answered MODIFIED, an agent could read the line from memory before the bridge's
        refresh write had reached it.
      - data corruption
      - The bridge holds a line it received as MODIFIED data for an SR until an inbound snoop, which
        it answers after the refresh's data handshake (Fabric rules, rule 3).
-     - message model runs (Protocol models), directed test not yet covered, planned
-       top_dr3_refresh_window
+     - message model runs (Protocol models) and top_dr3_refresh_window (passes, make test)
    * - DR-4
      - A non-snooped data write and a later coherent flag write of one strict port both committed,
        and the flag reached memory first, so an agent saw the new flag with old data.
      - ordering violation
      - A non-snooped write counts for its port only at its memory data handshake (Ordering,
        Writes).
-     - not yet covered, planned top_dr4_nonsnooped_flag
+     - top_dr4_nonsnooped_flag (passes, make test)
    * - DR-5
      - A read of line X allocated before an older write of its port to X and was fetched first.
        The write then committed, and the read returned data without the write's bytes.
      - data corruption
      - A read that has been fetched and not returned is fetched again when a bridge write gains
        ownership of its line, a reacquire included (Line transactions, Reads).
-     - message model run of the read-behind-write program (Protocol models), directed
-       test not yet covered, planned top_dr5_read_behind_write_same_line
+     - message model run of the read-behind-write program (Protocol models) and
+       top_dr5_read_behind_write_same_line (passes, make test)
    * - DR-6
      - A duplicate MISS arrived after its tracker had been freed and reused for a new snoop with
        the same tag, and was taken as the new snoop's answer while a CPU still held the line dirty.
@@ -88,7 +87,7 @@ switched off. A row whose covering test has not been written yet says so and nam
      - A port commits at most one write per cycle and sends its message in that cycle. A slice takes
        one commit from every port per cycle, and a write-back that an inbound snoop waits for goes
        first (Requests that meet).
-     - not yet covered, planned top_dr9_head_stall
+     - top_dr9_head_stall (passes, make test)
    * - DR-10
      - One port whose commit head waited for a missing response took every shared write tracker of
        every slice, and the other ports' requests exceeded the completion bound.
@@ -126,7 +125,7 @@ switched off. A row whose covering test has not been written yet says so and nam
      - ordering violation
      - A non-snooped read whose ordering point has not passed at issue is always fetched again
        (Line transactions, Reads).
-     - not yet covered, planned top_r2_nonsnoop_read_refetch
+     - top_r2_nonsnoop_read_refetch (passes, make test)
    * - R2-5
      - A speculative memory read was served before an agent's write-back was accepted, while the
        snoop arrived after it and was answered MISS, so the read returned old data.
@@ -149,8 +148,7 @@ switched off. A row whose covering test has not been written yet says so and nam
      - ordering violation
      - The fabric keeps the bridge as a sharer after an answered inbound READ and sends an
        INVALIDATE before it grants the line for writing (Fabric rules, rule 3).
-     - message model (Protocol models), directed test not yet covered, planned
-       top_m1_read_keeps_sharer
+     - message model (Protocol models) and top_m1_read_keeps_sharer (passes, make test)
    * - P1
      - A write at its port's commit head committed in the cycle its slice asked for a release, and
        its tracker was freed before the refusal arrived, so the refusal found no write to refuse.
@@ -163,8 +161,8 @@ switched off. A row whose covering test has not been written yet says so and nam
        before the first was allocated, so the line had two active trackers.
      - data corruption
      - The second CAM stage sees the allocation of the request one stage ahead.
-     - pipeline model (Protocol models), directed test not yet covered, planned
-       top_p2_cam_back_to_back
+     - pipeline model (Protocol models); top_p2_cam_back_to_back returns correct data but fails
+       the completion bound and is listed in the known issues
    * - P3
      - A request matched the only tracker of its line in the first CAM stage, that tracker left the
        line before the second stage, and the request joined a waiter set that nobody would elect
