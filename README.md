@@ -46,25 +46,75 @@ requests, poisoned data and misbehaving snoop responders are contained.
 | folder | contents |
 |---|---|
 | rtl/ | the design, one module per file, file list `rtl/bhm.f` |
-| doc/ | interface specification, register map, microarchitecture, design review, protocol models |
-| sw/ | C register header |
-| dv/ | C reference model, top-level testbench, unit testbenches |
+| doc/ | interface specification with the register map, microarchitecture, design review, protocol models |
+| sw/ | C register header `bhm_regs.h` |
+| dv/ | C reference model, top-level testbench, unit testbenches, mutants |
 | model/ | Murphi protocol models |
-| syn/ | elaboration check |
+| syn/ | elaboration check, synthesis and layout configuration, gate-level check |
 
 ## Use
 
-The test command is `make lint test elab`. `.ci/run` installs what it needs and runs it.
+The test command is `make lint test mutants elab`. `.ci/run` installs what it needs and runs these
+targets, with the elaboration beside the others.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full build and the reduced tracker build |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the reduced tracker build (16 read, 8 write) |
 | `make test` | every test of `dv/tb/tests.txt` and `dv/unit/*/tests.txt` (`TESTS=<glob>` for a subset) |
-| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the design |
+| `make elab` | Yosys reads the whole design at the reduced tracker counts and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make model` | the Murphi models under rumur (not in CI) |
+| `make synth`, `make synth-<block>` | synthesis and setup timing on ASAP7 (not in CI) |
+| `make pnr`, `make gls` | layout of the reduced slice and of one port group, and the gate-level reset check (not in CI) |
 
 ## Measured results
 
-Not measured yet.
+| figure | requirement | measured | target that measured it |
+|---|---|---|---|
+| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.49 to 0.50 (missed) | `make test TESTS=top_perf_write_rate` |
+| idle coherent read miss, AR to first R beat | at most 176 cycles | 184 (missed) | `make test TESTS=top_perf_read_latency` |
+| inbound snoop answer under the write streams | at most 64 cycles | longest 62 of 2,983 | `make test TESTS=top_perf_write_rate` |
+| slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
+| setup slack at 575 MHz, slow corner, synthesis only | no negative slack | slice (16/8 trackers) -442 ps, bhm_own -343 ps, bhm_xbar +746 ps, bhm_err +1,001 ps, bhm_csr +626 ps | `make synth-<block>` (see `syn/results.rst`) |
+
+The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
 ## Known issues
+
+- `top_perf_read_latency`: an idle coherent miss returns its first R beat 184 cycles after AR,
+  against 176. The memory AR leaves 11 cycles after the device AR (budget 8), because the
+  speculative read waits for the snoop handshake, and the device R follows the memory R by 13 cycles
+  (budget 8). The bypass of the read buffer needs a pull that can wait in the slice before the data
+  arrives, which is not built.
+- `top_perf_write_rate`: each port sustains 0.49 to 0.50 lines per cycle against 0.76, with WREADY low
+  about half the cycles. A slice alone takes one line per cycle (`slice_rate`), so the limit lies
+  between the port, the crossbar credits and the slice queue heads; it has not been found yet.
+- `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request waits
+  longer than the completion bound of the snoop timeout plus 2,000 cycles (5,198 cycles with the
+  bound lifted). A read stays its line's active tracker through its 160-cycle memory fetch, a read
+  fetched before a write takes the line is fetched again, and strict ordering chains these waits
+  across the lines of the test.
+- `top_random_calm`: the completion bound is exceeded for the same reason (11,772 cycles with the
+  bound lifted); every value returned is correct.
+- `top_inbound_release`: the completion bound is exceeded for the same reason while eight agents
+  contend for 16 lines.
+- `top_memory_errors`: the completion bound is exceeded for the same reason.
+- `M18`: the mutant of the dispatch response select in bhm_dat survives every dat test. It appears
+  equivalent on reachable states (a line is pulled only after an OKAY ready report), which eqy cannot
+  show, and both waivers are already used.
+- The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
+  not finish within 15 minutes. The full-size design is read by `make lint`.
+- The full block did not finish synthesis (stopped after 30 minutes in coarse optimization), so
+  block timing stands unit by unit. bhm_own fails setup on the write-back pick into the read buffer
+  address and bhm_snp on the snoop data tag to the tracker entry (`syn/results.rst`).
+- Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
+- `rtl/bhm_trk.sv` holds about 1,550 lines and is due to be split.
+- Not yet covered by a top-level test: design-review rows DR-6, DR-7, DR-8 and DR-10 (snoop response
+  faults and a stalled port), the yield of a non-head owner to another port's commit head, the
+  fatal poison policy, traffic during a drain, agent write-backs racing a snoop, and read starvation
+  behind continuous writes (second review case 6).
+- Coverage and formal proofs are not built yet.
+- The message model's second program takes about 190 seconds, close to the five-minute limit.
+- The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
+  the design answers an inbound snoop MISS in that state, as the interface specification states, and
+  makes sure the MISS reaches the fabric ahead of the snoop. The models do not cover that choice.
