@@ -1,24 +1,24 @@
 module bhm_csr_cnt
   import bhm_pkg::*;
 #(
-  localparam int NUM_CNT   = 41,
-  localparam int CNT_IDX_W = $clog2(NUM_CNT),
-  localparam int LO_W      = APB_DATA_W,
-  localparam int HI_W      = CNT_W - APB_DATA_W
+    localparam int NUM_CNT   = 41,
+    localparam int CNT_IDX_W = $clog2(NUM_CNT),
+    localparam int LO_W      = APB_DATA_W,
+    localparam int HI_W      = CNT_W - APB_DATA_W
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // events
-  input port_perf_t  [    NUM_PORTS-1:0] i_port_perf,
-  input slice_perf_t [   NUM_SLICES-1:0] i_slice_perf,
-  input logic        [NUM_ERR_CODES-1:0] i_err_count,
-  input logic                            i_clear,
+    // events
+    input port_perf_t  [    NUM_PORTS-1:0] i_port_perf,
+    input slice_perf_t [   NUM_SLICES-1:0] i_slice_perf,
+    input logic        [NUM_ERR_CODES-1:0] i_err_count,
+    input logic                            i_clear,
 
-  // read port
-  input  logic [CNT_IDX_W-1:0] i_rd_idx,
-  output logic [     LO_W-1:0] o_rd_lo,
-  output logic [     HI_W-1:0] o_rd_hi
+    // read port
+    input  logic [CNT_IDX_W-1:0] i_rd_idx,
+    output logic [     LO_W-1:0] o_rd_lo,
+    output logic [     HI_W-1:0] o_rd_hi
 );
 
   // counter indices

@@ -1,35 +1,35 @@
 module bhm_err
   import bhm_pkg::*;
 (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // event sources
-  input  logic [NUM_PORTS-1:0]       i_port_err_valid,
-  output logic [NUM_PORTS-1:0]       o_port_err_ready,
-  input  err_evt_t [NUM_PORTS-1:0]   i_port_err,
-  input  logic [NUM_SLICES-1:0]      i_slice_err_valid,
-  output logic [NUM_SLICES-1:0]      o_slice_err_ready,
-  input  err_evt_t [NUM_SLICES-1:0]  i_slice_err,
+    // event sources
+    input  logic     [ NUM_PORTS-1:0] i_port_err_valid,
+    output logic     [ NUM_PORTS-1:0] o_port_err_ready,
+    input  err_evt_t [ NUM_PORTS-1:0] i_port_err,
+    input  logic     [NUM_SLICES-1:0] i_slice_err_valid,
+    output logic     [NUM_SLICES-1:0] o_slice_err_ready,
+    input  err_evt_t [NUM_SLICES-1:0] i_slice_err,
 
-  // record queue
-  input  logic                       i_log_pop,
-  output logic                       o_log_valid,
-  output err_evt_t                   o_log_head,
-  output logic [15:0]                o_log_overflow,
+    // record queue
+    input  logic            i_log_pop,
+    output logic            o_log_valid,
+    output err_evt_t        o_log_head,
+    output logic     [15:0] o_log_overflow,
 
-  // first error
-  input  logic                       i_first_clear,
-  output logic                       o_first_valid,
-  output err_evt_t                   o_first_err,
+    // first error
+    input  logic     i_first_clear,
+    output logic     o_first_valid,
+    output err_evt_t o_first_err,
 
-  // interrupts, bit 0 non-fatal and bit 1 fatal
-  input  logic [1:0]                 i_irq_enable,
-  input  logic [1:0]                 i_irq_clear,
-  output logic [1:0]                 o_irq_status,
-  output logic [NUM_ERR_CODES-1:0]   o_count_evt,
-  output logic                       o_irq_nonfatal,
-  output logic                       o_irq_fatal
+    // interrupts, bit 0 non-fatal and bit 1 fatal
+    input  logic [              1:0] i_irq_enable,
+    input  logic [              1:0] i_irq_clear,
+    output logic [              1:0] o_irq_status,
+    output logic [NUM_ERR_CODES-1:0] o_count_evt,
+    output logic                     o_irq_nonfatal,
+    output logic                     o_irq_fatal
 );
 
   localparam int NUM_SRC = NUM_PORTS + NUM_SLICES;
@@ -87,15 +87,15 @@ module bhm_err
         .WIDTH(EVT_W),
         .DEPTH(SKID_DEPTH)
     ) u_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (src_valid[i] && !src_full[i]),
-      .i_data (src_evt[i]),
-      .o_full (src_full[i]),
-      .i_pop  (grant[i]),
-      .o_data (src_head[i]),
-      .o_empty(src_empty[i]),
-      .o_count(src_count[i])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (src_valid[i] && !src_full[i]),
+        .i_data (src_evt[i]),
+        .o_full (src_full[i]),
+        .i_pop  (grant[i]),
+        .o_data (src_head[i]),
+        .o_empty(src_empty[i]),
+        .o_count(src_count[i])
     );
   end
 
@@ -106,13 +106,13 @@ module bhm_err
   bhm_rr_arb #(
       .N(NUM_SRC)
   ) u_arb (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_req      (~src_empty),
-    .i_advance  (1'b1),
-    .o_grant    (grant),
-    .o_grant_idx(grant_idx),
-    .o_valid    (grant_valid)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (~src_empty),
+      .i_advance  (1'b1),
+      .o_grant    (grant),
+      .o_grant_idx(grant_idx),
+      .o_valid    (grant_valid)
   );
 
   always_ff @(posedge i_clk) begin
@@ -158,15 +158,15 @@ module bhm_err
       .WIDTH(EVT_W),
       .DEPTH(ERR_QUEUE_DEPTH)
   ) u_store (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (store_push),
-    .i_data (evt_r),
-    .o_full (store_ram_full),
-    .i_pop  (store_pop),
-    .o_data (store_head),
-    .o_empty(store_empty),
-    .o_count(store_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (store_push),
+      .i_data (evt_r),
+      .o_full (store_ram_full),
+      .i_pop  (store_pop),
+      .o_data (store_head),
+      .o_empty(store_empty),
+      .o_count(store_count)
   );
 
   assign store_full = (int'(store_count) == STORE_DEPTH);

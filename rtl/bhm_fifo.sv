@@ -1,18 +1,18 @@
 module bhm_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 4,
-  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int CNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH = 8,
+    parameter  int DEPTH = 4,
+    localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_push,
-  input  logic [WIDTH-1:0] i_data,
-  output logic             o_full,
-  input  logic             i_pop,
-  output logic [WIDTH-1:0] o_data,
-  output logic             o_empty,
-  output logic [CNT_W-1:0] o_count
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_push,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_full,
+    input  logic             i_pop,
+    output logic [WIDTH-1:0] o_data,
+    output logic             o_empty,
+    output logic [CNT_W-1:0] o_count
 );
 
   logic [WIDTH-1:0] mem_r[DEPTH];
@@ -48,11 +48,14 @@ module bhm_fifo #(
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || i_pop)
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full || i_pop)
   else $error("push into a full fifo");
-  a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
   else $error("pop from an empty fifo");
-  a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH))
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH))
   else $error("fifo count out of range");
 `endif
 

@@ -1,65 +1,65 @@
 module bhm_mem
   import bhm_pkg::*;
 #(
-  parameter int SLICE = 0
+    parameter int SLICE = 0
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // line reads
-  input  logic                       i_rd_valid,
-  output logic                       o_rd_ready,
-  input  mrd_req_t                   i_rd,
-  output logic                       o_rd_rsp_valid,
-  output mrd_rsp_t                   o_rd_rsp,
+    // line reads
+    input  logic     i_rd_valid,
+    output logic     o_rd_ready,
+    input  mrd_req_t i_rd,
+    output logic     o_rd_rsp_valid,
+    output mrd_rsp_t o_rd_rsp,
 
-  // line writes
-  input  logic                       i_wr_valid,
-  output logic                       o_wr_ready,
-  input  mwr_req_t                   i_wr,
-  output logic                       o_wr_hs_valid,
-  output mwr_hs_t                    o_wr_hs,
-  output logic                       o_wr_rsp_valid,
-  output mwr_rsp_t                   o_wr_rsp,
+    // line writes
+    input  logic     i_wr_valid,
+    output logic     o_wr_ready,
+    input  mwr_req_t i_wr,
+    output logic     o_wr_hs_valid,
+    output mwr_hs_t  o_wr_hs,
+    output logic     o_wr_rsp_valid,
+    output mwr_rsp_t o_wr_rsp,
 
-  // axi master
-  output logic                       o_m_awvalid,
-  input  logic                       i_m_awready,
-  output logic [MEM_ID_W-1:0]        o_m_awid,
-  output logic [ADDR_W-1:0]          o_m_awaddr,
-  output logic [AXI_LEN_W-1:0]       o_m_awlen,
-  output logic [AXI_SIZE_W-1:0]      o_m_awsize,
-  output logic [1:0]                 o_m_awburst,
-  output logic                       o_m_wvalid,
-  input  logic                       i_m_wready,
-  output logic [DATA_W-1:0]          o_m_wdata,
-  output logic [STRB_W-1:0]          o_m_wstrb,
-  output logic                       o_m_wlast,
-  output logic [STRB_W-1:0]          o_m_wuser,
-  input  logic                       i_m_bvalid,
-  output logic                       o_m_bready,
-  input  logic [MEM_ID_W-1:0]        i_m_bid,
-  input  logic [1:0]                 i_m_bresp,
-  output logic                       o_m_arvalid,
-  input  logic                       i_m_arready,
-  output logic [MEM_ID_W-1:0]        o_m_arid,
-  output logic [ADDR_W-1:0]          o_m_araddr,
-  output logic [AXI_LEN_W-1:0]       o_m_arlen,
-  output logic [AXI_SIZE_W-1:0]      o_m_arsize,
-  output logic [1:0]                 o_m_arburst,
-  input  logic                       i_m_rvalid,
-  output logic                       o_m_rready,
-  input  logic [MEM_ID_W-1:0]        i_m_rid,
-  input  logic [DATA_W-1:0]          i_m_rdata,
-  input  logic [1:0]                 i_m_rresp,
-  input  logic                       i_m_rlast,
-  input  logic [STRB_W-1:0]          i_m_ruser,
+    // axi master
+    output logic                  o_m_awvalid,
+    input  logic                  i_m_awready,
+    output logic [  MEM_ID_W-1:0] o_m_awid,
+    output logic [    ADDR_W-1:0] o_m_awaddr,
+    output logic [ AXI_LEN_W-1:0] o_m_awlen,
+    output logic [AXI_SIZE_W-1:0] o_m_awsize,
+    output logic [           1:0] o_m_awburst,
+    output logic                  o_m_wvalid,
+    input  logic                  i_m_wready,
+    output logic [    DATA_W-1:0] o_m_wdata,
+    output logic [    STRB_W-1:0] o_m_wstrb,
+    output logic                  o_m_wlast,
+    output logic [    STRB_W-1:0] o_m_wuser,
+    input  logic                  i_m_bvalid,
+    output logic                  o_m_bready,
+    input  logic [  MEM_ID_W-1:0] i_m_bid,
+    input  logic [           1:0] i_m_bresp,
+    output logic                  o_m_arvalid,
+    input  logic                  i_m_arready,
+    output logic [  MEM_ID_W-1:0] o_m_arid,
+    output logic [    ADDR_W-1:0] o_m_araddr,
+    output logic [ AXI_LEN_W-1:0] o_m_arlen,
+    output logic [AXI_SIZE_W-1:0] o_m_arsize,
+    output logic [           1:0] o_m_arburst,
+    input  logic                  i_m_rvalid,
+    output logic                  o_m_rready,
+    input  logic [  MEM_ID_W-1:0] i_m_rid,
+    input  logic [    DATA_W-1:0] i_m_rdata,
+    input  logic [           1:0] i_m_rresp,
+    input  logic                  i_m_rlast,
+    input  logic [    STRB_W-1:0] i_m_ruser,
 
-  // status
-  output logic                       o_err_valid,
-  input  logic                       i_err_ready,
-  output err_evt_t                   o_err,
-  output logic                       o_idle
+    // status
+    output logic     o_err_valid,
+    input  logic     i_err_ready,
+    output err_evt_t o_err,
+    output logic     o_idle
 );
 
   localparam logic [MEM_ID_W-1:0] WRITE_ID = '0;
@@ -102,93 +102,93 @@ module bhm_mem
   } rerr_t;
 
   // read address channel
-  logic                    rd_ready_r;
-  logic                    rd_accept;
-  logic                    ar_valid_r;
-  mrd_req_t                ar_r;
-  logic                    ar_skid_valid_r;
-  mrd_req_t                ar_skid_r;
-  logic                    ar_valid_nxt;
-  mrd_req_t                ar_nxt;
-  logic                    ar_skid_valid_nxt;
-  mrd_req_t                ar_skid_nxt;
-  logic [READ_CNT_W-1:0]   read_cnt_r;
-  logic [READ_CNT_W-1:0]   read_cnt_nxt;
+  logic                          rd_ready_r;
+  logic                          rd_accept;
+  logic                          ar_valid_r;
+  mrd_req_t                      ar_r;
+  logic                          ar_skid_valid_r;
+  mrd_req_t                      ar_skid_r;
+  logic                          ar_valid_nxt;
+  mrd_req_t                      ar_nxt;
+  logic                          ar_skid_valid_nxt;
+  mrd_req_t                      ar_skid_nxt;
+  logic       [  READ_CNT_W-1:0] read_cnt_r;
+  logic       [  READ_CNT_W-1:0] read_cnt_nxt;
 
   // read data
-  logic                    rready_r;
-  logic                    r_hs;
-  logic                    r_err;
-  logic                    rsp_valid_r;
-  mrd_rsp_t                rsp_r;
-  logic                    rerr_valid_r;
-  logic                    rerr_decerr_r;
-  line_addr_t              rd_addr_q;
+  logic                          rready_r;
+  logic                          r_hs;
+  logic                          r_err;
+  logic                          rsp_valid_r;
+  mrd_rsp_t                      rsp_r;
+  logic                          rerr_valid_r;
+  logic                          rerr_decerr_r;
+  line_addr_t                    rd_addr_q;
 
   // read error queue
-  logic                    rerr_push;
-  rerr_t                   rerr_in;
-  logic                    rerr_full;
-  logic                    rerr_pop;
-  logic                    rerr_valid;
-  rerr_t                   rerr_head;
-  logic [RERR_CNT_W-1:0]   rerr_count;
+  logic                          rerr_push;
+  rerr_t                         rerr_in;
+  logic                          rerr_full;
+  logic                          rerr_pop;
+  logic                          rerr_valid;
+  rerr_t                         rerr_head;
+  logic       [  RERR_CNT_W-1:0] rerr_count;
 
   // write queues
-  logic                    wr_ready_r;
-  logic                    wr_accept;
-  logic                    normal_push;
-  logic                    normal_pop;
-  logic                    normal_full;
-  logic                    normal_empty;
-  mwr_req_t                normal_head;
-  logic [NORMAL_CNT_W-1:0] normal_count;
-  logic [NORMAL_CNT_W-1:0] normal_count_nxt;
-  logic                    urgent_push;
-  logic                    urgent_pop;
-  logic                    urgent_full;
-  logic                    urgent_empty;
-  mwr_req_t                urgent_head;
-  logic [URGENT_CNT_W-1:0] urgent_count;
-  logic [URGENT_CNT_W-1:0] urgent_count_nxt;
+  logic                          wr_ready_r;
+  logic                          wr_accept;
+  logic                          normal_push;
+  logic                          normal_pop;
+  logic                          normal_full;
+  logic                          normal_empty;
+  mwr_req_t                      normal_head;
+  logic       [NORMAL_CNT_W-1:0] normal_count;
+  logic       [NORMAL_CNT_W-1:0] normal_count_nxt;
+  logic                          urgent_push;
+  logic                          urgent_pop;
+  logic                          urgent_full;
+  logic                          urgent_empty;
+  mwr_req_t                      urgent_head;
+  logic       [URGENT_CNT_W-1:0] urgent_count;
+  logic       [URGENT_CNT_W-1:0] urgent_count_nxt;
 
   // write issue
-  logic                    issue;
-  mwr_req_t                issue_req;
-  logic                    aw_valid_r;
-  line_addr_t              aw_addr_r;
-  logic                    w_valid_r;
-  wbeat_t                  w_r;
-  logic                    aw_hs;
-  logic                    w_hs;
-  logic                    handed_over;
-  logic                    wr_hs_valid_r;
-  mwr_hs_t                 wr_hs_r;
+  logic                          issue;
+  mwr_req_t                      issue_req;
+  logic                          aw_valid_r;
+  line_addr_t                    aw_addr_r;
+  logic                          w_valid_r;
+  wbeat_t                        w_r;
+  logic                          aw_hs;
+  logic                          w_hs;
+  logic                          handed_over;
+  logic                          wr_hs_valid_r;
+  mwr_hs_t                       wr_hs_r;
 
   // write completions
-  logic                    cpl_push;
-  cpl_t                    cpl_in;
-  logic                    cpl_full;
-  logic                    cpl_valid;
-  logic                    cpl_valid_nxt;
-  cpl_t                    cpl_head;
-  logic [CPL_CNT_W-1:0]    cpl_count;
-  logic                    bready_r;
-  logic                    b_hs;
-  logic                    b_err;
-  logic                    wr_rsp_valid_r;
-  mwr_rsp_t                wr_rsp_r;
+  logic                          cpl_push;
+  cpl_t                          cpl_in;
+  logic                          cpl_full;
+  logic                          cpl_valid;
+  logic                          cpl_valid_nxt;
+  cpl_t                          cpl_head;
+  logic       [   CPL_CNT_W-1:0] cpl_count;
+  logic                          bready_r;
+  logic                          b_hs;
+  logic                          b_err;
+  logic                          wr_rsp_valid_r;
+  mwr_rsp_t                      wr_rsp_r;
 
   // error events
-  logic                    err_push;
-  err_evt_t                err_in;
-  logic                    err_pop;
-  logic                    err_full;
-  logic                    err_empty;
-  logic [ERR_CNT_W-1:0]    err_count;
-  logic [ERR_CNT_W-1:0]    err_count_nxt;
+  logic                          err_push;
+  err_evt_t                      err_in;
+  logic                          err_pop;
+  logic                          err_full;
+  logic                          err_empty;
+  logic       [   ERR_CNT_W-1:0] err_count;
+  logic       [   ERR_CNT_W-1:0] err_count_nxt;
 
-  logic                    idle_r;
+  logic                          idle_r;
 
   // read requests
 
@@ -253,9 +253,9 @@ module bhm_mem
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rready_r      <= 1'b0;
-      rsp_valid_r   <= 1'b0;
-      rerr_valid_r  <= 1'b0;
+      rready_r     <= 1'b0;
+      rsp_valid_r  <= 1'b0;
+      rerr_valid_r <= 1'b0;
     end else begin
       rready_r     <= 1'b1;
       rsp_valid_r  <= r_hs;
@@ -279,44 +279,44 @@ module bhm_mem
 
   // line of each tracker's read, for error records
   bhm_ram_1r1w #(
-    .DEPTH(NUM_TRK),
-    .WIDTH(LINE_ADDR_W)
+      .DEPTH(NUM_TRK),
+      .WIDTH(LINE_ADDR_W)
   ) u_rd_addr_ram (
-    .i_clk    (i_clk),
-    .i_wr_en  (rd_accept),
-    .i_wr_addr(i_rd.trk),
-    .i_wr_data(i_rd.addr),
-    .i_rd_en  (r_hs && r_err),
-    .i_rd_addr(i_m_rid),
-    .o_rd_data(rd_addr_q)
+      .i_clk    (i_clk),
+      .i_wr_en  (rd_accept),
+      .i_wr_addr(i_rd.trk),
+      .i_wr_data(i_rd.addr),
+      .i_rd_en  (r_hs && r_err),
+      .i_rd_addr(i_m_rid),
+      .o_rd_data(rd_addr_q)
   );
 
   assign rerr_push = rerr_valid_r;
   assign rerr_in   = '{decerr: rerr_decerr_r, addr: rd_addr_q};
 
   bhm_mem_ramq #(
-    .WIDTH($bits(rerr_t)),
-    .DEPTH(RERR_DEPTH)
+      .WIDTH($bits(rerr_t)),
+      .DEPTH(RERR_DEPTH)
   ) u_rerr_q (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (rerr_push),
-    .i_data     (rerr_in),
-    .o_full     (rerr_full),
-    .i_pop      (rerr_pop),
-    .o_valid    (rerr_valid),
-    /* verilator lint_off PINCONNECTEMPTY */
-    // read errors are drained from the head, no look-ahead needed
-    .o_valid_nxt(),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .o_data     (rerr_head),
-    .o_count    (rerr_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (rerr_push),
+      .i_data     (rerr_in),
+      .o_full     (rerr_full),
+      .i_pop      (rerr_pop),
+      .o_valid    (rerr_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // read errors are drained from the head, no look-ahead needed
+      .o_valid_nxt(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_data     (rerr_head),
+      .o_count    (rerr_count)
   );
 
   // write requests, urgent ones in their own queue
 
-  assign o_wr_ready  = wr_ready_r;
-  assign wr_accept   = i_wr_valid && wr_ready_r;
+  assign o_wr_ready = wr_ready_r;
+  assign wr_accept = i_wr_valid && wr_ready_r;
   assign normal_push = wr_accept && !i_wr.urgent;
   assign urgent_push = wr_accept && i_wr.urgent;
 
@@ -331,44 +331,44 @@ module bhm_mem
   end
 
   bhm_fifo #(
-    .WIDTH($bits(mwr_req_t)),
-    .DEPTH(NORMAL_DEPTH)
+      .WIDTH($bits(mwr_req_t)),
+      .DEPTH(NORMAL_DEPTH)
   ) u_normal_q (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (normal_push),
-    .i_data (i_wr),
-    .o_full (normal_full),
-    .i_pop  (normal_pop),
-    .o_data (normal_head),
-    .o_empty(normal_empty),
-    .o_count(normal_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (normal_push),
+      .i_data (i_wr),
+      .o_full (normal_full),
+      .i_pop  (normal_pop),
+      .o_data (normal_head),
+      .o_empty(normal_empty),
+      .o_count(normal_count)
   );
 
   bhm_fifo #(
-    .WIDTH($bits(mwr_req_t)),
-    .DEPTH(URGENT_DEPTH)
+      .WIDTH($bits(mwr_req_t)),
+      .DEPTH(URGENT_DEPTH)
   ) u_urgent_q (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (urgent_push),
-    .i_data (i_wr),
-    .o_full (urgent_full),
-    .i_pop  (urgent_pop),
-    .o_data (urgent_head),
-    .o_empty(urgent_empty),
-    .o_count(urgent_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (urgent_push),
+      .i_data (i_wr),
+      .o_full (urgent_full),
+      .i_pop  (urgent_pop),
+      .o_data (urgent_head),
+      .o_empty(urgent_empty),
+      .o_count(urgent_count)
   );
 
   // write issue, aw and w loaded together so w data follows aw order
 
   assign aw_hs = aw_valid_r && i_m_awready;
-  assign w_hs  = w_valid_r && i_m_wready;
+  assign w_hs = w_valid_r && i_m_wready;
   assign issue = !(urgent_empty && normal_empty) && (!aw_valid_r || i_m_awready)
                  && (!w_valid_r || i_m_wready) && !cpl_full;
   assign urgent_pop = issue && !urgent_empty;
   assign normal_pop = issue && urgent_empty;
-  assign issue_req  = urgent_empty ? normal_head : urgent_head;
+  assign issue_req = urgent_empty ? normal_head : urgent_head;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,12 +387,12 @@ module bhm_mem
   always_ff @(posedge i_clk) begin
     if (issue) begin
       aw_addr_r <= issue_req.addr;
-      w_r       <= '{
-        trk: issue_req.trk,
-        kind: issue_req.kind,
-        strb: issue_req.strb,
-        poison: issue_req.poison,
-        data: issue_req.data
+      w_r <= '{
+          trk: issue_req.trk,
+          kind: issue_req.kind,
+          strb: issue_req.strb,
+          poison: issue_req.poison,
+          data: issue_req.data
       };
     end
     if (handed_over) wr_hs_r <= '{trk: w_r.trk, kind: w_r.kind};
@@ -400,7 +400,7 @@ module bhm_mem
 
   // the data handshake is reported once aw has passed too, because a home node that takes w
   // first cannot order the write before it has the address
-  assign handed_over = (aw_hs || w_hs) && (aw_hs || !aw_valid_r) && (w_hs || !w_valid_r);
+  assign handed_over   = (aw_hs || w_hs) && (aw_hs || !aw_valid_r) && (w_hs || !w_valid_r);
 
   assign o_m_awvalid   = aw_valid_r;
   assign o_m_awid      = WRITE_ID;
@@ -418,25 +418,25 @@ module bhm_mem
 
   // write completions in issue order
 
-  assign cpl_push = issue;
-  assign cpl_in   = '{trk: issue_req.trk, kind: issue_req.kind, addr: issue_req.addr};
-  assign b_hs     = i_m_bvalid && bready_r;
-  assign b_err    = i_m_bresp[1];
+  assign cpl_push      = issue;
+  assign cpl_in        = '{trk: issue_req.trk, kind: issue_req.kind, addr: issue_req.addr};
+  assign b_hs          = i_m_bvalid && bready_r;
+  assign b_err         = i_m_bresp[1];
 
   bhm_mem_ramq #(
-    .WIDTH($bits(cpl_t)),
-    .DEPTH(CPL_DEPTH)
+      .WIDTH($bits(cpl_t)),
+      .DEPTH(CPL_DEPTH)
   ) u_cpl_q (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_push     (cpl_push),
-    .i_data     (cpl_in),
-    .o_full     (cpl_full),
-    .i_pop      (b_hs),
-    .o_valid    (cpl_valid),
-    .o_valid_nxt(cpl_valid_nxt),
-    .o_data     (cpl_head),
-    .o_count    (cpl_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (cpl_push),
+      .i_data     (cpl_in),
+      .o_full     (cpl_full),
+      .i_pop      (b_hs),
+      .o_valid    (cpl_valid),
+      .o_valid_nxt(cpl_valid_nxt),
+      .o_data     (cpl_head),
+      .o_count    (cpl_count)
   );
 
   // b is taken only with a completion at the head and room for its error record
@@ -461,19 +461,19 @@ module bhm_mem
 
   // error events, a write error ahead of a queued read error
 
-  assign rerr_pop = rerr_valid && !(b_hs && b_err) && !err_full;
-  assign err_push = (b_hs && b_err) || rerr_pop;
-  assign err_pop  = !err_empty && i_err_ready;
-  assign err_count_nxt = err_count + ERR_CNT_W'(err_push) - ERR_CNT_W'(err_pop);
+  assign rerr_pop       = rerr_valid && !(b_hs && b_err) && !err_full;
+  assign err_push       = (b_hs && b_err) || rerr_pop;
+  assign err_pop        = !err_empty && i_err_ready;
+  assign err_count_nxt  = err_count + ERR_CNT_W'(err_push) - ERR_CNT_W'(err_pop);
 
   always_comb begin
     err_in = '{
-      code: ERR_MEM_SLVERR,
-      fatal: 1'b0,
-      src: ESRC_SLICE,
-      unit: 2'(SLICE),
-      id: '0,
-      addr: '0
+        code: ERR_MEM_SLVERR,
+        fatal: 1'b0,
+        src: ESRC_SLICE,
+        unit: 2'(SLICE),
+        id: '0,
+        addr: '0
     };
     if (b_hs && b_err) begin
       if (cpl_head.kind == MWR_REFRESH) err_in.code = ERR_REFRESH;
@@ -486,18 +486,18 @@ module bhm_mem
   end
 
   bhm_fifo #(
-    .WIDTH($bits(err_evt_t)),
-    .DEPTH(ERR_DEPTH)
+      .WIDTH($bits(err_evt_t)),
+      .DEPTH(ERR_DEPTH)
   ) u_err_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (err_push),
-    .i_data (err_in),
-    .o_full (err_full),
-    .i_pop  (err_pop),
-    .o_data (o_err),
-    .o_empty(err_empty),
-    .o_count(err_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (err_push),
+      .i_data (err_in),
+      .o_full (err_full),
+      .i_pop  (err_pop),
+      .o_data (o_err),
+      .o_empty(err_empty),
+      .o_count(err_count)
   );
 
   assign o_err_valid = !err_empty;
@@ -545,31 +545,31 @@ module bhm_mem
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_arvalid && !i_m_arready |=> o_m_arvalid && $stable(
-    o_m_araddr
+      o_m_araddr
   ) && $stable(
-    o_m_arid
+      o_m_arid
   ))
   else $error("ar dropped or changed before its handshake");
   a_aw_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_awvalid && !i_m_awready |=> o_m_awvalid && $stable(
-    o_m_awaddr
+      o_m_awaddr
   ))
   else $error("aw dropped or changed before its handshake");
   a_w_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_wvalid && !i_m_wready |=> o_m_wvalid && $stable(
-    o_m_wdata
+      o_m_wdata
   ) && $stable(
-    o_m_wstrb
+      o_m_wstrb
   ) && $stable(
-    o_m_wuser
+      o_m_wuser
   ))
   else $error("w dropped or changed before its handshake");
   a_err_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err_valid && !i_err_ready |=> o_err_valid && $stable(
-    o_err
+      o_err
   ))
   else $error("error event dropped or changed before its handshake");
   a_err_push :

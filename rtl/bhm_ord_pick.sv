@@ -1,18 +1,18 @@
 module bhm_ord_pick #(
-  parameter  int N          = 256,
-  parameter  int GROUP      = 16,
-  localparam int IDX_W      = $clog2(N),
-  localparam int NUM_GROUPS = N / GROUP,
-  localparam int GROUP_W    = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1,
-  localparam int SUB_W      = $clog2(GROUP)
+    parameter  int N          = 256,
+    parameter  int GROUP      = 16,
+    localparam int IDX_W      = $clog2(N),
+    localparam int NUM_GROUPS = N / GROUP,
+    localparam int GROUP_W    = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1,
+    localparam int SUB_W      = $clog2(GROUP)
 ) (
-  input  logic               i_clk,
-  input  logic               i_rst_n,
-  input  logic [      N-1:0] i_req,
-  input  logic [GROUP_W-1:0] i_start,
-  input  logic               i_take,
-  output logic               o_valid,
-  output logic [  IDX_W-1:0] o_idx
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic [      N-1:0] i_req,
+    input  logic [GROUP_W-1:0] i_start,
+    input  logic               i_take,
+    output logic               o_valid,
+    output logic [  IDX_W-1:0] o_idx
 );
 
   // two registered stages: the first request of each group, then the first group from i_start.

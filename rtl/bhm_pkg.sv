@@ -181,12 +181,12 @@ package bhm_pkg;
   } window_t;
 
   typedef struct packed {
-    logic                       spec_en;
-    logic                       poison_fatal;
-    timeout_t                   timeout;
-    logic                       drain_req;
-    ord_mode_e [NUM_PORTS-1:0]  ord_mode;
-    window_t [NUM_WINDOWS-1:0]  windows;
+    logic                      spec_en;
+    logic                      poison_fatal;
+    timeout_t                  timeout;
+    logic                      drain_req;
+    ord_mode_e [NUM_PORTS-1:0] ord_mode;
+    window_t [NUM_WINDOWS-1:0] windows;
   } cfg_t;
 
   // port to ordering unit
@@ -389,20 +389,20 @@ package bhm_pkg;
 
   // error events
   typedef enum logic [3:0] {
-    ERR_NONE        = 4'd0,
-    ERR_CROSS_4K    = 4'd1,
-    ERR_FIXED_EXCL  = 4'd2,
-    ERR_WLAST       = 4'd3,
-    ERR_DECODE      = 4'd4,
-    ERR_WPOISON     = 4'd5,
-    ERR_CLEAN_INV   = 4'd6,
-    ERR_TIMEOUT     = 4'd7,
-    ERR_STRAY       = 4'd8,
-    ERR_MEM_SLVERR  = 4'd9,
-    ERR_MEM_DECERR  = 4'd10,
-    ERR_RPOISON     = 4'd11,
-    ERR_REFRESH     = 4'd12,
-    ERR_ILLEGAL     = 4'd13
+    ERR_NONE       = 4'd0,
+    ERR_CROSS_4K   = 4'd1,
+    ERR_FIXED_EXCL = 4'd2,
+    ERR_WLAST      = 4'd3,
+    ERR_DECODE     = 4'd4,
+    ERR_WPOISON    = 4'd5,
+    ERR_CLEAN_INV  = 4'd6,
+    ERR_TIMEOUT    = 4'd7,
+    ERR_STRAY      = 4'd8,
+    ERR_MEM_SLVERR = 4'd9,
+    ERR_MEM_DECERR = 4'd10,
+    ERR_RPOISON    = 4'd11,
+    ERR_REFRESH    = 4'd12,
+    ERR_ILLEGAL    = 4'd13
   } err_code_e;
 
   localparam int NUM_ERR_CODES = 14;

@@ -1,14 +1,14 @@
 module bhm_rr_arb #(
-  parameter int N = 4,
-  localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter int N = 4,
+    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic [N-1:0]     i_req,
-  input  logic             i_advance,
-  output logic [N-1:0]     o_grant,
-  output logic [IDX_W-1:0] o_grant_idx,
-  output logic             o_valid
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic [    N-1:0] i_req,
+    input  logic             i_advance,
+    output logic [    N-1:0] o_grant,
+    output logic [IDX_W-1:0] o_grant_idx,
+    output logic             o_valid
 );
 
   // mask_r keeps requesters above the last winner; an empty masked set wraps to the full set
@@ -39,9 +39,11 @@ module bhm_rr_arb #(
   end
 
 `ifndef SYNTHESIS
-  a_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant))
+  a_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant))
   else $error("grant not one-hot");
-  a_grant_req : assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0)
+  a_grant_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0)
   else $error("grant without request");
 `endif
 

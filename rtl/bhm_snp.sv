@@ -1,39 +1,39 @@
 module bhm_snp
   import bhm_pkg::*;
 #(
-  parameter int SLICE = 0
+    parameter int SLICE = 0
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // snoop requests from the tracker
-  input  logic                       i_req_valid,
-  output logic                       o_req_ready,
-  input  snp_req_t                   i_req,
+    // snoop requests from the tracker
+    input  logic     i_req_valid,
+    output logic     o_req_ready,
+    input  snp_req_t i_req,
 
-  // fabric
-  output logic                       o_osnp_valid,
-  input  logic                       i_osnp_ready,
-  output osnp_t                      o_osnp,
-  input  logic                       i_cresp_valid,
-  input  cresp_t                     i_cresp,
-  input  logic                       i_sdata_valid,
-  input  sdata_t                     i_sdata,
+    // fabric
+    output logic   o_osnp_valid,
+    input  logic   i_osnp_ready,
+    output osnp_t  o_osnp,
+    input  logic   i_cresp_valid,
+    input  cresp_t i_cresp,
+    input  logic   i_sdata_valid,
+    input  sdata_t i_sdata,
 
-  // decoded results
-  output logic                       o_rsp_valid,
-  output snp_rsp_t                   o_rsp,
-  output logic                       o_issued_valid,
-  output trk_idx_t                   o_issued_trk,
+    // decoded results
+    output logic     o_rsp_valid,
+    output snp_rsp_t o_rsp,
+    output logic     o_issued_valid,
+    output trk_idx_t o_issued_trk,
 
-  // status
-  output logic                       o_err_valid,
-  input  logic                       i_err_ready,
-  output err_evt_t                   o_err,
-  output logic [2:0]                 o_perf_snoop,
-  output logic [2:0]                 o_perf_cresp,
-  output logic                       o_perf_timeout,
-  output logic                       o_idle
+    // status
+    output logic           o_err_valid,
+    input  logic           i_err_ready,
+    output err_evt_t       o_err,
+    output logic     [2:0] o_perf_snoop,
+    output logic     [2:0] o_perf_cresp,
+    output logic           o_perf_timeout,
+    output logic           o_idle
 );
 
   // timer scan of SCAN_W entries per cycle. a timeout is declared at most SCAN_GROUPS + 3 cycles
@@ -82,153 +82,153 @@ module bhm_snp
   } res_t;
 
   // per-tracker state
-  entry_t                 entry_r[NUM_TRK];
-  logic   [GEN_W-1:0]     gen_r  [NUM_TRK];
-  snp_type_e              kind_r [NUM_TRK];
-  logic   [STAMP_W-1:0]   tmo_end_r [NUM_TRK];
-  logic   [STAMP_W-1:0]   quar_end_r[NUM_TRK];
-  logic   [STAMP_W-1:0]   now_r;
+  entry_t                                 entry_r        [NUM_TRK];
+  logic       [     GEN_W-1:0]            gen_r          [NUM_TRK];
+  snp_type_e                              kind_r         [NUM_TRK];
+  logic       [   STAMP_W-1:0]            tmo_end_r      [NUM_TRK];
+  logic       [   STAMP_W-1:0]            quar_end_r     [NUM_TRK];
+  logic       [   STAMP_W-1:0]            now_r;
 
   // issue
-  logic                   req_ready_r;
-  logic                   accept;
-  snp_tag_t               new_tag;
-  osnp_t                  new_osnp;
-  logic                   out_valid_r;
-  osnp_t                  out_r;
-  logic                   skid_valid_r;
-  osnp_t                  skid_r;
-  logic                   out_valid_nxt;
-  osnp_t                  out_nxt;
-  logic                   skid_valid_nxt;
-  osnp_t                  skid_nxt;
-  timeout_t               out_tmo_r;
-  timeout_t               skid_tmo_r;
-  timeout_t               out_tmo_nxt;
-  timeout_t               skid_tmo_nxt;
-  logic                   handshake;
-  trk_idx_t               hs_trk;
-  logic   [STAMP_W-1:0]   tmo_end;
-  logic   [STAMP_W-1:0]   quar_end;
+  logic                                   req_ready_r;
+  logic                                   accept;
+  snp_tag_t                               new_tag;
+  osnp_t                                  new_osnp;
+  logic                                   out_valid_r;
+  osnp_t                                  out_r;
+  logic                                   skid_valid_r;
+  osnp_t                                  skid_r;
+  logic                                   out_valid_nxt;
+  osnp_t                                  out_nxt;
+  logic                                   skid_valid_nxt;
+  osnp_t                                  skid_nxt;
+  timeout_t                               out_tmo_r;
+  timeout_t                               skid_tmo_r;
+  timeout_t                               out_tmo_nxt;
+  timeout_t                               skid_tmo_nxt;
+  logic                                   handshake;
+  trk_idx_t                               hs_trk;
+  logic       [   STAMP_W-1:0]            tmo_end;
+  logic       [   STAMP_W-1:0]            quar_end;
 
   // credit
-  logic [CREDIT_W-1:0]    resv_r;
-  logic [CREDIT_W-1:0]    resv_nxt;
-  logic [2:0]             release_cnt;
-  logic [2:0]             release_r;
-  logic [CREDIT_W-1:0]    credit_used;
-  logic [CREDIT_W-1:0]    credit_r;
-  logic                   issue_room;
-  logic                   timer_room;
+  logic       [  CREDIT_W-1:0]            resv_r;
+  logic       [  CREDIT_W-1:0]            resv_nxt;
+  logic       [           2:0]            release_cnt;
+  logic       [           2:0]            release_r;
+  logic       [  CREDIT_W-1:0]            credit_used;
+  logic       [  CREDIT_W-1:0]            credit_r;
+  logic                                   issue_room;
+  logic                                   timer_room;
 
   // response inputs
-  logic                   cin_valid_r;
-  cresp_t                 cin_r;
-  logic                   din_valid_r;
-  sdata_t                 din_r;
+  logic                                   cin_valid_r;
+  cresp_t                                 cin_r;
+  logic                                   din_valid_r;
+  sdata_t                                 din_r;
 
   // combined response decode
-  trk_idx_t               c_idx;
-  entry_t                 c_base;
-  entry_t                 c_next;
-  logic                   c_match;
-  logic                   c_illegal;
-  logic                   c_take;
-  logic                   c_stray;
-  logic                   c_data_stray;
-  logic                   c_push;
-  res_t                   c_res;
+  trk_idx_t                               c_idx;
+  entry_t                                 c_base;
+  entry_t                                 c_next;
+  logic                                   c_match;
+  logic                                   c_illegal;
+  logic                                   c_take;
+  logic                                   c_stray;
+  logic                                   c_data_stray;
+  logic                                   c_push;
+  res_t                                   c_res;
 
   // data decode
-  trk_idx_t               d_idx;
-  entry_t                 d_base;
-  entry_t                 d_next;
-  logic                   d_match;
-  logic                   d_take;
-  logic                   d_stray;
-  logic                   d_push;
-  res_t                   d_res;
+  trk_idx_t                               d_idx;
+  entry_t                                 d_base;
+  entry_t                                 d_next;
+  logic                                   d_match;
+  logic                                   d_take;
+  logic                                   d_stray;
+  logic                                   d_push;
+  res_t                                   d_res;
 
   // timer
-  logic [GROUP_W-1:0]     scan_group_r;
-  logic [SCAN_W-1:0]      scan_timeout;
-  logic [SCAN_W-1:0]      scan_quar;
-  logic [SCAN_W-1:0]      scan_owed;
-  logic [SCAN_W-1:0][GEN_W-1:0] scan_gen;
-  logic [SCAN_W-1:0]      pick_timeout_r;
-  logic [SCAN_W-1:0]      pick_quar_r;
-  logic [SCAN_W-1:0]      pick_owed_r;
-  logic [SCAN_W-1:0][GEN_W-1:0] pick_gen_r;
-  logic [GROUP_W-1:0]     pick_group_r;
-  logic [SCAN_W-1:0]      pick_hit;
-  logic [SCAN_W-1:0]      pick_sel;
-  logic [SCAN_W-1:0]      pick_onehot;
-  logic [LANE_W-1:0]      pick_lane;
-  logic                   pick_load;
-  logic [GEN_W-1:0]       t2_gen_r;
-  logic                   t2_valid_r;
-  trk_idx_t               t2_trk_r;
-  logic                   t2_quar_r;
-  logic                   t2_owed_r;
-  entry_t                 t_base;
-  logic                   t_clash;
-  logic                   t_valid;
-  entry_t                 t_next;
-  logic                   t_late_done;
-  logic                   t_timeout;
-  logic                   t_declare;
-  logic                   t_owed_push;
-  logic                   t_late_push;
-  logic                   t_write;
-  logic                   t_quar_done;
-  logic                   t_data_stray;
-  res_t                   t_res;
+  logic       [   GROUP_W-1:0]            scan_group_r;
+  logic       [    SCAN_W-1:0]            scan_timeout;
+  logic       [    SCAN_W-1:0]            scan_quar;
+  logic       [    SCAN_W-1:0]            scan_owed;
+  logic       [    SCAN_W-1:0][GEN_W-1:0] scan_gen;
+  logic       [    SCAN_W-1:0]            pick_timeout_r;
+  logic       [    SCAN_W-1:0]            pick_quar_r;
+  logic       [    SCAN_W-1:0]            pick_owed_r;
+  logic       [    SCAN_W-1:0][GEN_W-1:0] pick_gen_r;
+  logic       [   GROUP_W-1:0]            pick_group_r;
+  logic       [    SCAN_W-1:0]            pick_hit;
+  logic       [    SCAN_W-1:0]            pick_sel;
+  logic       [    SCAN_W-1:0]            pick_onehot;
+  logic       [    LANE_W-1:0]            pick_lane;
+  logic                                   pick_load;
+  logic       [     GEN_W-1:0]            t2_gen_r;
+  logic                                   t2_valid_r;
+  trk_idx_t                               t2_trk_r;
+  logic                                   t2_quar_r;
+  logic                                   t2_owed_r;
+  entry_t                                 t_base;
+  logic                                   t_clash;
+  logic                                   t_valid;
+  entry_t                                 t_next;
+  logic                                   t_late_done;
+  logic                                   t_timeout;
+  logic                                   t_declare;
+  logic                                   t_owed_push;
+  logic                                   t_late_push;
+  logic                                   t_write;
+  logic                                   t_quar_done;
+  logic                                   t_data_stray;
+  res_t                                   t_res;
 
   // result queue and output
-  logic [RES_PUSHES-1:0]  res_push;
-  res_t [RES_PUSHES-1:0]  res_in;
-  logic [RES_PUSHES-1:0]  res_push_r;
-  res_t [RES_PUSHES-1:0]  res_in_r;
-  logic [2:0]             res_inflight;
-  logic                   res_pop;
-  res_t                   res_head;
-  logic                   res_empty;
-  logic [RES_CNT_W-1:0]   res_count;
-  logic                   head_data;
-  logic                   p1_valid_r;
-  res_t                   p1_r;
-  logic                   p1_data_r;
-  logic                   p1_go;
-  logic [DATA_RAM_W-1:0]  data_q;
-  line_addr_t             addr_q;
-  logic                   rsp_valid_r;
-  snp_rsp_t               rsp_r;
-  logic                   issued_valid_r;
-  trk_idx_t               issued_trk_r;
+  logic       [RES_PUSHES-1:0]            res_push;
+  res_t       [RES_PUSHES-1:0]            res_in;
+  logic       [RES_PUSHES-1:0]            res_push_r;
+  res_t       [RES_PUSHES-1:0]            res_in_r;
+  logic       [           2:0]            res_inflight;
+  logic                                   res_pop;
+  res_t                                   res_head;
+  logic                                   res_empty;
+  logic       [ RES_CNT_W-1:0]            res_count;
+  logic                                   head_data;
+  logic                                   p1_valid_r;
+  res_t                                   p1_r;
+  logic                                   p1_data_r;
+  logic                                   p1_go;
+  logic       [DATA_RAM_W-1:0]            data_q;
+  line_addr_t                             addr_q;
+  logic                                   rsp_valid_r;
+  snp_rsp_t                               rsp_r;
+  logic                                   issued_valid_r;
+  trk_idx_t                               issued_trk_r;
 
   // error events
-  logic                   err_push;
-  err_evt_t               err_in;
-  logic                   err_pop;
-  logic                   err_full;
-  logic                   err_empty;
-  logic [ERR_CNT_W-1:0]   err_count;
-  logic                   err_room;
-  logic [PEND_W-1:0]      stray_pend_r;
-  logic [PEND_W-1:0]      illegal_pend_r;
-  logic                   drain_stray;
-  logic                   err_for_head;
-  logic                   drain_illegal;
-  logic [1:0]             stray_new;
-  logic [1:0]             stray_new_r;
-  logic                   illegal_new_r;
+  logic                                   err_push;
+  err_evt_t                               err_in;
+  logic                                   err_pop;
+  logic                                   err_full;
+  logic                                   err_empty;
+  logic       [ ERR_CNT_W-1:0]            err_count;
+  logic                                   err_room;
+  logic       [    PEND_W-1:0]            stray_pend_r;
+  logic       [    PEND_W-1:0]            illegal_pend_r;
+  logic                                   drain_stray;
+  logic                                   err_for_head;
+  logic                                   drain_illegal;
+  logic       [           1:0]            stray_new;
+  logic       [           1:0]            stray_new_r;
+  logic                                   illegal_new_r;
 
   // status
-  logic [2:0]             perf_snoop_r;
-  logic [2:0]             perf_cresp_r;
-  logic                   perf_timeout_r;
-  logic                   idle_r;
-  logic                   any_busy;
+  logic       [           2:0]            perf_snoop_r;
+  logic       [           2:0]            perf_cresp_r;
+  logic                                   perf_timeout_r;
+  logic                                   idle_r;
+  logic                                   any_busy;
 
   function automatic logic [2:0] onehot3(logic [1:0] code);
     return 3'(1) << code;
@@ -390,15 +390,15 @@ module bhm_snp
     logic [STAMP_W-1:0] past_quar;
     int idx;
     for (int lane = 0; lane < SCAN_W; lane++) begin
-      idx = int'(scan_group_r) * SCAN_W + lane;
-      past_tmo  = '0;
-      past_quar = '0;
+      idx                = int'(scan_group_r) * SCAN_W + lane;
+      past_tmo           = '0;
+      past_quar          = '0;
       scan_timeout[lane] = 1'b0;
       scan_quar[lane]    = 1'b0;
       scan_owed[lane]    = 1'b0;
       scan_gen[lane]     = '0;
       if (idx < NUM_TRK) begin
-        past_tmo  = now_r - tmo_end_r[idx];
+        past_tmo = now_r - tmo_end_r[idx];
         past_quar = now_r - quar_end_r[idx];
         scan_timeout[lane] = entry_r[idx].live && !entry_r[idx].quar && !past_tmo[STAMP_W-1];
         scan_quar[lane] = entry_r[idx].quar && !entry_r[idx].owed && !past_quar[STAMP_W-1]
@@ -467,19 +467,19 @@ module bhm_snp
   // a timeout is declared whether or not the result queue has room. without room its result
   // is owed and queued by a later scan, together with a late MODIFIED that completed meanwhile,
   // so a stalled error channel never delays the declaration
-  assign t_base  = entry_r[t2_trk_r];
+  assign t_base = entry_r[t2_trk_r];
   assign t_clash = (c_take && (c_idx == t2_trk_r)) || (d_take && (d_idx == t2_trk_r));
 
-  assign t_late_done  = t_base.rsp && t_base.modified && t_base.data;
-  assign t_valid      = t2_valid_r && !t_clash && (gen_r[t2_trk_r] == t2_gen_r);
-  assign t_declare    = t_valid && !t2_quar_r && !t2_owed_r && t_base.live && !t_base.quar;
-  assign t_owed_push  = t_valid && t2_owed_r && t_base.owed && timer_room;
-  assign t_timeout    = (t_declare && timer_room) || t_owed_push;
-  assign t_late_push  = t_owed_push && t_late_done;
+  assign t_late_done = t_base.rsp && t_base.modified && t_base.data;
+  assign t_valid = t2_valid_r && !t_clash && (gen_r[t2_trk_r] == t2_gen_r);
+  assign t_declare = t_valid && !t2_quar_r && !t2_owed_r && t_base.live && !t_base.quar;
+  assign t_owed_push = t_valid && t2_owed_r && t_base.owed && timer_room;
+  assign t_timeout = (t_declare && timer_room) || t_owed_push;
+  assign t_late_push = t_owed_push && t_late_done;
   assign t_quar_done  = t_valid && t2_quar_r && t_base.quar && !t_base.owed
                         && (timer_room || !t_late_done);
   assign t_data_stray = t_quar_done && t_base.data && !t_base.rsp;
-  assign t_write      = t_declare || t_owed_push || t_quar_done;
+  assign t_write = t_declare || t_owed_push || t_quar_done;
 
   always_comb begin
     t_next = t_base;
@@ -529,42 +529,42 @@ module bhm_snp
 
   // snoop line of each tracker, read for error records
   bhm_ram_1r1w #(
-    .DEPTH(NUM_TRK),
-    .WIDTH(LINE_ADDR_W)
+      .DEPTH(NUM_TRK),
+      .WIDTH(LINE_ADDR_W)
   ) u_addr_ram (
-    .i_clk    (i_clk),
-    .i_wr_en  (accept),
-    .i_wr_addr(i_req.trk),
-    .i_wr_data(i_req.addr),
-    .i_rd_en  (res_pop && res_head.err),
-    .i_rd_addr(res_head.trk),
-    .o_rd_data(addr_q)
+      .i_clk    (i_clk),
+      .i_wr_en  (accept),
+      .i_wr_addr(i_req.trk),
+      .i_wr_data(i_req.addr),
+      .i_rd_en  (res_pop && res_head.err),
+      .i_rd_addr(res_head.trk),
+      .o_rd_data(addr_q)
   );
 
   // snoop data by tracker, written when a beat is taken and read when its result leaves
   bhm_ram_1r1w #(
-    .DEPTH(NUM_TRK),
-    .WIDTH(DATA_RAM_W)
+      .DEPTH(NUM_TRK),
+      .WIDTH(DATA_RAM_W)
   ) u_data_ram (
-    .i_clk    (i_clk),
-    .i_wr_en  (d_take),
-    .i_wr_addr(d_idx),
-    .i_wr_data({din_r.poison, din_r.data}),
-    .i_rd_en  (res_pop && head_data),
-    .i_rd_addr(res_head.trk),
-    .o_rd_data(data_q)
+      .i_clk    (i_clk),
+      .i_wr_en  (d_take),
+      .i_wr_addr(d_idx),
+      .i_wr_data({din_r.poison, din_r.data}),
+      .i_rd_en  (res_pop && head_data),
+      .i_rd_addr(res_head.trk),
+      .o_rd_data(data_q)
   );
 
   // result queue, lanes in the order results must reach the tracker
 
   assign res_push[0] = c_push;
-  assign res_in[0]   = c_res;
+  assign res_in[0] = c_res;
   assign res_push[1] = d_push;
-  assign res_in[1]   = d_res;
+  assign res_in[1] = d_res;
   assign res_push[2] = t_timeout || t_quar_done;
-  assign res_in[2]   = t_res;
+  assign res_in[2] = t_res;
   assign res_push[3] = t_late_push;
-  assign res_in[3]   = '{trk: t2_trk_r, kind: SRES_LATE_MOD, err: 1'b0};
+  assign res_in[3] = '{trk: t2_trk_r, kind: SRES_LATE_MOD, err: 1'b0};
   assign res_inflight = 3'(res_push_r[0]) + 3'(res_push_r[1]) + 3'(res_push_r[2])
                         + 3'(res_push_r[3]);
 
@@ -578,18 +578,18 @@ module bhm_snp
   end
 
   bhm_snp_resq #(
-    .WIDTH ($bits(res_t)),
-    .DEPTH (RES_DEPTH),
-    .PUSHES(RES_PUSHES)
+      .WIDTH ($bits(res_t)),
+      .DEPTH (RES_DEPTH),
+      .PUSHES(RES_PUSHES)
   ) u_resq (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (res_push_r),
-    .i_data (res_in_r),
-    .i_pop  (res_pop),
-    .o_data (res_head),
-    .o_empty(res_empty),
-    .o_count(res_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (res_push_r),
+      .i_data (res_in_r),
+      .i_pop  (res_pop),
+      .o_data (res_head),
+      .o_empty(res_empty),
+      .o_count(res_count)
   );
 
   always_comb begin
@@ -619,7 +619,7 @@ module bhm_snp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p1_valid_r  <= 1'b0;
+      p1_valid_r <= 1'b0;
       rsp_valid_r <= 1'b0;
       issued_valid_r <= 1'b0;
     end else begin
@@ -645,30 +645,30 @@ module bhm_snp
     end
   end
 
-  assign o_rsp_valid    = rsp_valid_r;
-  assign o_rsp          = rsp_r;
+  assign o_rsp_valid = rsp_valid_r;
+  assign o_rsp = rsp_r;
   assign o_issued_valid = issued_valid_r;
-  assign o_issued_trk   = issued_trk_r;
+  assign o_issued_trk = issued_trk_r;
 
   // error events
 
   // records of the result queue go first, so strays drain only while its head has none
-  assign err_for_head  = !res_empty && res_head.err;
+  assign err_for_head = !res_empty && res_head.err;
   assign drain_illegal = !(p1_valid_r && p1_r.err) && !err_for_head && !err_full
                          && (illegal_pend_r != '0);
   assign drain_stray   = !(p1_valid_r && p1_r.err) && !err_for_head && !err_full
                          && (illegal_pend_r == '0) && (stray_pend_r != '0);
-  assign err_push      = (p1_go && p1_r.err) || drain_illegal || drain_stray;
-  assign stray_new     = 2'(c_stray) + 2'(c_data_stray) + 2'(d_stray) + 2'(t_data_stray);
+  assign err_push = (p1_go && p1_r.err) || drain_illegal || drain_stray;
+  assign stray_new = 2'(c_stray) + 2'(c_data_stray) + 2'(d_stray) + 2'(t_data_stray);
 
   always_comb begin
     err_in = '{
-      code: ERR_STRAY,
-      fatal: 1'b0,
-      src: ESRC_SLICE,
-      unit: 2'(SLICE),
-      id: '0,
-      addr: '0
+        code: ERR_STRAY,
+        fatal: 1'b0,
+        src: ESRC_SLICE,
+        unit: 2'(SLICE),
+        id: '0,
+        addr: '0
     };
     if (p1_go && p1_r.err) begin
       err_in.code = (p1_r.kind == SRES_TIMEOUT) ? ERR_TIMEOUT : ERR_CLEAN_INV;
@@ -697,18 +697,18 @@ module bhm_snp
   assign err_pop = !err_empty && i_err_ready;
 
   bhm_fifo #(
-    .WIDTH($bits(err_evt_t)),
-    .DEPTH(ERR_DEPTH)
+      .WIDTH($bits(err_evt_t)),
+      .DEPTH(ERR_DEPTH)
   ) u_err_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (err_push),
-    .i_data (err_in),
-    .o_full (err_full),
-    .i_pop  (err_pop),
-    .o_data (o_err),
-    .o_empty(err_empty),
-    .o_count(err_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (err_push),
+      .i_data (err_in),
+      .o_full (err_full),
+      .i_pop  (err_pop),
+      .o_data (o_err),
+      .o_empty(err_empty),
+      .o_count(err_count)
   );
 
   assign o_err_valid = !err_empty;
@@ -727,8 +727,8 @@ module bhm_snp
       perf_timeout_r <= 1'b0;
       idle_r         <= 1'b0;
     end else begin
-      perf_snoop_r   <= handshake ? onehot3(out_r.kind) : '0;
-      perf_cresp_r   <= c_take ? onehot3(cin_r.resp) : '0;
+      perf_snoop_r <= handshake ? onehot3(out_r.kind) : '0;
+      perf_cresp_r <= c_take ? onehot3(cin_r.resp) : '0;
       perf_timeout_r <= t_declare;
       idle_r <= !any_busy && !out_valid_r && !skid_valid_r && res_empty && (res_push_r == '0)
                 && !p1_valid_r
@@ -761,13 +761,13 @@ module bhm_snp
   a_osnp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_osnp_valid && !i_osnp_ready |=> o_osnp_valid && $stable(
-    o_osnp
+      o_osnp
   ))
   else $error("osnp dropped or changed before its handshake");
   a_err_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err_valid && !i_err_ready |=> o_err_valid && $stable(
-    o_err
+      o_err
   ))
   else $error("error event dropped or changed before its handshake");
   a_hs_busy :

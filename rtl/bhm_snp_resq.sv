@@ -1,18 +1,18 @@
 module bhm_snp_resq #(
-  parameter int WIDTH = 12,
-  parameter int DEPTH = 256,
-  parameter int PUSHES = 4,
-  localparam int PTR_W = $clog2(DEPTH),
-  localparam int CNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH  = 12,
+    parameter  int DEPTH  = 256,
+    parameter  int PUSHES = 4,
+    localparam int PTR_W  = $clog2(DEPTH),
+    localparam int CNT_W  = $clog2(DEPTH + 1)
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
-  input  logic [PUSHES-1:0]             i_push,
-  input  logic [PUSHES-1:0][WIDTH-1:0]  i_data,
-  input  logic                          i_pop,
-  output logic [WIDTH-1:0]              o_data,
-  output logic                          o_empty,
-  output logic [CNT_W-1:0]              o_count
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic [PUSHES-1:0]            i_push,
+    input  logic [PUSHES-1:0][WIDTH-1:0] i_data,
+    input  logic                         i_pop,
+    output logic [ WIDTH-1:0]            o_data,
+    output logic                         o_empty,
+    output logic [ CNT_W-1:0]            o_count
 );
 
   localparam int OFFSET_W = $clog2(PUSHES + 1);

@@ -1,73 +1,73 @@
 module bhm_xbar
   import bhm_pkg::*;
 (
-  input  logic                                      i_clk,
-  input  logic                                      i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // port requests
-  input  logic     [NUM_PORTS-1:0]                  i_wline_valid,
-  input  logic     [NUM_PORTS-1:0][SLICE_W-1:0]     i_wline_slice,
-  input  wline_t   [NUM_PORTS-1:0]                  i_wline,
-  output logic     [NUM_PORTS-1:0][NUM_SLICES-1:0]  o_wline_credit,
-  input  logic     [NUM_PORTS-1:0]                  i_rline_valid,
-  input  logic     [NUM_PORTS-1:0][SLICE_W-1:0]     i_rline_slice,
-  input  rline_t   [NUM_PORTS-1:0]                  i_rline,
-  output logic     [NUM_PORTS-1:0][NUM_SLICES-1:0]  o_rline_credit,
+    // port requests
+    input  logic   [NUM_PORTS-1:0]                 i_wline_valid,
+    input  logic   [NUM_PORTS-1:0][   SLICE_W-1:0] i_wline_slice,
+    input  wline_t [NUM_PORTS-1:0]                 i_wline,
+    output logic   [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wline_credit,
+    input  logic   [NUM_PORTS-1:0]                 i_rline_valid,
+    input  logic   [NUM_PORTS-1:0][   SLICE_W-1:0] i_rline_slice,
+    input  rline_t [NUM_PORTS-1:0]                 i_rline,
+    output logic   [NUM_PORTS-1:0][NUM_SLICES-1:0] o_rline_credit,
 
-  // per (slice, port) queue heads
-  output logic     [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_wq_valid,
-  output wline_t   [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_wq,
-  input  logic     [NUM_SLICES-1:0][NUM_PORTS-1:0]  i_wq_pop,
-  output logic     [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_rq_valid,
-  output rline_t   [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_rq,
-  input  logic     [NUM_SLICES-1:0][NUM_PORTS-1:0]  i_rq_pop,
+    // per (slice, port) queue heads
+    output logic   [NUM_SLICES-1:0][NUM_PORTS-1:0] o_wq_valid,
+    output wline_t [NUM_SLICES-1:0][NUM_PORTS-1:0] o_wq,
+    input  logic   [NUM_SLICES-1:0][NUM_PORTS-1:0] i_wq_pop,
+    output logic   [NUM_SLICES-1:0][NUM_PORTS-1:0] o_rq_valid,
+    output rline_t [NUM_SLICES-1:0][NUM_PORTS-1:0] o_rq,
+    input  logic   [NUM_SLICES-1:0][NUM_PORTS-1:0] i_rq_pop,
 
-  // write completions
-  input  logic     [NUM_SLICES-1:0]                 i_slice_wcpl_valid,
-  output logic     [NUM_SLICES-1:0]                 o_slice_wcpl_ready,
-  input  wcpl_t    [NUM_SLICES-1:0]                 i_slice_wcpl,
-  output logic     [NUM_PORTS-1:0]                  o_port_wcpl_valid,
-  output wcpl_t    [NUM_PORTS-1:0]                  o_port_wcpl,
+    // write completions
+    input  logic  [NUM_SLICES-1:0] i_slice_wcpl_valid,
+    output logic  [NUM_SLICES-1:0] o_slice_wcpl_ready,
+    input  wcpl_t [NUM_SLICES-1:0] i_slice_wcpl,
+    output logic  [ NUM_PORTS-1:0] o_port_wcpl_valid,
+    output wcpl_t [ NUM_PORTS-1:0] o_port_wcpl,
 
-  // read ready notifications
-  input  logic     [NUM_SLICES-1:0]                 i_slice_rrdy_valid,
-  output logic     [NUM_SLICES-1:0]                 o_slice_rrdy_ready,
-  input  rrdy_t    [NUM_SLICES-1:0]                 i_slice_rrdy,
-  output logic     [NUM_PORTS-1:0]                  o_port_rrdy_valid,
-  output rrdy_t    [NUM_PORTS-1:0]                  o_port_rrdy,
+    // read ready notifications
+    input  logic  [NUM_SLICES-1:0] i_slice_rrdy_valid,
+    output logic  [NUM_SLICES-1:0] o_slice_rrdy_ready,
+    input  rrdy_t [NUM_SLICES-1:0] i_slice_rrdy,
+    output logic  [ NUM_PORTS-1:0] o_port_rrdy_valid,
+    output rrdy_t [ NUM_PORTS-1:0] o_port_rrdy,
 
-  // pulls and pulled data
-  input  logic     [NUM_PORTS-1:0]                  i_port_pull_valid,
-  output logic     [NUM_PORTS-1:0]                  o_port_pull_ready,
-  input  pull_t    [NUM_PORTS-1:0]                  i_port_pull,
-  output logic     [NUM_SLICES-1:0]                 o_slice_pull_valid,
-  input  logic     [NUM_SLICES-1:0]                 i_slice_pull_ready,
-  output pull_t    [NUM_SLICES-1:0]                 o_slice_pull,
-  input  logic     [NUM_SLICES-1:0]                 i_slice_pdata_valid,
-  output logic     [NUM_SLICES-1:0]                 o_slice_pdata_ready,
-  input  pdata_t   [NUM_SLICES-1:0]                 i_slice_pdata,
-  output logic     [NUM_PORTS-1:0]                  o_port_pdata_valid,
-  output pdata_t   [NUM_PORTS-1:0]                  o_port_pdata,
+    // pulls and pulled data
+    input  logic   [ NUM_PORTS-1:0] i_port_pull_valid,
+    output logic   [ NUM_PORTS-1:0] o_port_pull_ready,
+    input  pull_t  [ NUM_PORTS-1:0] i_port_pull,
+    output logic   [NUM_SLICES-1:0] o_slice_pull_valid,
+    input  logic   [NUM_SLICES-1:0] i_slice_pull_ready,
+    output pull_t  [NUM_SLICES-1:0] o_slice_pull,
+    input  logic   [NUM_SLICES-1:0] i_slice_pdata_valid,
+    output logic   [NUM_SLICES-1:0] o_slice_pdata_ready,
+    input  pdata_t [NUM_SLICES-1:0] i_slice_pdata,
+    output logic   [ NUM_PORTS-1:0] o_port_pdata_valid,
+    output pdata_t [ NUM_PORTS-1:0] o_port_pdata,
 
-  // ordering sideband
-  input  logic     [NUM_SLICES-1:0]                 i_slice_evt_valid,
-  input  own_evt_t [NUM_SLICES-1:0]                 i_slice_evt,
-  output logic     [NUM_PORTS-1:0][NUM_SLICES-1:0]  o_ord_evt_valid,
-  output own_evt_t [NUM_PORTS-1:0][NUM_SLICES-1:0]  o_ord_evt,
-  input  logic     [NUM_SLICES-1:0]                 i_slice_rel_valid,
-  input  rel_req_t [NUM_SLICES-1:0]                 i_slice_rel,
-  output logic     [NUM_PORTS-1:0][NUM_SLICES-1:0]  o_ord_rel_valid,
-  output rel_req_t [NUM_PORTS-1:0][NUM_SLICES-1:0]  o_ord_rel,
-  input  logic     [NUM_PORTS-1:0][NUM_SLICES-1:0]  i_ord_rel_rsp_valid,
-  input  rel_rsp_t [NUM_PORTS-1:0][NUM_SLICES-1:0]  i_ord_rel_rsp,
-  output logic     [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_slice_rel_rsp_valid,
-  output rel_rsp_t [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_slice_rel_rsp,
-  input  logic     [NUM_PORTS-1:0]                  i_ord_commit_valid,
-  input  commit_t  [NUM_PORTS-1:0]                  i_ord_commit,
-  output logic     [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_slice_commit_valid,
-  output commit_t  [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_slice_commit,
-  input  ord_heads_t [NUM_PORTS-1:0]                i_ord_heads,
-  output seq_t     [NUM_SLICES-1:0][NUM_PORTS-1:0]  o_slice_heads
+    // ordering sideband
+    input  logic       [NUM_SLICES-1:0]                 i_slice_evt_valid,
+    input  own_evt_t   [NUM_SLICES-1:0]                 i_slice_evt,
+    output logic       [ NUM_PORTS-1:0][NUM_SLICES-1:0] o_ord_evt_valid,
+    output own_evt_t   [ NUM_PORTS-1:0][NUM_SLICES-1:0] o_ord_evt,
+    input  logic       [NUM_SLICES-1:0]                 i_slice_rel_valid,
+    input  rel_req_t   [NUM_SLICES-1:0]                 i_slice_rel,
+    output logic       [ NUM_PORTS-1:0][NUM_SLICES-1:0] o_ord_rel_valid,
+    output rel_req_t   [ NUM_PORTS-1:0][NUM_SLICES-1:0] o_ord_rel,
+    input  logic       [ NUM_PORTS-1:0][NUM_SLICES-1:0] i_ord_rel_rsp_valid,
+    input  rel_rsp_t   [ NUM_PORTS-1:0][NUM_SLICES-1:0] i_ord_rel_rsp,
+    output logic       [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_rel_rsp_valid,
+    output rel_rsp_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_rel_rsp,
+    input  logic       [ NUM_PORTS-1:0]                 i_ord_commit_valid,
+    input  commit_t    [ NUM_PORTS-1:0]                 i_ord_commit,
+    output logic       [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_commit_valid,
+    output commit_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_commit,
+    input  ord_heads_t [ NUM_PORTS-1:0]                 i_ord_heads,
+    output seq_t       [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_heads
 );
 
   localparam int WLINE_W = $bits(wline_t);
@@ -116,30 +116,30 @@ module bhm_xbar
           .WIDTH(WLINE_W),
           .DEPTH(XQ_DEPTH)
       ) u_wq (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (wq_push),
-        .i_data (i_wline[p]),
-        .o_full (wq_full[s][p]),
-        .i_pop  (i_wq_pop[s][p]),
-        .o_data (o_wq[s][p]),
-        .o_empty(wq_empty[s][p]),
-        .o_count()
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_push (wq_push),
+          .i_data (i_wline[p]),
+          .o_full (wq_full[s][p]),
+          .i_pop  (i_wq_pop[s][p]),
+          .o_data (o_wq[s][p]),
+          .o_empty(wq_empty[s][p]),
+          .o_count()
       );
 
       bhm_fifo #(
           .WIDTH(RLINE_W),
           .DEPTH(XQ_DEPTH)
       ) u_rq (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (rq_push),
-        .i_data (i_rline[p]),
-        .o_full (rq_full[s][p]),
-        .i_pop  (i_rq_pop[s][p]),
-        .o_data (o_rq[s][p]),
-        .o_empty(rq_empty[s][p]),
-        .o_count()
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_push (rq_push),
+          .i_data (i_rline[p]),
+          .o_full (rq_full[s][p]),
+          .i_pop  (i_rq_pop[s][p]),
+          .o_data (o_rq[s][p]),
+          .o_empty(rq_empty[s][p]),
+          .o_count()
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
@@ -192,18 +192,18 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(wcpl_t))
   ) u_wcpl (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_slice_wcpl_valid),
-    .o_ready(o_slice_wcpl_ready),
-    .i_dest(wcpl_dest),
-    .i_mark('0),
-    .i_data(i_slice_wcpl),
-    .o_valid(o_port_wcpl_valid),
-    .i_ready('1),
-    .o_data(o_port_wcpl),
-    .o_marked(),
-    .i_hold('0)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_slice_wcpl_valid),
+      .o_ready(o_slice_wcpl_ready),
+      .i_dest(wcpl_dest),
+      .i_mark('0),
+      .i_data(i_slice_wcpl),
+      .o_valid(o_port_wcpl_valid),
+      .i_ready('1),
+      .o_data(o_port_wcpl),
+      .o_marked(),
+      .i_hold('0)
   );
 
   // read ready notifications to the ports
@@ -212,18 +212,18 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(rrdy_t))
   ) u_rrdy (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_slice_rrdy_valid),
-    .o_ready(o_slice_rrdy_ready),
-    .i_dest(rrdy_dest),
-    .i_mark('0),
-    .i_data(i_slice_rrdy),
-    .o_valid(o_port_rrdy_valid),
-    .i_ready('1),
-    .o_data(o_port_rrdy),
-    .o_marked(),
-    .i_hold(rrdy_hold)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_slice_rrdy_valid),
+      .o_ready(o_slice_rrdy_ready),
+      .i_dest(rrdy_dest),
+      .i_mark('0),
+      .i_data(i_slice_rrdy),
+      .o_valid(o_port_rrdy_valid),
+      .i_ready('1),
+      .o_data(o_port_rrdy),
+      .o_marked(),
+      .i_hold(rrdy_hold)
   );
 
   // pulled data to the ports
@@ -232,18 +232,18 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(pdata_t))
   ) u_pdata (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_slice_pdata_valid),
-    .o_ready(o_slice_pdata_ready),
-    .i_dest(pdata_dest),
-    .i_mark(pdata_refetch),
-    .i_data(i_slice_pdata),
-    .o_valid(o_port_pdata_valid),
-    .i_ready('1),
-    .o_data(o_port_pdata),
-    .o_marked(refetch_pending),
-    .i_hold('0)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_slice_pdata_valid),
+      .o_ready(o_slice_pdata_ready),
+      .i_dest(pdata_dest),
+      .i_mark(pdata_refetch),
+      .i_data(i_slice_pdata),
+      .o_valid(o_port_pdata_valid),
+      .i_ready('1),
+      .o_data(o_port_pdata),
+      .o_marked(refetch_pending),
+      .i_hold('0)
   );
 
   // pulls to the slices
@@ -256,18 +256,18 @@ module bhm_xbar
       .N_OUT(NUM_SLICES),
       .WIDTH($bits(pull_t))
   ) u_pull (
-    .i_clk(i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_port_pull_valid),
-    .o_ready(o_port_pull_ready),
-    .i_dest(pull_dest),
-    .i_mark('0),
-    .i_data(i_port_pull),
-    .o_valid(o_slice_pull_valid),
-    .i_ready(i_slice_pull_ready),
-    .o_data(o_slice_pull),
-    .o_marked(),
-    .i_hold('0)
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_port_pull_valid),
+      .o_ready(o_port_pull_ready),
+      .i_dest(pull_dest),
+      .i_mark('0),
+      .i_data(i_port_pull),
+      .o_valid(o_slice_pull_valid),
+      .i_ready(i_slice_pull_ready),
+      .o_data(o_slice_pull),
+      .o_marked(),
+      .i_hold('0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -1,29 +1,29 @@
 module bhm_xbar_route #(
-  parameter  int N_IN       = 4,
-  parameter  int N_OUT      = 4,
-  parameter  int WIDTH      = 8,
-  parameter  int SKID_DEPTH = 2,
-  localparam int DEST_W     = (N_OUT > 1) ? $clog2(N_OUT) : 1,
-  localparam int IN_W       = (N_IN > 1) ? $clog2(N_IN) : 1
+    parameter  int N_IN       = 4,
+    parameter  int N_OUT      = 4,
+    parameter  int WIDTH      = 8,
+    parameter  int SKID_DEPTH = 2,
+    localparam int DEST_W     = (N_OUT > 1) ? $clog2(N_OUT) : 1,
+    localparam int IN_W       = (N_IN > 1) ? $clog2(N_IN) : 1
 ) (
-  input logic i_clk,
-  input logic i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // sources
-  input  logic [N_IN-1:0]             i_valid,
-  output logic [N_IN-1:0]             o_ready,
-  input  logic [N_IN-1:0][DEST_W-1:0] i_dest,
-  input  logic [N_IN-1:0][ WIDTH-1:0] i_data,
-  input  logic [N_IN-1:0]             i_mark,
+    // sources
+    input  logic [N_IN-1:0]             i_valid,
+    output logic [N_IN-1:0]             o_ready,
+    input  logic [N_IN-1:0][DEST_W-1:0] i_dest,
+    input  logic [N_IN-1:0][ WIDTH-1:0] i_data,
+    input  logic [N_IN-1:0]             i_mark,
 
-  // destinations
-  output logic [N_OUT-1:0]            o_valid,
-  input  logic [N_OUT-1:0]            i_ready,
-  output logic [N_OUT-1:0][WIDTH-1:0] o_data,
+    // destinations
+    output logic [N_OUT-1:0]            o_valid,
+    input  logic [N_OUT-1:0]            i_ready,
+    output logic [N_OUT-1:0][WIDTH-1:0] o_data,
 
-  // ordering against a second route
-  output logic [N_IN-1:0][N_OUT-1:0]  o_marked,
-  input  logic [N_OUT-1:0][N_IN-1:0]  i_hold
+    // ordering against a second route
+    output logic [ N_IN-1:0][N_OUT-1:0] o_marked,
+    input  logic [N_OUT-1:0][ N_IN-1:0] i_hold
 );
 
   localparam int ENTRY_W = DEST_W + 1 + WIDTH;
@@ -85,15 +85,15 @@ module bhm_xbar_route #(
         .WIDTH(ENTRY_W),
         .DEPTH(SKID_DEPTH)
     ) u_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (src_push[s]),
-      .i_data (src_in[s]),
-      .o_full (src_full[s]),
-      .i_pop  (src_pop[s]),
-      .o_data (src_head[s]),
-      .o_empty(src_empty[s]),
-      .o_count(src_count[s])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (src_push[s]),
+        .i_data (src_in[s]),
+        .o_full (src_full[s]),
+        .i_pop  (src_pop[s]),
+        .o_data (src_head[s]),
+        .o_empty(src_empty[s]),
+        .o_count(src_count[s])
     );
 
     assign o_ready[s] = !src_full[s];
@@ -112,13 +112,13 @@ module bhm_xbar_route #(
     bhm_rr_arb #(
         .N(N_IN)
     ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (request[d]),
-      .i_advance  (load[d]),
-      .o_grant    (grant[d]),
-      .o_grant_idx(grant_idx[d]),
-      .o_valid    (grant_valid[d])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (request[d]),
+        .i_advance  (load[d]),
+        .o_grant    (grant[d]),
+        .o_grant_idx(grant_idx[d]),
+        .o_valid    (grant_valid[d])
     );
 
     always_ff @(posedge i_clk) begin

@@ -36,9 +36,11 @@ def copy_repo(dest):
 
 def locate(lines, number, old):
     """Index of the mutated line: the recorded number first, then a unique match of the old text."""
-    if 0 < number <= len(lines) and lines[number - 1].strip() == old:
+    # white space is compared folded, so a reformatted line is still found
+    old = " ".join(old.split())
+    if 0 < number <= len(lines) and " ".join(lines[number - 1].split()) == old:
         return number - 1, ""
-    hits = [i for i, text in enumerate(lines) if text.strip() == old]
+    hits = [i for i, text in enumerate(lines) if " ".join(text.split()) == old]
     if len(hits) == 1:
         return hits[0], ""
     return None, "line gone" if not hits else f"old text on {len(hits)} lines"
