@@ -118,7 +118,7 @@ gls: pd-flow
 
 # mutants: deliberate one-line faults listed in dv/mutants/mutants.tsv, each applied to a copy of
 # the committed repository and run against its test; a unit's rows run once its own tests pass
-MUTANT_UNITS := csr dat mem ord port snp xbar
+MUTANT_UNITS := csr dat mem ord port snp trk xbar
 MUTANTS      ?=
 
 .PHONY: mutants
