@@ -156,7 +156,7 @@ finding's counterexample. The other rules were chosen to write the models and we
    * - The waiter set elects the oldest among its reads and its commit-head writes, and the oldest
        waiter when there is neither. Age is the order of allocation and is kept across refetch, release
        and yield.
-     - Election of the plan with the change for read starvation.
+     - Election with the change for read starvation.
    * - The election runs in the cycle in which the active tracker is freed, becomes a ready read, or is
        released, after the allocation of that cycle.
      - A request allocated in that cycle must take part.
@@ -207,7 +207,7 @@ Counterexamples and directed tests
 ----------------------------------
 
 Each counterexample was found with the rule of the same name switched off
-(``make -C model counterexamples``). The plan is fixed by the rule in the table above, and each one is a
+(``make -C model counterexamples``). The design is fixed by the rule in the table above, and each one is a
 directed top-level test.
 
 .. list-table::
@@ -304,4 +304,4 @@ starvation): the programs are finite.
 
 With the yield switched off (``YIELD``), neither model finds a deadlock at these sizes. With two writes
 per port, a port's head is always allocated before the port's second write, so the crossed ownership
-that the yield breaks is not reached. The yield stays in the plan, and a directed test must cover it.
+that the yield breaks is not reached. The yield stays in the design, and a directed test must cover it.

@@ -112,7 +112,7 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - Not yet covered by a top-level test: design-review rows DR-6, DR-7, DR-8 and DR-10 (snoop response
   faults and a stalled port), the yield of a non-head owner to another port's commit head, the
   fatal poison policy, traffic during a drain, agent write-backs racing a snoop, and read starvation
-  behind continuous writes (second review case 6).
+  behind continuous writes (design review row R2-6).
 - Coverage and formal proofs are not built yet.
 - The message model's second program takes about 190 seconds, close to the five-minute limit.
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
