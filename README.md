@@ -102,6 +102,14 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `M18`: the mutant of the dispatch response select in bhm_dat survives every dat test. It appears
   equivalent on reachable states (a line is pulled only after an OKAY ready report), which eqy cannot
   show, and both waivers are already used.
+- `M06`: the mutant that never sets the quarantine-done flag of a write tracker survives
+  slice_random_1, which times out no write snoop. A test that times out a write's snoop and checks
+  that its tracker is freed after the quarantine is still to be written.
+- `M07`: the mutant that keeps a write's release request pending survives slice_races. A test that
+  checks the number of release requests per inbound snoop is still to be written.
+- `M08`: the mutant that inverts the failed-state test of the write tracker free survives
+  slice_random_3, which fails no write. A test with failed writes (CLEAN on SRI or SI, timeouts)
+  that checks every tracker is freed is still to be written.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint`.
 - The full block did not finish synthesis (stopped after 30 minutes in coarse optimization), so
