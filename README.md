@@ -110,6 +110,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `M08`: the mutant that inverts the failed-state test of the write tracker free survives
   slice_random_3, which fails no write. A test with failed writes (CLEAN on SRI or SI, timeouts)
   that checks every tracker is freed is still to be written.
+- `M12`: the mutant that inverts the wait-state test of a tracker handover survives slice_same_line.
+  A same-line test that checks which tracker holds the line after each handover is still to be
+  written.
+- `M13`: the mutant that drops the mark of fetched reads when a write takes their line survives
+  slice_random_1, whose reads are not checked against their ordering point. A slice test of a read
+  fetched before a same-port write takes the line is still to be written.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint`.
 - The full block did not finish synthesis (stopped after 30 minutes in coarse optimization), so
