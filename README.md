@@ -119,6 +119,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `M20`: the mutant that narrows the cast of the completion queue's one-bit pop increment survives
   slice_basic. By reading it is equivalent (the increment keeps its value at either width); an eqy
   proof has not been run.
+- `M30`: the mutant that clears the one-hot select of the inbound search's second stage survives
+  slice_insnp; no slice test yet shows its effect.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint`.
 - The full block did not finish synthesis (stopped after 30 minutes in coarse optimization), so
