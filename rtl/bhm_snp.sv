@@ -198,7 +198,6 @@ module bhm_snp
   logic                                   p1_valid_r;
   res_t                                   p1_r;
   logic                                   p1_data_r;
-  logic                                   p1_go;
   logic       [DATA_RAM_W-1:0]            data_q;
   line_addr_t                             addr_q;
   logic                                   rsp_valid_r;
@@ -614,8 +613,7 @@ module bhm_snp
   // a result with an error record leaves the queue only when the event fifo has room for it
   assign err_room  = (err_count <= ERR_CNT_W'(ERR_DEPTH - 2));
   assign head_data = (res_head.kind == SRES_MODIFIED) || (res_head.kind == SRES_LATE_MOD);
-  assign p1_go     = p1_valid_r;
-  assign res_pop   = !res_empty && (!p1_valid_r || p1_go) && (!res_head.err || err_room);
+  assign res_pop   = !res_empty && (!res_head.err || err_room);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -623,7 +621,7 @@ module bhm_snp
       rsp_valid_r <= 1'b0;
       issued_valid_r <= 1'b0;
     end else begin
-      if (!p1_valid_r || p1_go) p1_valid_r <= res_pop;
+      p1_valid_r <= res_pop;
       rsp_valid_r <= p1_valid_r;
       issued_valid_r <= handshake;
     end
@@ -658,7 +656,7 @@ module bhm_snp
                          && (illegal_pend_r != '0);
   assign drain_stray   = !(p1_valid_r && p1_r.err) && !err_for_head && !err_full
                          && (illegal_pend_r == '0) && (stray_pend_r != '0);
-  assign err_push = (p1_go && p1_r.err) || drain_illegal || drain_stray;
+  assign err_push = (p1_valid_r && p1_r.err) || drain_illegal || drain_stray;
   assign stray_new = 2'(c_stray) + 2'(c_data_stray) + 2'(d_stray) + 2'(t_data_stray);
 
   always_comb begin
@@ -670,7 +668,7 @@ module bhm_snp
         id: '0,
         addr: '0
     };
-    if (p1_go && p1_r.err) begin
+    if (p1_valid_r && p1_r.err) begin
       err_in.code = (p1_r.kind == SRES_TIMEOUT) ? ERR_TIMEOUT : ERR_CLEAN_INV;
       err_in.addr = {addr_q, LINE_OFFSET_W'(0)};
     end else if (drain_illegal) begin
