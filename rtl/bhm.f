@@ -26,6 +26,11 @@ rtl/bhm_slice.sv
 rtl/bhm_snp.sv
 rtl/bhm_snp_resq.sv
 rtl/bhm_top.sv
+rtl/bhm_trk_adm.sv
+rtl/bhm_trk_srch.sv
+rtl/bhm_trk_tbl.sv
+rtl/bhm_trk_iss.sv
+rtl/bhm_trk_rdret.sv
 rtl/bhm_trk.sv
 rtl/bhm_trk_cam.sv
 rtl/bhm_trk_elect.sv

@@ -37,6 +37,18 @@ package bhm_trk_pkg;
     line_data_t          data;
   } wr_alloc_t;
 
+  // table fields of a request taken from a queue head
+  typedef struct packed {
+    logic                snoop;
+    timeout_t            timeout;
+    seq_t                seq;
+    logic                full;
+    logic [RD_IDX_W-1:0] rd_idx;
+    logic                spec;
+    logic                poison_fatal;
+    logic                stale;
+  } trk_alloc_t;
+
   // inbound snoop lookup
   typedef enum logic [1:0] {
     ILK_MISS = 2'd0,

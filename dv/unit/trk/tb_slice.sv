@@ -806,14 +806,14 @@ module tb_slice;
       if (trace && cyc % 50 == 0) begin
         int nw;
         nw = 0;
-        for (int i = RD_TRK; i < RD_TRK + WR_TRK; i++) if (dut.u_trk.state_r[i] != 0) nw++;
-        $display("%0d write trackers in use %0d cnt %0d %0d %0d %0d can %b", cyc, nw, dut.u_trk.wr_cnt_r[0],
-                 dut.u_trk.wr_cnt_r[1], dut.u_trk.wr_cnt_r[2], dut.u_trk.wr_cnt_r[3], dut.u_trk.can_wr_r);
+        for (int i = RD_TRK; i < RD_TRK + WR_TRK; i++) if (dut.u_trk.u_tbl.state_r[i] != 0) nw++;
+        $display("%0d write trackers in use %0d cnt %0d %0d %0d %0d can %b", cyc, nw, dut.u_trk.u_adm.wr_cnt_r[0],
+                 dut.u_trk.u_adm.wr_cnt_r[1], dut.u_trk.u_adm.wr_cnt_r[2], dut.u_trk.u_adm.wr_cnt_r[3], dut.u_trk.u_adm.can_wr_r);
       end
       if (trace && dut.snp_rsp_valid) $display("%0d snp_rsp trk %0d %s", cyc, dut.snp_rsp.trk, dut.snp_rsp.kind.name());
       if (trace && evt_valid) $display("%0d evt %s port %0d seq %0d trk %0d", cyc, evt.kind.name(), evt.port, evt.seq, evt.trk);
-      if (trace && dut.u_trk.p2_v_r) $display("%0d p2 op %s idx %0d line %h match %h", cyc, dut.u_trk.p2_op_r.name(), dut.u_trk.p2_idx_r, dut.u_trk.keys[dut.u_trk.p2_idx_r], dut.u_trk.snp_match);
-      if (trace && dut.u_trk.s2_v_r) $display("%0d s2 idx %0d new %0d line %h match %h", cyc, dut.u_trk.s2_idx_r, dut.u_trk.s2_new_r, dut.u_trk.keys[dut.u_trk.s2_idx_r], dut.u_trk.req_match);
+      if (trace && dut.u_trk.u_srch.p2_v_r) $display("%0d p2 op %s idx %0d line %h match %h", cyc, dut.u_trk.u_srch.p2_op_r.name(), dut.u_trk.u_srch.p2_idx_r, dut.u_trk.keys[dut.u_trk.u_srch.p2_idx_r], dut.u_trk.snp_match);
+      if (trace && dut.u_trk.u_adm.s2_v_r) $display("%0d s2 idx %0d new %0d line %h match %h", cyc, dut.u_trk.u_adm.s2_idx_r, dut.u_trk.u_adm.s2_new_r, dut.u_trk.keys[dut.u_trk.u_adm.s2_idx_r], dut.u_trk.req_match);
       if (trace && pull_valid && pull_ready) $display("%0d pull port %0d idx %0d trk %0d", cyc, pull.port, pull.rd_idx, pull.trk);
       if (trace && iresp_valid) $display("%0d iresp tag %0d %s", cyc, iresp.tag, iresp.resp.name());
       if (trace && isnp_valid && isnp_ready) $display("%0d isnp tag %0d %s line %h", cyc, isnp.tag, isnp.kind.name(), isnp.addr);
@@ -999,8 +999,8 @@ module tb_slice;
         for (int e = 0; e < INSNP_DEPTH; e++) $display("  entry %0d state %0d tag %0d", e, dut.u_own.u_isnp.st_r[e], dut.u_own.u_isnp.req_r[e].tag);
         for (int w = 0; w < WR_TRK; w++) $display("  own %0d state %0d ins %0d/%0d ans_wait %0d", w, dut.u_own.ost_r[w], dut.u_own.ins_v_r[w], dut.u_own.ins_e_r[w], dut.u_own.ans_wait_r[w]);
         for (int i = 0; i < RD_TRK + WR_TRK; i++) begin
-          $display("  trk %0d state %s tok %0d hov %0d wait %0d line %h", i, dut.u_trk.state_r[i].name(),
-                   dut.u_trk.tok_r[i], dut.u_trk.hov_r[i], dut.u_trk.waiters_r[i], dut.u_trk.keys[i]);
+          $display("  trk %0d state %s tok %0d hov %0d wait %0d line %h", i, dut.u_trk.u_tbl.state_r[i].name(),
+                   dut.u_trk.u_tbl.tok_r[i], dut.u_trk.u_tbl.hov_r[i], dut.u_trk.u_tbl.waiters_r[i], dut.u_trk.keys[i]);
         end
         fail("requests did not complete");
       end

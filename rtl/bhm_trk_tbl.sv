@@ -1,0 +1,887 @@
+module bhm_trk_tbl
+  import bhm_pkg::*;
+  import bhm_trk_pkg::*;
+#(
+    parameter int RD_TRK = NUM_RD_TRK,
+    parameter int WR_TRK = NUM_WR_TRK,
+    localparam int NT = RD_TRK + WR_TRK,
+    localparam int IDX_W = $clog2(NT),
+    localparam int RI_W = $clog2(RD_TRK),
+    localparam int WI_W = $clog2(WR_TRK)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input seq_t [NUM_PORTS-1:0] i_heads,
+
+    // allocation and rejoin
+    input logic                     i_s0_new,
+    input logic                     i_s0_new_wr,
+    input logic                     i_s0_rejoin,
+    input logic       [ PORT_W-1:0] i_s0_port,
+    input logic       [   RI_W-1:0] i_rj_idx,
+    input trk_alloc_t               i_alloc,
+    input logic       [  IDX_W-1:0] i_alloc_idx,
+    input logic       [   RI_W-1:0] i_nf_rd,
+    input logic       [   WI_W-1:0] i_nf_wr,
+    input logic       [STAMP_W-1:0] i_stamp,
+
+    // stage two of the request port
+    input logic             i_s2_valid,
+    input logic [IDX_W-1:0] i_s2_idx,
+    input logic [   NT-1:0] i_s2_onehot,
+    input logic             i_s2_valid_new,
+    input logic             i_s2_valid_rejoin,
+    input logic             i_s2_repend,
+    input logic             i_s2_activate,
+    input logic             i_s2_defer,
+    input logic [   NT-1:0] i_waiters_set,
+    input logic [   NT-1:0] i_joined_set,
+    input logic [   NT-1:0] i_req_match,
+
+    // snoop search port
+    input logic                     i_take_vec,
+    input logic       [  IDX_W-1:0] i_take_pick,
+    input logic                     i_take_mark,
+    input logic       [  IDX_W-1:0] i_mark_pick,
+    input logic                     i_take_wake,
+    input logic       [  IDX_W-1:0] i_wake_pick,
+    input logic                     i_p2_insnp,
+    input logic                     i_p2_mark,
+    input logic       [  IDX_W-1:0] i_p2_idx,
+    input logic       [INSNP_W-1:0] i_p2_entry,
+    input isnp_type_e               i_p2_kind,
+    input logic       [     NT-1:0] i_p2_hold,
+    input logic       [ RD_TRK-1:0] i_stale_set,
+    input logic       [     NT-1:0] i_iwait_set,
+    input logic                     i_e_valid,
+    input logic       [  IDX_W-1:0] i_e_holder,
+    input logic                     i_e_win_valid,
+    input logic       [  IDX_W-1:0] i_e_win,
+    input logic       [     NT-1:0] i_e_line,
+
+    // issue
+    input  logic             i_snp_load,
+    input  logic [IDX_W-1:0] i_snp_pick,
+    input  logic             i_snp_fast,
+    input  logic             i_mrd_fast_ok,
+    input  logic             i_mrd_load,
+    input  logic [ RI_W-1:0] i_mrd_pick,
+    input  logic             i_rrf_load,
+    input  logic [ RI_W-1:0] i_rrf_pick,
+    output logic             o_mrd_fast,
+    output logic [ RI_W-1:0] o_mrd_fast_idx,
+
+    // read return
+    input logic            i_rrdy_load,
+    input logic [RI_W-1:0] i_rrdy_pick,
+    input logic            i_rrdy_fail,
+    input logic            i_pull_take,
+    input logic [RI_W-1:0] i_pull_trk,
+
+    // snoop and memory results
+    input logic     i_snp_rsp_valid,
+    // snoop and memory data go to the buffers in bhm_own
+    /* verilator lint_off UNUSEDSIGNAL */
+    input snp_rsp_t i_snp_rsp,
+    input logic     i_snp_issued_valid,
+    input trk_idx_t i_snp_issued_trk,
+    input logic     i_mrd_rsp_valid,
+    input mrd_rsp_t i_mrd_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     i_mwr_hs_valid,
+    input mwr_hs_t  i_mwr_hs,
+
+    // ownership
+    input  logic [  WR_TRK-1:0] i_wfree,
+    input  logic [  WR_TRK-1:0] i_wrequeue,
+    output logic [  WR_TRK-1:0] o_owned,
+    output logic [  WR_TRK-1:0] o_failed,
+    output logic [  WR_TRK-1:0] o_qdone,
+    output logic                o_keep_valid,
+    output logic [RD_TRK_W-1:0] o_keep_r,
+    output logic                o_perf_replay,
+
+    // table state
+    output logic       [    NT-1:0]              o_cam_clr,
+    output logic       [    NT-1:0]              o_is_free,
+    output logic       [    NT-1:0]              o_is_alloc,
+    output logic       [    NT-1:0]              o_wait,
+    output logic       [    NT-1:0]              o_own,
+    output logic       [    NT-1:0]              o_owning,
+    output logic       [RD_TRK-1:0]              o_fetched,
+    output logic       [    NT-1:0]              o_miss_cls,
+    output logic       [    NT-1:0]              o_holdw,
+    output logic       [    NT-1:0]              o_first,
+    output logic       [    NT-1:0]              o_tok,
+    output logic       [    NT-1:0]              o_hov,
+    output logic       [    NT-1:0]              o_iwait,
+    output logic       [    NT-1:0]              o_snoop,
+    output logic       [    NT-1:0]              o_defer,
+    output logic       [    NT-1:0]              o_need_snp,
+    output logic       [RD_TRK-1:0]              o_need_mrd,
+    output logic       [RD_TRK-1:0]              o_need_rrf,
+    output logic       [    NT-1:0]              o_elect_pend,
+    output logic       [    NT-1:0]              o_mark_pend,
+    output logic       [    NT-1:0]              o_ychk_req,
+    output logic       [    NT-1:0]              o_wake_req,
+    output logic       [RD_TRK-1:0]              o_rejoin_pend,
+    output logic       [    NT-1:0][INSNP_W-1:0] o_iwait_entry,
+    output isnp_type_e [    NT-1:0]              o_iwait_kind,
+    output logic       [    NT-1:0][STAMP_W-1:0] o_stamps,
+    output timeout_t   [    NT-1:0]              o_tmo,
+    output logic       [WR_TRK-1:0]              o_full,
+    output logic                                 o_rd_free,
+    output logic       [PORT_W-1:0]              o_rd_free_port,
+    output logic                                 o_wr_free,
+    output logic       [PORT_W-1:0]              o_wr_free_port,
+
+    // read return fields
+    output logic      [RD_TRK-1:0]               o_rrdy_pend,
+    output logic      [RD_TRK-1:0]               o_ready,
+    output logic      [RD_TRK-1:0]               o_stale,
+    output logic      [RD_TRK-1:0]               o_poisoned,
+    output logic      [RD_TRK-1:0]               o_poison_fatal,
+    output axi_resp_e [RD_TRK-1:0]               o_resp,
+    output logic      [RD_TRK-1:0][  PORT_W-1:0] o_rd_port,
+    output logic      [RD_TRK-1:0][RD_IDX_W-1:0] o_rd_idx,
+    output logic                                 o_busy
+);
+
+  function automatic logic is_rd(int i);
+    return i < RD_TRK;
+  endfunction
+
+  // write tracker number of a table index
+  function automatic logic [WI_W-1:0] wi(int i);
+    return (i >= RD_TRK) ? WI_W'(i - RD_TRK) : '0;
+  endfunction
+
+  // tracker table
+  trk_state_e state_r  [NT];
+  trk_state_e state_nxt[NT];
+  logic [NT-1:0] tok_r, tok_nxt;
+  logic [NT-1:0] hov_r, hov_nxt;
+  logic [NT-1:0] waiters_r, waiters_nxt;
+  logic [NT-1:0] joined_r, joined_nxt;
+  logic [NT-1:0] snoop_r, snoop_nxt;
+  logic [NT-1:0] need_snp_r, need_snp_nxt;
+  logic [NT-1:0] defer_r, defer_nxt;
+  logic [NT-1:0] elect_pend_r, elect_pend_nxt;
+  logic [NT-1:0] mark_pend_r, mark_pend_nxt;
+  logic [NT-1:0] iwait_r, iwait_nxt;
+  logic       [ PORT_W-1:0] port_r      [NT];
+  logic       [ PORT_W-1:0] port_nxt    [NT];
+  logic       [STAMP_W-1:0] stamp_r     [NT];
+  logic       [STAMP_W-1:0] stamp_nxt   [NT];
+  timeout_t                 tmo_r       [NT];
+  timeout_t                 tmo_nxt     [NT];
+  logic       [INSNP_W-1:0] iwait_e_r   [NT];
+  logic       [INSNP_W-1:0] iwait_e_nxt [NT];
+  isnp_type_e               iwait_k_r   [NT];
+  isnp_type_e               iwait_k_nxt [NT];
+  trk_state_e               iwait_st_r  [NT];
+  trk_state_e               iwait_st_nxt[NT];
+
+  // read trackers
+  logic [RD_TRK-1:0] spec_r, spec_nxt;
+  logic [RD_TRK-1:0] pf_r, pf_nxt;
+  logic [RD_TRK-1:0] watch_r, watch_nxt;
+  logic [RD_TRK-1:0] stale_r, stale_nxt;
+  logic [RD_TRK-1:0] mrd_out_r, mrd_out_nxt;
+  logic [RD_TRK-1:0] mdata_r, mdata_nxt;
+  logic [RD_TRK-1:0] mod_r, mod_nxt;
+  logic [RD_TRK-1:0] rfr_r, rfr_nxt;
+  logic [RD_TRK-1:0] qdone_r, qdone_nxt;
+  logic [RD_TRK-1:0] poisoned_r, poisoned_nxt;
+  logic [RD_TRK-1:0] drain_rejoin_r, drain_rejoin_nxt;
+  logic [RD_TRK-1:0] need_mrd_r, need_mrd_nxt;
+  logic [RD_TRK-1:0] need_rrf_r, need_rrf_nxt;
+  logic [RD_TRK-1:0] rrdy_pend_r, rrdy_pend_nxt;
+  logic [RD_TRK-1:0] rejoin_pend_r, rejoin_pend_nxt;
+  logic      [RD_IDX_W-1:0] rd_idx_r  [RD_TRK];
+  logic      [RD_IDX_W-1:0] rd_idx_nxt[RD_TRK];
+  axi_resp_e                resp_r    [RD_TRK];
+  axi_resp_e                resp_nxt  [RD_TRK];
+
+  // write trackers
+  logic [WR_TRK-1:0] full_r, full_nxt;
+  logic [WR_TRK-1:0] rd_seen_r, rd_seen_nxt;
+  logic [WR_TRK-1:0] ychk_done_r, ychk_done_nxt;
+  logic [   WR_TRK-1:0] is_head_r;
+  seq_t                 seq_r     [WR_TRK];
+  seq_t                 seq_nxt   [WR_TRK];
+  seq_t [NUM_PORTS-1:0] heads_r;
+
+  // per-cycle vectors
+  logic [NT-1:0] wait_vec, own_vec, fetched_vec, miss_cls_vec, holdw_vec, first_vec;
+  logic [NT-1:0] ychk_req;
+  logic [NT-1:0] owning_vec;
+  logic [WR_TRK-1:0] owned_nxt, failed_nxt, qdone_pulse_nxt;
+
+  // the one-hot grants are not needed where the index is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RD_TRK-1:0] fr_req, fr_grant;
+  logic [WR_TRK-1:0] fw_req, fw_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RI_W-1:0] fr_pick;
+  logic            fr_pick_v;
+  logic [WI_W-1:0] fw_pick;
+  logic            fw_pick_v;
+
+  // state class vectors
+  always_comb begin
+    for (int i = 0; i < NT; i++) begin
+      wait_vec[i]     = state_r[i] == TS_WAIT;
+      own_vec[i]      = state_r[i] == TS_OWN;
+      fetched_vec[i]  = 1'b0;
+      miss_cls_vec[i] = 1'b0;
+      holdw_vec[i]    = 1'b0;
+      owning_vec[i]   = state_r[i] == TS_OWNING;
+      first_vec[i]    = 1'b1;
+      if (is_rd(i)) begin
+        fetched_vec[i] = state_r[i] == TS_SNOOP || state_r[i] == TS_MEMWAIT ||
+                         state_r[i] == TS_REFRESH || state_r[i] == TS_READY;
+        fetched_vec[i] = fetched_vec[i] && watch_r[i];
+        miss_cls_vec[i] = state_r[i] == TS_ISSUE || state_r[i] == TS_MEMWAIT ||
+                          state_r[i] == TS_READY || state_r[i] == TS_DRAIN ||
+                          state_r[i] == TS_DONE;
+      end else begin
+        miss_cls_vec[i] = state_r[i] == TS_ISSUE || state_r[i] == TS_DONE ||
+                          (state_r[i] == TS_OWN && !snoop_r[i]);
+        holdw_vec[i] = (state_r[i] == TS_OWN && snoop_r[i]) || state_r[i] == TS_OWNING;
+        first_vec[i] = is_head_r[wi(i)];
+      end
+    end
+  end
+
+
+  // yield checks of waiting commit heads
+  always_comb begin
+    for (int i = 0; i < NT; i++) begin
+      ychk_req[i] = 1'b0;
+      if (!is_rd(i)) begin
+        ychk_req[i] = wait_vec[i] && !tok_r[i] && is_head_r[wi(i)] && !ychk_done_r[wi(i)];
+      end
+    end
+  end
+
+  // inbound waits end when the holder changes state or gives up the line
+  always_comb begin
+    for (int i = 0; i < NT; i++) begin
+      o_wake_req[i] = iwait_r[i] && (state_r[i] != iwait_st_r[i] || !tok_r[i]);
+    end
+  end
+
+  // one read and one write tracker return to the pool per cycle
+  always_comb begin
+    for (int i = 0; i < RD_TRK; i++) begin
+      fr_req[i] = state_r[i] == TS_DONE && !tok_r[i] && !iwait_r[i];
+    end
+    for (int w = 0; w < WR_TRK; w++) begin
+      fw_req[w] = state_r[RD_TRK+w] == TS_DONE && !tok_r[RD_TRK+w] && !iwait_r[RD_TRK+w];
+    end
+  end
+
+  bhm_rr_arb #(
+      .N(RD_TRK)
+  ) u_free_rd_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (fr_req),
+      .i_advance  (1'b1),
+      .o_grant    (fr_grant),
+      .o_grant_idx(fr_pick),
+      .o_valid    (fr_pick_v)
+  );
+
+  bhm_rr_arb #(
+      .N(WR_TRK)
+  ) u_free_wr_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (fw_req),
+      .i_advance  (1'b1),
+      .o_grant    (fw_grant),
+      .o_grant_idx(fw_pick),
+      .o_valid    (fw_pick_v)
+  );
+
+  // election result
+  logic             e_apply_ok;
+  logic [IDX_W-1:0] e_h;
+  logic [IDX_W-1:0] e_w;
+  assign e_h = i_e_holder;
+  assign e_w = i_e_win;
+  assign e_apply_ok = i_e_valid && i_e_win_valid && state_r[e_w] == TS_WAIT && (!tok_r[e_w] || e_w == e_h);
+
+  // tracker table update
+  always_comb begin
+    logic activate;
+    logic handover;
+    trk_state_e ho_state;
+
+    state_nxt    = state_r;
+    tok_nxt      = tok_r;
+    hov_nxt      = hov_r;
+    waiters_nxt  = waiters_r;
+    joined_nxt   = joined_r;
+    snoop_nxt    = snoop_r;
+    need_snp_nxt = need_snp_r;
+    defer_nxt    = defer_r;
+    // a line handed over while an inbound snoop waits on it keeps its next snoop back until
+    // that snoop has looked the line up again, so it is answered MISS rather than waiting
+    if (i_p2_insnp) defer_nxt = defer_r & ~i_p2_hold;
+    elect_pend_nxt   = elect_pend_r;
+    mark_pend_nxt    = mark_pend_r;
+    iwait_nxt        = iwait_r;
+    port_nxt         = port_r;
+    stamp_nxt        = stamp_r;
+    tmo_nxt          = tmo_r;
+    iwait_e_nxt      = iwait_e_r;
+    iwait_k_nxt      = iwait_k_r;
+    iwait_st_nxt     = iwait_st_r;
+    spec_nxt         = spec_r;
+    pf_nxt           = pf_r;
+    watch_nxt        = watch_r;
+    stale_nxt        = stale_r | i_stale_set;
+    mrd_out_nxt      = mrd_out_r;
+    mdata_nxt        = mdata_r;
+    mod_nxt          = mod_r;
+    rfr_nxt          = rfr_r;
+    qdone_nxt        = qdone_r;
+    poisoned_nxt     = poisoned_r;
+    drain_rejoin_nxt = drain_rejoin_r;
+    need_mrd_nxt     = need_mrd_r;
+    need_rrf_nxt     = need_rrf_r;
+    rrdy_pend_nxt    = rrdy_pend_r;
+    rejoin_pend_nxt  = rejoin_pend_r;
+    rd_idx_nxt       = rd_idx_r;
+    resp_nxt         = resp_r;
+    full_nxt         = full_r;
+    rd_seen_nxt      = rd_seen_r;
+    ychk_done_nxt    = ychk_done_r & is_head_r;
+    seq_nxt          = seq_r;
+    owned_nxt        = '0;
+    o_mrd_fast       = 1'b0;
+    o_mrd_fast_idx   = '0;
+    activate         = 1'b0;
+    handover         = 1'b0;
+    ho_state         = TS_FREE;
+    failed_nxt       = '0;
+    qdone_pulse_nxt  = '0;
+    o_cam_clr        = '0;
+
+    // allocation from a queue head
+    if (i_s0_new) begin
+      if (i_s0_new_wr) begin
+        state_nxt[i_alloc_idx] = TS_ALLOC;
+        port_nxt[i_alloc_idx]  = i_s0_port;
+        stamp_nxt[i_alloc_idx] = i_stamp;
+        snoop_nxt[i_alloc_idx] = i_alloc.snoop;
+        tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
+        seq_nxt[i_nf_wr]       = i_alloc.seq;
+        full_nxt[i_nf_wr]      = i_alloc.full;
+        rd_seen_nxt[i_nf_wr]   = 1'b0;
+        ychk_done_nxt[i_nf_wr] = 1'b0;
+      end else begin
+        state_nxt[i_alloc_idx] = TS_ALLOC;
+        port_nxt[i_alloc_idx]  = i_s0_port;
+        stamp_nxt[i_alloc_idx] = i_stamp;
+        snoop_nxt[i_alloc_idx] = i_alloc.snoop;
+        tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
+        rd_idx_nxt[i_nf_rd]    = i_alloc.rd_idx;
+        spec_nxt[i_nf_rd]      = i_alloc.spec;
+        pf_nxt[i_nf_rd]        = i_alloc.poison_fatal;
+        stale_nxt[i_nf_rd]     = i_alloc.stale;
+        watch_nxt[i_nf_rd]     = 1'b1;
+      end
+    end
+
+    for (int i = 0; i < NT; i++) begin
+      activate = 1'b0;
+      handover = 1'b0;
+      ho_state = state_nxt[i];
+
+      // stage two of the request port
+      if (i_s2_valid && i_s2_idx == IDX_W'(i)) begin
+        if (i_s2_valid_new || i_s2_valid_rejoin) begin
+          if (i_s2_activate) begin
+            activate = 1'b1;
+            waiters_nxt[i] = (i_req_match & wait_vec & ~i_s2_onehot) != '0;
+            joined_nxt[i] = 1'b0;
+            defer_nxt[i] = i_s2_defer && snoop_nxt[i];
+          end else begin
+            state_nxt[i] = TS_WAIT;
+          end
+          // a write that takes the line notes whether fetched reads of it must be marked
+          if (!is_rd(i) && i_s2_valid_new) begin
+            rd_seen_nxt[wi(i)] = (i_req_match & fetched_vec) != '0;
+          end
+        end
+        if (i_s2_repend) rejoin_pend_nxt[i] = 1'b1;
+      end
+      if (i_waiters_set[i]) waiters_nxt[i] = 1'b1;
+      if (i_joined_set[i]) joined_nxt[i] = 1'b1;
+
+      // ownership marks done
+      if (i_p2_mark && i_p2_idx == IDX_W'(i) && state_r[i] == TS_OWNING) begin
+        state_nxt[i] = TS_OWN;
+        owned_nxt[wi(i)] = 1'b1;
+      end
+
+      // inbound snoop waits on this holder
+      if (i_iwait_set[i]) begin
+        iwait_nxt[i]    = 1'b1;
+        iwait_e_nxt[i]  = i_p2_entry;
+        iwait_k_nxt[i]  = i_p2_kind;
+        iwait_st_nxt[i] = state_r[i];
+      end
+      if (i_take_wake && i_wake_pick == IDX_W'(i)) iwait_nxt[i] = 1'b0;
+
+      if (is_rd(i)) begin
+        // memory read data
+        if (i_mrd_rsp_valid && i_mrd_rsp.trk == trk_idx_t'(i)) begin
+          mrd_out_nxt[i] = 1'b0;
+          if (state_r[i] == TS_SNOOP && !mod_r[i]) begin
+            mdata_nxt[i]    = 1'b1;
+            resp_nxt[i]     = i_mrd_rsp.resp;
+            poisoned_nxt[i] = i_mrd_rsp.poison != '0;
+          end else if (state_r[i] == TS_MEMWAIT) begin
+            mdata_nxt[i]    = 1'b1;
+            resp_nxt[i]     = i_mrd_rsp.resp;
+            poisoned_nxt[i] = i_mrd_rsp.poison != '0;
+            handover        = 1'b1;
+            ho_state        = TS_READY;
+          end else if (state_r[i] == TS_DRAIN) begin
+            if (drain_rejoin_r[i]) begin
+              state_nxt[i]       = TS_WAIT;
+              rejoin_pend_nxt[i] = 1'b1;
+            end else begin
+              state_nxt[i] = TS_DONE;
+            end
+          end
+        end
+
+        // speculative memory read once the snoop has been handed over
+        if (i_snp_issued_valid && i_snp_issued_trk == trk_idx_t'(i)) begin
+          if (spec_r[i] && state_r[i] == TS_SNOOP) begin
+            mrd_out_nxt[i] = 1'b1;
+            if (i_mrd_fast_ok) begin
+              o_mrd_fast     = 1'b1;
+              o_mrd_fast_idx = RI_W'(i);
+            end else begin
+              need_mrd_nxt[i] = 1'b1;
+            end
+          end
+        end
+
+        // snoop results
+        if (i_snp_rsp_valid && i_snp_rsp.trk == trk_idx_t'(i)) begin
+          unique case (i_snp_rsp.kind)
+            SRES_MISS, SRES_CLEAN: begin
+              if (mdata_nxt[i]) begin
+                handover = 1'b1;
+                ho_state = TS_READY;
+              end else begin
+                state_nxt[i] = TS_MEMWAIT;
+                if (!mrd_out_nxt[i]) begin
+                  mrd_out_nxt[i] = 1'b1;
+                  // the direct slot goes to an issue report of the same cycle
+                  if (i_mrd_fast_ok && !i_snp_issued_valid) begin
+                    o_mrd_fast     = 1'b1;
+                    o_mrd_fast_idx = RI_W'(i);
+                  end else begin
+                    need_mrd_nxt[i] = 1'b1;
+                  end
+                end
+              end
+            end
+            SRES_MODIFIED: begin
+              mod_nxt[i]      = 1'b1;
+              mdata_nxt[i]    = 1'b0;
+              resp_nxt[i]     = RESP_OKAY;
+              poisoned_nxt[i] = i_snp_rsp.poison != '0;
+              state_nxt[i]    = TS_REFRESH;
+              need_rrf_nxt[i] = 1'b1;
+            end
+            SRES_TIMEOUT: begin
+              resp_nxt[i]      = RESP_SLVERR;
+              poisoned_nxt[i]  = 1'b0;
+              rrdy_pend_nxt[i] = 1'b1;
+              state_nxt[i]     = TS_QUAR;
+            end
+            SRES_LATE_MOD: begin
+              rfr_nxt[i]      = 1'b1;
+              need_rrf_nxt[i] = 1'b1;
+            end
+            SRES_QUAR_DONE: begin
+              qdone_nxt[i] = 1'b1;
+            end
+            default: ;
+          endcase
+        end
+
+        // refresh write ordered at the home node
+        if (i_mwr_hs_valid && i_mwr_hs.kind == MWR_REFRESH && i_mwr_hs.trk == trk_idx_t'(i)) begin
+          if (state_r[i] == TS_REFRESH) begin
+            handover = 1'b1;
+            ho_state = TS_READY;
+          end else begin
+            rfr_nxt[i] = 1'b0;
+          end
+        end
+
+        // quarantine ends
+        if (state_nxt[i] == TS_QUAR && qdone_nxt[i] && !mrd_out_nxt[i] && !rfr_nxt[i] &&
+            !rrdy_pend_nxt[i] && !handover) begin
+          handover = 1'b1;
+          ho_state = TS_DONE;
+        end
+
+        if (handover && ho_state == TS_READY) rrdy_pend_nxt[i] = 1'b1;
+
+        // ready notification sent
+        if (i_rrdy_load && i_rrdy_pick == RI_W'(i)) begin
+          rrdy_pend_nxt[i] = 1'b0;
+          if (state_r[i] == TS_READY && i_rrdy_fail) begin
+            if (mrd_out_nxt[i]) begin
+              state_nxt[i]        = TS_DRAIN;
+              drain_rejoin_nxt[i] = 1'b0;
+            end else begin
+              state_nxt[i] = TS_DONE;
+            end
+          end
+        end
+
+        // pull, atomic with the invalidation watch
+        if (i_pull_take && i_pull_trk == RI_W'(i)) begin
+          if (stale_r[i]) begin
+            watch_nxt[i] = 1'b0;
+            stale_nxt[i] = 1'b0;
+            if (mrd_out_nxt[i]) begin
+              state_nxt[i]        = TS_DRAIN;
+              drain_rejoin_nxt[i] = 1'b1;
+            end else begin
+              state_nxt[i]       = TS_WAIT;
+              rejoin_pend_nxt[i] = 1'b1;
+            end
+          end else begin
+            if (mrd_out_nxt[i]) begin
+              state_nxt[i]        = TS_DRAIN;
+              drain_rejoin_nxt[i] = 1'b0;
+            end else begin
+              state_nxt[i] = TS_DONE;
+            end
+          end
+        end
+
+        if (i_s0_rejoin && i_rj_idx == RI_W'(i)) rejoin_pend_nxt[i] = 1'b0;
+        if (i_mrd_load && i_mrd_pick == RI_W'(i)) need_mrd_nxt[i] = 1'b0;
+        if (i_rrf_load && i_rrf_pick == RI_W'(i)) need_rrf_nxt[i] = 1'b0;
+      end else begin
+        // write trackers
+        if (i_snp_rsp_valid && i_snp_rsp.trk == trk_idx_t'(i)) begin
+          unique case (i_snp_rsp.kind)
+            SRES_MISS, SRES_MODIFIED: begin
+              if (state_r[i] == TS_SNOOP) begin
+                if (rd_seen_r[wi(i)]) begin
+                  state_nxt[i]     = TS_OWNING;
+                  mark_pend_nxt[i] = 1'b1;
+                end else begin
+                  state_nxt[i]     = TS_OWN;
+                  owned_nxt[wi(i)] = 1'b1;
+                end
+              end
+            end
+            SRES_CLEAN: begin
+              state_nxt[i]           = TS_FAILW;
+              failed_nxt[wi(i)]      = 1'b1;
+              qdone_pulse_nxt[wi(i)] = 1'b1;
+            end
+            SRES_TIMEOUT: begin
+              state_nxt[i]      = TS_QUAR;
+              failed_nxt[wi(i)] = 1'b1;
+            end
+            SRES_QUAR_DONE: begin
+              state_nxt[i]           = TS_FAILW;
+              qdone_pulse_nxt[wi(i)] = 1'b1;
+            end
+            default: ;
+          endcase
+        end
+
+        if (i_wfree[wi(i)]) begin
+          handover = 1'b1;
+          ho_state = TS_DONE;
+        end
+        if (i_wrequeue[wi(i)]) begin
+          handover = 1'b1;
+          ho_state = TS_WAIT;
+          ychk_done_nxt[wi(i)] = 1'b0;
+        end
+      end
+
+      // snoop handed to the snoop unit
+      if (i_snp_load && i_snp_pick == IDX_W'(i)) begin
+        need_snp_nxt[i] = 1'b0;
+        state_nxt[i]    = TS_SNOOP;
+      end
+
+      // election result
+      if (i_e_valid && e_h == IDX_W'(i)) begin
+        if (e_apply_ok) begin
+          hov_nxt[i] = 1'b0;
+          if (e_w != IDX_W'(i)) tok_nxt[i] = 1'b0;
+        end else if (joined_r[i] || i_joined_set[i]) begin
+          joined_nxt[i]     = 1'b0;
+          elect_pend_nxt[i] = 1'b1;
+        end else begin
+          hov_nxt[i] = 1'b0;
+          tok_nxt[i] = 1'b0;
+        end
+      end
+      if (e_apply_ok && e_w == IDX_W'(i)) begin
+        activate       = 1'b1;
+        waiters_nxt[i] = 1'b1;
+        if (!is_rd(i)) rd_seen_nxt[wi(i)] = (i_e_line & fetched_vec) != '0;
+        defer_nxt[i] = iwait_r[e_h] || i_iwait_set[e_h];
+      end
+
+      if (i_take_vec && i_take_pick == IDX_W'(i)) begin
+        elect_pend_nxt[i] = 1'b0;
+        if (!is_rd(i) && !elect_pend_r[i]) ychk_done_nxt[wi(i)] = 1'b1;
+      end
+      if (i_take_mark && i_mark_pick == IDX_W'(i)) mark_pend_nxt[i] = 1'b0;
+
+      // the holder leaves the line to its waiters
+      if (handover) begin
+        state_nxt[i] = ho_state;
+        if (tok_r[i]) begin
+          if (waiters_r[i] || i_waiters_set[i]) begin
+            hov_nxt[i]        = 1'b1;
+            elect_pend_nxt[i] = 1'b1;
+          end else if (ho_state == TS_WAIT) begin
+            activate = 1'b1;
+          end else begin
+            tok_nxt[i] = 1'b0;
+          end
+        end
+      end
+
+      // the line's active tracker starts its fetch or snoop
+      if (activate) begin
+        tok_nxt[i] = 1'b1;
+        if (is_rd(i)) begin
+          mdata_nxt[i]    = 1'b0;
+          mod_nxt[i]      = 1'b0;
+          rfr_nxt[i]      = 1'b0;
+          qdone_nxt[i]    = 1'b0;
+          poisoned_nxt[i] = 1'b0;
+          resp_nxt[i]     = RESP_OKAY;
+          if (snoop_nxt[i] && i_snp_fast && i_s2_idx == IDX_W'(i)) begin
+            state_nxt[i] = TS_SNOOP;
+          end else if (snoop_nxt[i]) begin
+            state_nxt[i]    = TS_ISSUE;
+            need_snp_nxt[i] = 1'b1;
+          end else begin
+            state_nxt[i]    = TS_MEMWAIT;
+            need_mrd_nxt[i] = 1'b1;
+            mrd_out_nxt[i]  = 1'b1;
+          end
+        end else if (snoop_nxt[i] && i_snp_fast && i_s2_idx == IDX_W'(i)) begin
+          state_nxt[i] = TS_SNOOP;
+        end else if (snoop_nxt[i]) begin
+          state_nxt[i]    = TS_ISSUE;
+          need_snp_nxt[i] = 1'b1;
+        end else if (rd_seen_nxt[wi(i)]) begin
+          state_nxt[i]     = TS_OWNING;
+          mark_pend_nxt[i] = 1'b1;
+        end else begin
+          state_nxt[i]     = TS_OWN;
+          owned_nxt[wi(i)] = 1'b1;
+        end
+      end
+    end
+
+    // every ownership change asks waiting heads to check again
+    if (owned_nxt != '0) ychk_done_nxt = '0;
+
+    // return to the pool
+    if (fr_pick_v) begin
+      state_nxt[IDX_W'(fr_pick)] = TS_FREE;
+      o_cam_clr[IDX_W'(fr_pick)] = 1'b1;
+    end
+    if (fw_pick_v) begin
+      state_nxt[RD_TRK+int'(fw_pick)] = TS_FREE;
+      o_cam_clr[RD_TRK+int'(fw_pick)] = 1'b1;
+    end
+  end
+
+
+  // registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NT; i++) begin
+        state_r[i]    <= TS_FREE;
+        iwait_st_r[i] <= TS_FREE;
+      end
+      tok_r          <= '0;
+      hov_r          <= '0;
+      waiters_r      <= '0;
+      joined_r       <= '0;
+      need_snp_r     <= '0;
+      defer_r        <= '0;
+      elect_pend_r   <= '0;
+      mark_pend_r    <= '0;
+      iwait_r        <= '0;
+      stale_r        <= '0;
+      mrd_out_r      <= '0;
+      mdata_r        <= '0;
+      mod_r          <= '0;
+      rfr_r          <= '0;
+      qdone_r        <= '0;
+      poisoned_r     <= '0;
+      drain_rejoin_r <= '0;
+      need_mrd_r     <= '0;
+      need_rrf_r     <= '0;
+      rrdy_pend_r    <= '0;
+      rejoin_pend_r  <= '0;
+      rd_seen_r      <= '0;
+      ychk_done_r    <= '0;
+      is_head_r      <= '0;
+    end else begin
+      state_r        <= state_nxt;
+      iwait_st_r     <= iwait_st_nxt;
+      tok_r          <= tok_nxt;
+      hov_r          <= hov_nxt;
+      waiters_r      <= waiters_nxt;
+      joined_r       <= joined_nxt;
+      need_snp_r     <= need_snp_nxt;
+      defer_r        <= defer_nxt;
+      elect_pend_r   <= elect_pend_nxt;
+      mark_pend_r    <= mark_pend_nxt;
+      iwait_r        <= iwait_nxt;
+      stale_r        <= stale_nxt;
+      mrd_out_r      <= mrd_out_nxt;
+      mdata_r        <= mdata_nxt;
+      mod_r          <= mod_nxt;
+      rfr_r          <= rfr_nxt;
+      qdone_r        <= qdone_nxt;
+      poisoned_r     <= poisoned_nxt;
+      drain_rejoin_r <= drain_rejoin_nxt;
+      need_mrd_r     <= need_mrd_nxt;
+      need_rrf_r     <= need_rrf_nxt;
+      rrdy_pend_r    <= rrdy_pend_nxt;
+      rejoin_pend_r  <= rejoin_pend_nxt;
+      rd_seen_r      <= rd_seen_nxt;
+      ychk_done_r    <= ychk_done_nxt;
+      for (int w = 0; w < WR_TRK; w++) begin
+        is_head_r[w] <= state_r[RD_TRK+w] != TS_FREE && seq_r[w] == heads_r[port_r[RD_TRK+w]];
+      end
+    end
+  end
+
+  // table fields without reset
+  always_ff @(posedge i_clk) begin
+    snoop_r   <= snoop_nxt;
+    port_r    <= port_nxt;
+    stamp_r   <= stamp_nxt;
+    tmo_r     <= tmo_nxt;
+    iwait_e_r <= iwait_e_nxt;
+    iwait_k_r <= iwait_k_nxt;
+    spec_r    <= spec_nxt;
+    pf_r      <= pf_nxt;
+    watch_r   <= watch_nxt;
+    rd_idx_r  <= rd_idx_nxt;
+    resp_r    <= resp_nxt;
+    full_r    <= full_nxt;
+    seq_r     <= seq_nxt;
+    heads_r   <= i_heads;
+  end
+
+
+  // outputs to the ownership logic
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_owned       <= '0;
+      o_failed      <= '0;
+      o_qdone       <= '0;
+      o_keep_valid  <= 1'b0;
+      o_perf_replay <= 1'b0;
+    end else begin
+      o_owned <= owned_nxt;
+      o_failed <= failed_nxt;
+      o_qdone <= qdone_pulse_nxt;
+      o_keep_valid    <= i_mrd_rsp_valid && i_mrd_rsp.trk < trk_idx_t'(RD_TRK) &&
+                         !mod_r[RI_W'(i_mrd_rsp.trk)] &&
+                         !(i_snp_rsp_valid && i_snp_rsp.trk == i_mrd_rsp.trk &&
+                           i_snp_rsp.kind == SRES_MODIFIED) &&
+                         (state_r[IDX_W'(i_mrd_rsp.trk)] == TS_SNOOP ||
+                          state_r[IDX_W'(i_mrd_rsp.trk)] == TS_MEMWAIT);
+      o_perf_replay <= e_apply_ok || (i_s2_valid_rejoin && i_s2_activate);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_keep_r <= RD_TRK_W'(i_mrd_rsp.trk);
+  end
+
+  // table state seen by the other stages
+  always_comb begin
+    for (int i = 0; i < NT; i++) begin
+      o_is_free[i]     = state_r[i] == TS_FREE;
+      o_is_alloc[i]    = state_r[i] == TS_ALLOC;
+      o_iwait_entry[i] = iwait_e_r[i];
+      o_iwait_kind[i]  = iwait_k_r[i];
+      o_stamps[i]      = stamp_r[i];
+      o_tmo[i]         = tmo_r[i];
+    end
+    for (int i = 0; i < RD_TRK; i++) begin
+      o_ready[i]   = state_r[i] == TS_READY;
+      o_resp[i]    = resp_r[i];
+      o_rd_port[i] = port_r[i];
+      o_rd_idx[i]  = rd_idx_r[i];
+    end
+  end
+
+  assign o_wait = wait_vec;
+  assign o_own = own_vec;
+  assign o_owning = owning_vec;
+  assign o_fetched = fetched_vec[RD_TRK-1:0];
+  assign o_miss_cls = miss_cls_vec;
+  assign o_holdw = holdw_vec;
+  assign o_first = first_vec;
+  assign o_tok = tok_r;
+  assign o_hov = hov_r;
+  assign o_iwait = iwait_r;
+  assign o_snoop = snoop_r;
+  assign o_defer = defer_r;
+  assign o_need_snp = need_snp_r;
+  assign o_need_mrd = need_mrd_r;
+  assign o_need_rrf = need_rrf_r;
+  assign o_elect_pend = elect_pend_r;
+  assign o_mark_pend = mark_pend_r;
+  assign o_ychk_req = ychk_req;
+  assign o_rejoin_pend = rejoin_pend_r;
+  assign o_full = full_r;
+  assign o_rd_free = fr_pick_v;
+  assign o_rd_free_port = port_r[IDX_W'(fr_pick)];
+  assign o_wr_free = fw_pick_v;
+  assign o_wr_free_port = port_r[RD_TRK+int'(fw_pick)];
+  assign o_rrdy_pend = rrdy_pend_r;
+  assign o_stale = stale_r;
+  assign o_poisoned = poisoned_r;
+  assign o_poison_fatal = pf_r;
+  assign o_busy = ~o_is_free != '0;
+
+`ifndef SYNTHESIS
+  a_wfree_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wfree != '0 || i_wrequeue != '0 |-> (i_wfree & i_wrequeue) == '0)
+  else $error("write freed and requeued at once");
+  a_token_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tok_r & o_is_free) == '0)
+  else $error("free tracker holds its line");
+`endif
+
+endmodule

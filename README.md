@@ -127,7 +127,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   block timing stands unit by unit. bhm_own fails setup on the write-back pick into the read buffer
   address and bhm_snp on the snoop data tag to the tracker entry (`syn/results.rst`).
 - Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
-- `rtl/bhm_trk.sv` holds about 1,550 lines and is due to be split.
 - Not yet covered by a top-level test: design-review rows DR-6, DR-7, DR-8 and DR-10 (snoop response
   faults and a stalled port), the yield of a non-head owner to another port's commit head, the
   fatal poison policy, traffic during a drain, agent write-backs racing a snoop, and read starvation
