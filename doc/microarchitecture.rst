@@ -277,7 +277,10 @@ Tracker and CAM
 
 bhm_trk holds 192 trackers per slice. Read trackers take indices 0 to 127 and write trackers 128 to
 191. A tracker's line address is its CAM key, and only the line's active tracker holds the line's
-token.
+token. The unit is built from the request pipeline with admission (bhm_trk_adm, its per-port counts
+in bhm_trk_quota), the CAM (bhm_trk_cam), the second search port with the election (bhm_trk_srch,
+bhm_trk_elect), the tracker table (bhm_trk_tbl), the issue pickers with their output registers
+(bhm_trk_iss) and the read ready report with the pull answer (bhm_trk_rdret).
 
 Requests enter through a three-stage pipeline. In stage 0 a round-robin arbiter picks one of the
 eight queue heads (four ports, read and write) whose port may take a tracker of that kind. A read
@@ -295,14 +298,17 @@ Allocation is accounted per port. Each port keeps one write tracker and four rea
 slice in reserve, and no port holds more than 24 write trackers or 64 read trackers. A port may take
 a tracker when it is below its cap, a tracker is free, and taking it leaves enough free trackers for
 the reserves of the other ports. One read and one write tracker return to the pool per cycle.
+The free count of each kind and, per port, the reserve still owed to the other ports are kept as
+registers. Each moves by at most one in a cycle, so the test for the next cycle is one increment
+and one compare away from the registers, and the port counts are never summed.
 
 A second search port serves the other lookups of a line, with the same two CAM stages. In order of
 priority they are: the marking of fetched reads as stale when a write gains ownership, a repeated
 lookup of an inbound snoop woken from a wait, and then elections and yield checks, taken in turns
 with new inbound snoop lookups. A yield check is the search of a waiting write that is its port's
 commit head for an owned, uncommitted holder of its line. A write that gains ownership of a line on
-which reads have been fetched first marks those reads stale and only then reports OWNED, so the mark
-always precedes the commit. When a line gets a new active tracker, by election or by a new request,
+which reads have been fetched ahead of their ordering point first marks those reads stale and only
+then reports OWNED, so the mark always precedes the commit. When a line gets a new active tracker, by election or by a new request,
 while an inbound snoop waits on it, the new tracker holds its snoop back until that inbound snoop
 has looked the line up again, so the inbound snoop is answered MISS instead of waiting for the new
 snoop.
@@ -320,7 +326,22 @@ register. A read tracker issues SR. When speculation is on it issues its memory 
 report of the snoop unit, directly into the memory read output register, otherwise after MISS or
 CLEAN. A non-snooped read issues the memory read at once. The tracker keeps the read's watch and
 stale mark, reports ready (with SLVERR for poison under the fatal policy, timeouts and memory
-errors) and answers the pull in one step with the watch. A slice takes at most one pull every second
+errors) and answers the pull in one step with the watch.
+
+A read leaves its line when its snoop is answered MISS or CLEAN, and its memory read completes
+under the watch while the waiters of the line are elected. After MODIFIED the read stays the
+active tracker until the data handshake of its refresh. A non-snooped read leaves its line when its
+memory read is issued. A read that leaves the line in a quarantine does so at the quarantine's end.
+
+Each read tracker keeps its ordering point, the write sequence number of its port at the AR
+handshake. A registered compare with the port's commit head, as broadcast to the slice, marks the
+reads whose ordering point has passed. A bridge write that gains the line marks stale only the
+fetched reads whose ordering point may still be ahead, because a read whose ordering point had
+passed holds the value of the line at an instant after that point. The head reaches the slice a
+few cycles late, which can only keep a read counted as ahead for longer and cause a refetch that
+was not needed. A read with IDO set is compared with the port's head rather than with the head of
+its requester class, which errs in the same direction. An inbound INVALIDATE marks every fetched
+read of the line. A slice takes at most one pull every second
 cycle. A read whose memory read is still outstanding when it is pulled or fails waits in a drain
 state until the data returns, so its ARID is never reused early. The tracker logs RPOISON when it
 reports a poisoned line ready.

@@ -26,6 +26,7 @@ rtl/bhm_slice.sv
 rtl/bhm_snp.sv
 rtl/bhm_snp_resq.sv
 rtl/bhm_top.sv
+rtl/bhm_trk_quota.sv
 rtl/bhm_trk_adm.sv
 rtl/bhm_trk_srch.sv
 rtl/bhm_trk_tbl.sv

@@ -228,6 +228,7 @@ package bhm_pkg;
     logic [PORT_W-1:0]   port;
     line_addr_t          addr;
     logic [RD_IDX_W-1:0] rd_idx;
+    seq_t                point;
     logic                snoop;
     logic                spec;
     logic                stale;

@@ -336,6 +336,7 @@ module bhm_port_ar
       side_r.line.port         <= PORT_W'(PORT);
       side_r.line.addr         <= {r1_req_r.addr[ADDR_W-1:PAGE_OFFSET_W], r1_line_r};
       side_r.line.rd_idx       <= '0;
+      side_r.line.point        <= r1_point_r;
       side_r.line.snoop        <= r1_snoop;
       side_r.line.spec         <= r1_spec_r;
       side_r.line.stale        <= 1'b0;

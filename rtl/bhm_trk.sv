@@ -167,6 +167,7 @@ module bhm_trk
   logic       [     NT-1:0]               own_vec;
   logic       [     NT-1:0]               owning_vec;
   logic       [ RD_TRK-1:0]               fetched_vec;
+  logic       [ RD_TRK-1:0]               ahead_vec;
   logic       [     NT-1:0]               miss_cls_vec;
   logic       [     NT-1:0]               holdw_vec;
   logic       [     NT-1:0]               first_vec;
@@ -301,6 +302,7 @@ module bhm_trk
       .i_own          (own_vec),
       .i_owning       (owning_vec),
       .i_fetched      (fetched_vec),
+      .i_ahead        (ahead_vec),
       .i_miss_cls     (miss_cls_vec),
       .i_holdw        (holdw_vec),
       .i_first        (first_vec),
@@ -417,6 +419,7 @@ module bhm_trk
       .o_own             (own_vec),
       .o_owning          (owning_vec),
       .o_fetched         (fetched_vec),
+      .o_ahead           (ahead_vec),
       .o_miss_cls        (miss_cls_vec),
       .o_holdw           (holdw_vec),
       .o_first           (first_vec),

@@ -77,7 +77,6 @@ module bhm_trk_adm
 );
 
   localparam int AQ = 2 * NUM_PORTS;
-  localparam int TCNT_W = 8;
 
   // the one-hot grants are not needed where the index is used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -92,12 +91,7 @@ module bhm_trk_adm
   logic s0_rejoin, s0_new, s0_new_wr;
   logic [PORT_W-1:0] s0_port;
 
-  logic [TCNT_W-1:0] rd_cnt_r  [NUM_PORTS];
-  logic [TCNT_W-1:0] rd_cnt_nxt[NUM_PORTS];
-  logic [TCNT_W-1:0] wr_cnt_r  [NUM_PORTS];
-  logic [TCNT_W-1:0] wr_cnt_nxt[NUM_PORTS];
   logic [NUM_PORTS-1:0] can_rd_r, can_wr_r;
-  logic [NUM_PORTS-1:0] can_rd_nxt, can_wr_nxt;
   logic [RI_W-1:0] nf_rd_r;
   logic [WI_W-1:0] nf_wr_r;
   logic [RI_W-1:0] nf_rd_nxt;
@@ -168,6 +162,7 @@ module bhm_trk_adm
   always_comb begin
     o_alloc              = '0;
     o_alloc.rd_idx       = i_rq[s0_port].rd_idx;
+    o_alloc.point        = i_rq[s0_port].point;
     o_alloc.spec         = i_rq[s0_port].spec;
     o_alloc.poison_fatal = i_rq[s0_port].poison_fatal;
     o_alloc.stale        = i_rq[s0_port].stale;
@@ -183,40 +178,35 @@ module bhm_trk_adm
   end
 
   // allocation accounting
-  always_comb begin
-    logic [TCNT_W-1:0] free_rd;
-    logic [TCNT_W-1:0] free_wr;
-    logic [TCNT_W-1:0] rsv_rd;
-    logic [TCNT_W-1:0] rsv_wr;
-    rd_cnt_nxt = rd_cnt_r;
-    wr_cnt_nxt = wr_cnt_r;
-    if (s0_new && !s0_new_wr) rd_cnt_nxt[s0_port] = rd_cnt_nxt[s0_port] + 1'b1;
-    if (s0_new && s0_new_wr) wr_cnt_nxt[s0_port] = wr_cnt_nxt[s0_port] + 1'b1;
-    if (i_rd_free) rd_cnt_nxt[i_rd_free_port] = rd_cnt_nxt[i_rd_free_port] - 1'b1;
-    if (i_wr_free) wr_cnt_nxt[i_wr_free_port] = wr_cnt_nxt[i_wr_free_port] - 1'b1;
-    free_rd = TCNT_W'(RD_TRK);
-    free_wr = TCNT_W'(WR_TRK);
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      free_rd = free_rd - rd_cnt_nxt[p];
-      free_wr = free_wr - wr_cnt_nxt[p];
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rsv_rd = '0;
-      rsv_wr = '0;
-      for (int q = 0; q < NUM_PORTS; q++) begin
-        if (q != p && rd_cnt_nxt[q] < TCNT_W'(RD_TRK_RSV)) begin
-          rsv_rd = rsv_rd + TCNT_W'(RD_TRK_RSV) - rd_cnt_nxt[q];
-        end
-        if (q != p && wr_cnt_nxt[q] < TCNT_W'(WR_TRK_RSV)) begin
-          rsv_wr = rsv_wr + TCNT_W'(WR_TRK_RSV) - wr_cnt_nxt[q];
-        end
-      end
-      can_rd_nxt[p] = rd_cnt_nxt[p] < TCNT_W'(RD_TRK_CAP) && free_rd != '0 &&
-                      (rd_cnt_nxt[p] < TCNT_W'(RD_TRK_RSV) || free_rd > rsv_rd);
-      can_wr_nxt[p] = wr_cnt_nxt[p] < TCNT_W'(WR_TRK_CAP) && free_wr != '0 &&
-                      (wr_cnt_nxt[p] < TCNT_W'(WR_TRK_RSV) || free_wr > rsv_wr);
-    end
-  end
+  bhm_trk_quota #(
+      .TOTAL  (RD_TRK),
+      .RESERVE(RD_TRK_RSV),
+      .CAP    (RD_TRK_CAP)
+  ) u_rd_quota (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_take     (s0_new && !s0_new_wr),
+      .i_take_port(s0_port),
+      .i_give     (i_rd_free),
+      .i_give_port(i_rd_free_port),
+      .i_avail    (nf_rd_v_nxt),
+      .o_can      (can_rd_r)
+  );
+
+  bhm_trk_quota #(
+      .TOTAL  (WR_TRK),
+      .RESERVE(WR_TRK_RSV),
+      .CAP    (WR_TRK_CAP)
+  ) u_wr_quota (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_take     (s0_new && s0_new_wr),
+      .i_take_port(s0_port),
+      .i_give     (i_wr_free),
+      .i_give_port(i_wr_free_port),
+      .i_avail    (nf_wr_v_nxt),
+      .o_can      (can_wr_r)
+  );
 
   // next free trackers, excluding the one taken this cycle
   always_comb begin
@@ -246,22 +236,12 @@ module bhm_trk_adm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        rd_cnt_r[p] <= '0;
-        wr_cnt_r[p] <= '0;
-      end
-      can_rd_r    <= '0;
-      can_wr_r    <= '0;
       nf_rd_r     <= '0;
       nf_wr_r     <= '0;
       stamp_ctr_r <= '0;
       rq_pop_r    <= '0;
       wq_pop_r    <= '0;
     end else begin
-      rd_cnt_r    <= rd_cnt_nxt;
-      wr_cnt_r    <= wr_cnt_nxt;
-      can_rd_r    <= can_rd_nxt & {NUM_PORTS{nf_rd_v_nxt}};
-      can_wr_r    <= can_wr_nxt & {NUM_PORTS{nf_wr_v_nxt}};
       nf_rd_r     <= nf_rd_nxt;
       nf_wr_r     <= nf_wr_nxt;
       stamp_ctr_r <= stamp_ctr_r + STAMP_W'(s0_new);

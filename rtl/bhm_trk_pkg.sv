@@ -44,6 +44,7 @@ package bhm_trk_pkg;
     seq_t                seq;
     logic                full;
     logic [RD_IDX_W-1:0] rd_idx;
+    seq_t                point;
     logic                spec;
     logic                poison_fatal;
     logic                stale;

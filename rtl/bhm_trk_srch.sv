@@ -34,6 +34,7 @@ module bhm_trk_srch
     input logic [    NT-1:0] i_own,
     input logic [    NT-1:0] i_owning,
     input logic [RD_TRK-1:0] i_fetched,
+    input logic [RD_TRK-1:0] i_ahead,
     input logic [    NT-1:0] i_miss_cls,
     input logic [    NT-1:0] i_holdw,
     input logic [    NT-1:0] i_first,
@@ -282,7 +283,7 @@ module bhm_trk_srch
     iwait_set = '0;
     yield_nxt = '0;
     if (p2_v_r && p2_op_r == P2_MARK && i_owning[p2_idx_r]) begin
-      stale_set = i_snp_match[RD_TRK-1:0] & i_fetched;
+      stale_set = i_snp_match[RD_TRK-1:0] & i_ahead;
     end
     if (p2_v_r && p2_op_r == P2_INSNP) begin
       if (p2_kind_r == ISNP_INVALIDATE) stale_set = i_snp_match[RD_TRK-1:0] & i_fetched;

@@ -109,6 +109,7 @@ module bhm_trk_tbl
     output logic       [    NT-1:0]              o_own,
     output logic       [    NT-1:0]              o_owning,
     output logic       [RD_TRK-1:0]              o_fetched,
+    output logic       [RD_TRK-1:0]              o_ahead,
     output logic       [    NT-1:0]              o_miss_cls,
     output logic       [    NT-1:0]              o_holdw,
     output logic       [    NT-1:0]              o_first,
@@ -199,6 +200,10 @@ module bhm_trk_tbl
   logic [RD_TRK-1:0] rrdy_pend_r, rrdy_pend_nxt;
   logic [RD_TRK-1:0] rejoin_pend_r, rejoin_pend_nxt;
   logic      [RD_IDX_W-1:0] rd_idx_r  [RD_TRK];
+  seq_t                     point_r   [RD_TRK];
+  seq_t                     point_nxt [RD_TRK];
+  logic      [  RD_TRK-1:0] passed_r;
+  logic      [      NT-1:0] ahead_vec;
   logic      [RD_IDX_W-1:0] rd_idx_nxt[RD_TRK];
   axi_resp_e                resp_r    [RD_TRK];
   axi_resp_e                resp_nxt  [RD_TRK];
@@ -254,6 +259,10 @@ module bhm_trk_tbl
     end
   end
 
+
+  // fetched reads whose ordering point may still be ahead; the port's head is seen late, so a
+  // read can only be taken as ahead for too long, never as passed too early
+  assign ahead_vec = fetched_vec & {{WR_TRK{1'b0}}, ~passed_r};
 
   // yield checks of waiting commit heads
   always_comb begin
@@ -356,6 +365,7 @@ module bhm_trk_tbl
     rrdy_pend_nxt    = rrdy_pend_r;
     rejoin_pend_nxt  = rejoin_pend_r;
     rd_idx_nxt       = rd_idx_r;
+    point_nxt        = point_r;
     resp_nxt         = resp_r;
     full_nxt         = full_r;
     rd_seen_nxt      = rd_seen_r;
@@ -390,6 +400,7 @@ module bhm_trk_tbl
         snoop_nxt[i_alloc_idx] = i_alloc.snoop;
         tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
         rd_idx_nxt[i_nf_rd]    = i_alloc.rd_idx;
+        point_nxt[i_nf_rd]     = i_alloc.point;
         spec_nxt[i_nf_rd]      = i_alloc.spec;
         pf_nxt[i_nf_rd]        = i_alloc.poison_fatal;
         stale_nxt[i_nf_rd]     = i_alloc.stale;
@@ -415,7 +426,7 @@ module bhm_trk_tbl
           end
           // a write that takes the line notes whether fetched reads of it must be marked
           if (!is_rd(i) && i_s2_valid_new) begin
-            rd_seen_nxt[wi(i)] = (i_req_match & fetched_vec) != '0;
+            rd_seen_nxt[wi(i)] = (i_req_match & ahead_vec) != '0;
           end
         end
         if (i_s2_repend) rejoin_pend_nxt[i] = 1'b1;
@@ -450,8 +461,13 @@ module bhm_trk_tbl
             mdata_nxt[i]    = 1'b1;
             resp_nxt[i]     = i_mrd_rsp.resp;
             poisoned_nxt[i] = i_mrd_rsp.poison != '0;
-            handover        = 1'b1;
-            ho_state        = TS_READY;
+            if (tok_r[i] && !hov_r[i]) begin
+              handover = 1'b1;
+              ho_state = TS_READY;
+            end else begin
+              state_nxt[i]     = TS_READY;
+              rrdy_pend_nxt[i] = 1'b1;
+            end
           end else if (state_r[i] == TS_DRAIN) begin
             if (drain_rejoin_r[i]) begin
               state_nxt[i]       = TS_WAIT;
@@ -483,7 +499,9 @@ module bhm_trk_tbl
                 handover = 1'b1;
                 ho_state = TS_READY;
               end else begin
-                state_nxt[i] = TS_MEMWAIT;
+                // the memory read runs under the watch, so the line goes to its waiters now
+                handover = 1'b1;
+                ho_state = TS_MEMWAIT;
                 if (!mrd_out_nxt[i]) begin
                   mrd_out_nxt[i] = 1'b1;
                   // the direct slot goes to an issue report of the same cycle
@@ -576,7 +594,14 @@ module bhm_trk_tbl
         end
 
         if (i_s0_rejoin && i_rj_idx == RI_W'(i)) rejoin_pend_nxt[i] = 1'b0;
-        if (i_mrd_load && i_mrd_pick == RI_W'(i)) need_mrd_nxt[i] = 1'b0;
+        if (i_mrd_load && i_mrd_pick == RI_W'(i)) begin
+          need_mrd_nxt[i] = 1'b0;
+          // a read without a snoop leaves its line once its memory read is issued
+          if (state_r[i] == TS_MEMWAIT && tok_r[i] && !hov_r[i]) begin
+            handover = 1'b1;
+            ho_state = TS_MEMWAIT;
+          end
+        end
         if (i_rrf_load && i_rrf_pick == RI_W'(i)) need_rrf_nxt[i] = 1'b0;
       end else begin
         // write trackers
@@ -643,7 +668,7 @@ module bhm_trk_tbl
       if (e_apply_ok && e_w == IDX_W'(i)) begin
         activate       = 1'b1;
         waiters_nxt[i] = 1'b1;
-        if (!is_rd(i)) rd_seen_nxt[wi(i)] = (i_e_line & fetched_vec) != '0;
+        if (!is_rd(i)) rd_seen_nxt[wi(i)] = (i_e_line & ahead_vec) != '0;
         defer_nxt[i] = iwait_r[e_h] || i_iwait_set[e_h];
       end
 
@@ -747,6 +772,7 @@ module bhm_trk_tbl
       rrdy_pend_r    <= '0;
       rejoin_pend_r  <= '0;
       rd_seen_r      <= '0;
+      passed_r       <= '0;
       ychk_done_r    <= '0;
       is_head_r      <= '0;
     end else begin
@@ -778,6 +804,11 @@ module bhm_trk_tbl
       for (int w = 0; w < WR_TRK; w++) begin
         is_head_r[w] <= state_r[RD_TRK+w] != TS_FREE && seq_r[w] == heads_r[port_r[RD_TRK+w]];
       end
+      // a new read counts as ahead of its ordering point until its own fields are compared
+      for (int i = 0; i < RD_TRK; i++) begin
+        passed_r[i] <= !seq_before(heads_r[port_r[i]], point_r[i]) &&
+            !(i_s0_new && !i_s0_new_wr && i_nf_rd == RI_W'(i));
+      end
     end
   end
 
@@ -793,6 +824,7 @@ module bhm_trk_tbl
     pf_r      <= pf_nxt;
     watch_r   <= watch_nxt;
     rd_idx_r  <= rd_idx_nxt;
+    point_r   <= point_nxt;
     resp_r    <= resp_nxt;
     full_r    <= full_nxt;
     seq_r     <= seq_nxt;
@@ -848,6 +880,7 @@ module bhm_trk_tbl
   assign o_own = own_vec;
   assign o_owning = owning_vec;
   assign o_fetched = fetched_vec[RD_TRK-1:0];
+  assign o_ahead = ahead_vec[RD_TRK-1:0];
   assign o_miss_cls = miss_cls_vec;
   assign o_holdw = holdw_vec;
   assign o_first = first_vec;

@@ -281,6 +281,7 @@ module tb_slice;
   wr_t wr     [NUM_PORTS][SEQ_MOD];
   int  wr_tail[NUM_PORTS];
   int  wr_head[NUM_PORTS];
+  int  head_t[NUM_PORTS][int];
   int  wr_cpl_count;
   int  wr_total;
 
@@ -292,6 +293,7 @@ module tb_slice;
     trk_idx_t   trk;
     int         refetches;
     int         t_head;
+    int         t_issue;
     int         t_refetch;
     int         t_pull;
     line_data_t pull_d;
@@ -349,10 +351,12 @@ module tb_slice;
     rd[p][s%RD_LINES].point = wr_tail[p];
     rd[p][s%RD_LINES].st    = RD_ISSUED;
     rd[p][s%RD_LINES].t_head = -1;
+    rd[p][s%RD_LINES].t_issue = cyc;
     l = '0;
     l.port    = PORT_W'(p);
     l.addr    = a;
     l.rd_idx  = RD_IDX_W'(s);
+    l.point   = seq_t'(wr_tail[p]);
     l.snoop   = !is_ns(a);
     // a non-snooped read ahead of its ordering point is fetched with its watch fired
     l.stale   = is_ns(a) && wr_head[p] < wr_tail[p];
@@ -707,6 +711,7 @@ module tb_slice;
                  (!is_ns(wr[p][wr_head[p]%SEQ_MOD].addr) || wr[p][wr_head[p]%SEQ_MOD].ns_done)) ||
                 wr[p][wr_head[p]%SEQ_MOD].done)) begin
           wr_head[p]++;
+          head_t[p][wr_head[p]] = cyc;
         end
         if (!sent && !ord_stop[p] && wr_head[p] < wr_tail[p]) begin
           int s;
@@ -807,8 +812,8 @@ module tb_slice;
         int nw;
         nw = 0;
         for (int i = RD_TRK; i < RD_TRK + WR_TRK; i++) if (dut.u_trk.u_tbl.state_r[i] != 0) nw++;
-        $display("%0d write trackers in use %0d cnt %0d %0d %0d %0d can %b", cyc, nw, dut.u_trk.u_adm.wr_cnt_r[0],
-                 dut.u_trk.u_adm.wr_cnt_r[1], dut.u_trk.u_adm.wr_cnt_r[2], dut.u_trk.u_adm.wr_cnt_r[3], dut.u_trk.u_adm.can_wr_r);
+        $display("%0d write trackers in use %0d cnt %0d %0d %0d %0d can %b", cyc, nw, dut.u_trk.u_adm.u_wr_quota.count_r[0],
+                 dut.u_trk.u_adm.u_wr_quota.count_r[1], dut.u_trk.u_adm.u_wr_quota.count_r[2], dut.u_trk.u_adm.u_wr_quota.count_r[3], dut.u_trk.u_adm.u_wr_quota.o_can);
       end
       if (trace && dut.snp_rsp_valid) $display("%0d snp_rsp trk %0d %s", cyc, dut.snp_rsp.trk, dut.snp_rsp.kind.name());
       if (trace && evt_valid) $display("%0d evt %s port %0d seq %0d trk %0d", cyc, evt.kind.name(), evt.port, evt.seq, evt.trk);
@@ -857,17 +862,20 @@ module tb_slice;
           if (rd[p][s].refetches > 1) fail("second refetch of one read");
         end else begin
           line_addr_t a;
+          int t0;
           a = rd[p][s].addr;
-          // a first fetch is watched, so it must hold the current value; a second fetch may
-          // hold any value the line had since the refetch
-          if (rd[p][s].refetches == 0 ? pdata.data != rd[p][s].pull_d :
-              !held_between(a, rd[p][s].t_refetch, rd[p][s].t_pull, pdata.data, pdata.poison)) begin
+          // a first fetch holds a value the line had between the read's ordering point and its
+          // pull; a second fetch may hold any value the line had since the refetch
+          t0 = rd[p][s].t_issue;
+          if (head_t[p].exists(rd[p][s].point) && head_t[p][rd[p][s].point] > t0)
+            t0 = head_t[p][rd[p][s].point];
+          if (rd[p][s].refetches > 0) t0 = rd[p][s].t_refetch;
+          if (!held_between(a, t0, rd[p][s].t_pull, pdata.data, pdata.poison)) begin
             $display("read port %0d idx %0d line %h trk %0d refetches %0d: got %h exp %h mem %h", p, s, a,
                      rd[p][s].trk, rd[p][s].refetches, pdata.data[63:0], exp_d[a][63:0],
                      mem_d[a][63:0]);
             fail("read data is not the line's value");
           end
-          if (rd[p][s].refetches == 0 && pdata.poison != rd[p][s].pull_p) fail("read poison mismatch");
           rd[p][s].st = RD_DONE;
           rd_done_count++;
         end
@@ -1071,6 +1079,7 @@ module tb_slice;
     for (int p = 0; p < NUM_PORTS; p++) begin
       wr_tail[p] = 0;
       wr_head[p] = 0;
+      head_t[p].delete();
       rd_tail[p] = 0;
       ord_stop[p] = 1'b0;
       for (int k = 0; k < RD_LINES; k++) rd[p][k].st = RD_DONE;

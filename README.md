@@ -90,15 +90,22 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   about half the cycles. A slice alone takes one line per cycle (`slice_rate`), so the limit lies
   between the port, the crossbar credits and the slice queue heads; it has not been found yet.
 - `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request waits
-  longer than the completion bound of the snoop timeout plus 2,000 cycles (5,198 cycles with the
-  bound lifted). A read stays its line's active tracker through its 160-cycle memory fetch, a read
-  fetched before a write takes the line is fetched again, and strict ordering chains these waits
-  across the lines of the test.
-- `top_random_calm`: the completion bound is exceeded for the same reason (11,772 cycles with the
-  bound lifted); every value returned is correct.
+  longer than the completion bound of the snoop timeout plus 2,000 cycles (3,124 cycles with the
+  bound lifted). A read now keeps its line about 56 cycles, from activation to its snoop answer, but
+  an owned write keeps its line until its port's order lets it commit and its write-back has passed
+  (up to 1,630 cycles here), and strict ordering chains these waits across the lines of the test.
+- `top_random_calm`: the completion bound is exceeded for the same reason (6,619 cycles with the
+  bound lifted). With the bound lifted, 2 of 2,609 inbound snoops are answered after more than 64
+  cycles (longest 66).
 - `top_inbound_release`: the completion bound is exceeded for the same reason while eight agents
-  contend for 16 lines.
-- `top_memory_errors`: the completion bound is exceeded for the same reason.
+  contend for 16 lines (5,266 cycles with the bound lifted). With the bound lifted, 7 of 1,326
+  inbound snoops are answered after more than 64 cycles (longest 66).
+- `top_memory_errors`: the completion bound is exceeded for the same reason (6,689 cycles with the
+  bound lifted). With the bound lifted, 2 of 1,725 inbound snoops are answered after more than 64
+  cycles (longest 65).
+- The random tests with pressure pass only under their raised request limit of 20,000 cycles. Their
+  longest requests take 8,711 (strict), 7,750 (RO) and 6,914 (RO and IDO) cycles against 2,512,
+  for the same reason as above.
 - `M18`: the mutant of the dispatch response select in bhm_dat survives every dat test. It appears
   equivalent on reachable states (a line is pulled only after an OKAY ready report), which eqy cannot
   show, and both waivers are already used.
