@@ -339,7 +339,8 @@ At commit the write-back is built from the write and refresh buffers: the device
 full line, the merged line for a partial line with a CPU line held, and the strobed device bytes
 otherwise. A granted release, an abort or a late MODIFIED writes the held CPU line as a refresh.
 Writes wait for memory issue in two round-robin pickers, the urgent one (an inbound snoop waits on
-the write) ahead of the normal one, alternated with the refresh writes of read trackers. Pull
+the write) ahead of the normal one, alternated with the refresh writes of read trackers. The picked command is
+registered before it addresses the buffers, which adds one cycle to every memory write. Pull
 answers and memory writes each have two output slots.
 
 The inbound snoop queue (bhm_own_isnp) holds 16 entries, and its ready is registered from the free
@@ -364,7 +365,10 @@ Snoop unit
 bhm_snp keeps per tracker an 8-bit generation and the state of its snoop: busy, live, answered,
 data taken, MODIFIED, quarantine. A request advances the generation and goes out through an output
 register with a skid entry. The combined response and the data beat are registered at the pins and
-decoded in the next cycle, the data after the response of the same cycle. A reserved response code
+decoded in the next cycle, the data after the response of the same cycle. Their tracker entry and
+generation are read while they are registered, and the decode sees that entry through the table
+writes of the same cycle, which are registered and replayed onto it. The timer events read their
+entry in the pick stage in the same way, so no decode reads the table. A reserved response code
 is counted as ILLEGAL, and a tag that is not live, carries an old generation or repeats an answer is
 counted as STRAY. The counts are drained into error records. The snoop data is written into a RAM
 by tracker and read when the result leaves.
@@ -380,7 +384,8 @@ the input registers.
 
 The issue report has its own channel and leaves in the cycle after the snoop handshake, so a slice
 can issue one snoop per cycle. The results (MISS, CLEAN, MODIFIED, TIMEOUT, LATE_MOD, QUAR_DONE)
-enter a 256-entry result queue, up to four in a cycle (bhm_snp_resq), in the order they must reach
+enter a result queue of 256 entries at full size (the tracker count plus 64, rounded up to a
+power of two), up to four in a cycle (bhm_snp_resq), in the order they must reach
 the tracker. Room for the answer of every live snoop is reserved at issue. A queued result leaves
 through two register stages, the second reading the snoop data RAM.
 
@@ -389,8 +394,8 @@ Memory master
 
 bhm_mem issues reads through an output register with a skid entry, ARID being the tracker. RREADY is
 a register that is high after reset, and R data is registered and passed on without a stall. A read
-error is queued with its line address (a 192-entry line RAM by tracker) in a 256-entry RAM queue
-(bhm_mem_ramq) and becomes a record.
+error is queued with its line address (a line RAM with one entry per tracker) in a RAM queue
+(bhm_mem_ramq) of 256 entries at full size, sized like the snoop result queue, and becomes a record.
 
 Writes wait in a normal queue of four and an urgent queue of two, the urgent queue first. AW and W
 of a write are loaded together, so W data follows AW order, and AWID is 0. The data handshake is
@@ -491,6 +496,10 @@ Storage
      - 64 bursts, 256 lines
      - bhm_port
      - flops
+
+The sizes are given for the default tracker counts. The tracker, snoop, own and memory units size
+every table by tracker from RD_TRK and WR_TRK, and the snoop result queue and the read error queue
+follow their sum.
 
 Latency budgets
 ===============

@@ -1,7 +1,9 @@
 module bhm_mem
   import bhm_pkg::*;
 #(
-    parameter int SLICE = 0
+    parameter int SLICE  = 0,
+    parameter int RD_TRK = NUM_RD_TRK,
+    parameter int WR_TRK = NUM_WR_TRK
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -65,6 +67,10 @@ module bhm_mem
   localparam logic [MEM_ID_W-1:0] WRITE_ID = '0;
   localparam logic [AXI_SIZE_W-1:0] LINE_SIZE = AXI_SIZE_W'(LINE_OFFSET_W);
 
+  // the read address table holds the slice's own trackers, read trackers first
+  localparam int TRK_COUNT = RD_TRK + WR_TRK;
+  localparam int IDX_W = $clog2(TRK_COUNT);
+
   localparam int NORMAL_DEPTH = 4;
   localparam int NORMAL_CNT_W = $clog2(NORMAL_DEPTH + 1);
   localparam int URGENT_DEPTH = 2;
@@ -72,7 +78,7 @@ module bhm_mem
 
   // a read error needs a queue slot, so reads in flight plus queued read errors stay below
   // the read error queue depth
-  localparam int RERR_DEPTH = 256;
+  localparam int RERR_DEPTH = 2 ** $clog2(TRK_COUNT + 64);
   localparam int RERR_CNT_W = $clog2(RERR_DEPTH + 4);
   localparam int READ_CNT_W = $clog2(RERR_DEPTH + 1);
 
@@ -277,17 +283,19 @@ module bhm_mem
   assign o_rd_rsp_valid = rsp_valid_r;
   assign o_rd_rsp       = rsp_r;
 
-  // line of each tracker's read, for error records
+  // line of each tracker's read, for error records. the enables are gated by reset because
+  // their registers are undefined until the first reset edge, and the table may be smaller than
+  // the index range
   bhm_ram_1r1w #(
-      .DEPTH(NUM_TRK),
+      .DEPTH(TRK_COUNT),
       .WIDTH(LINE_ADDR_W)
   ) u_rd_addr_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (rd_accept),
-      .i_wr_addr(i_rd.trk),
+      .i_wr_en  (rd_accept && i_rst_n),
+      .i_wr_addr(IDX_W'(i_rd.trk)),
       .i_wr_data(i_rd.addr),
-      .i_rd_en  (r_hs && r_err),
-      .i_rd_addr(i_m_rid),
+      .i_rd_en  (r_hs && r_err && i_rst_n),
+      .i_rd_addr(IDX_W'(i_m_rid)),
       .o_rd_data(rd_addr_q)
   );
 
@@ -515,26 +523,26 @@ module bhm_mem
   assign o_idle = idle_r;
 
 `ifndef SYNTHESIS
-  logic [NUM_TRK-1:0] read_out_r;
+  logic [TRK_COUNT-1:0] read_out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_out_r <= '0;
     end else begin
-      if (rd_accept) read_out_r[i_rd.trk] <= 1'b1;
-      if (r_hs && (32'(i_m_rid) < NUM_TRK)) read_out_r[i_m_rid] <= 1'b0;
+      if (rd_accept) read_out_r[IDX_W'(i_rd.trk)] <= 1'b1;
+      if (r_hs && (32'(i_m_rid) < TRK_COUNT)) read_out_r[IDX_W'(i_m_rid)] <= 1'b0;
     end
   end
 
   a_rd_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_accept |-> 32'(i_rd.trk) < NUM_TRK)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_accept |-> 32'(i_rd.trk) < TRK_COUNT)
   else $error("read for a tracker out of range");
   a_rd_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_accept |-> !read_out_r[i_rd.trk])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_accept |-> !read_out_r[IDX_W'(i_rd.trk)])
   else $error("second read for a tracker with one outstanding");
   a_r_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_hs |-> 32'(i_m_rid) < NUM_TRK && read_out_r[i_m_rid] && i_m_rlast)
+    r_hs |-> 32'(i_m_rid) < TRK_COUNT && read_out_r[IDX_W'(i_m_rid)] && i_m_rlast)
   else $error("r beat for no outstanding read, or not last");
   a_b_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_hs |-> i_m_bid == WRITE_ID)

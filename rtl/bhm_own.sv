@@ -161,13 +161,16 @@ module bhm_own
   logic urg_v, nrm_v, ev_v, rel_v, lc_v;
   logic     rrf_empty;
   mwr_cmd_t rrf_head;
-  logic cmd_valid, cmd_ready, cmd_take;
+  logic cmd_valid, cmd_take;
   logic                cmd_is_wr;
   logic     [WI_W-1:0] cmd_w;
   mwr_cmd_t            cmd;
   logic                mwr_toggle_r;
   logic                rrf_full;
   logic                buf_idle;
+  logic                stage_valid_r;
+  logic                stage_ready;
+  mwr_cmd_t            stage_r;
 
   assign urg_req = wb_need_r & ins_v_r;
   assign nrm_req = wb_need_r & ~ins_v_r;
@@ -233,7 +236,21 @@ module bhm_own
     end
   end
 
-  assign cmd_take = cmd_valid && cmd_ready;
+  // the picked command is registered before it addresses the line buffers, to keep the pick
+  // out of the register file address
+  assign cmd_take = cmd_valid && (!stage_valid_r || stage_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else if (!stage_valid_r || stage_ready) begin
+      stage_valid_r <= cmd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cmd_take) stage_r <= cmd;
+  end
 
   // line buffers
   bhm_own_buf #(
@@ -251,9 +268,9 @@ module bhm_own
       .i_keep_valid   (i_keep_valid),
       .i_keep_r       (i_keep_r),
       .o_rbuf_busy    (o_rbuf_busy),
-      .i_cmd_valid    (cmd_valid),
-      .o_cmd_ready    (cmd_ready),
-      .i_cmd          (cmd),
+      .i_cmd_valid    (stage_valid_r),
+      .o_cmd_ready    (stage_ready),
+      .i_cmd          (stage_r),
       .o_mwr_valid    (o_mwr_valid),
       .i_mwr_ready    (i_mwr_ready),
       .o_mwr          (o_mwr),
@@ -606,7 +623,7 @@ module bhm_own
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_rel_rsp_valid[p] && i_rel_rsp[p].granted) o_perf_release <= 1'b1;
       end
-      o_idle <= isnp_idle && buf_idle && cpl_empty && rrf_empty && ev_req == '0 &&
+      o_idle <= isnp_idle && buf_idle && cpl_empty && rrf_empty && !stage_valid_r && ev_req == '0 &&
                 lc_pend_r == '0 && rel_need_r == '0 && rel_out_r == '0 && wb_need_r == '0 && !o_wcpl_valid;
     end
   end

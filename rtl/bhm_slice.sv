@@ -288,7 +288,9 @@ module bhm_slice
   );
 
   bhm_snp #(
-      .SLICE(SLICE)
+      .SLICE (SLICE),
+      .RD_TRK(RD_TRK),
+      .WR_TRK(WR_TRK)
   ) u_snp (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -316,7 +318,9 @@ module bhm_slice
   );
 
   bhm_mem #(
-      .SLICE(SLICE)
+      .SLICE (SLICE),
+      .RD_TRK(RD_TRK),
+      .WR_TRK(WR_TRK)
   ) u_mem (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),

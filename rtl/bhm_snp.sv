@@ -1,7 +1,9 @@
 module bhm_snp
   import bhm_pkg::*;
 #(
-    parameter int SLICE = 0
+    parameter int SLICE  = 0,
+    parameter int RD_TRK = NUM_RD_TRK,
+    parameter int WR_TRK = NUM_WR_TRK
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -36,6 +38,10 @@ module bhm_snp
     output logic           o_idle
 );
 
+  // the tables hold the slice's own trackers, read trackers first
+  localparam int NUM_TRK = RD_TRK + WR_TRK;
+  localparam int IDX_W = $clog2(NUM_TRK);
+
   // timer scan of SCAN_W entries per cycle. a timeout is declared at most SCAN_GROUPS + 3 cycles
   // after it expires, plus one cycle for each other timer event served ahead of it
   localparam int SCAN_W = 16;
@@ -52,7 +58,7 @@ module bhm_snp
   localparam int QUAR_END = RESP_BOUND + 4;
 
   // result queue: room for the answer of every live snoop is reserved at issue
-  localparam int RES_DEPTH = 256;
+  localparam int RES_DEPTH = 2 ** $clog2(NUM_TRK + 64);
   localparam int RES_CNT_W = $clog2(RES_DEPTH + 1);
   localparam int RES_PUSHES = 4;
   localparam int CREDIT_W = RES_CNT_W + 1;
@@ -80,6 +86,15 @@ module bhm_snp
     snp_res_e kind;
     logic     err;
   } res_t;
+
+  // table writes of one cycle, replayed onto the entries read in that cycle
+  typedef struct packed {
+    logic accept;
+    logic issue;
+    logic resp;
+    logic data;
+    logic timer;
+  } upd_t;
 
   // per-tracker state
   entry_t                                 entry_r        [NUM_TRK];
@@ -126,6 +141,35 @@ module bhm_snp
   cresp_t                                 cin_r;
   logic                                   din_valid_r;
   sdata_t                                 din_r;
+
+  // table reads one cycle ahead of the decode
+  upd_t                                   upd;
+  upd_t                                   upd_r;
+  entry_t                                 c_upd_r;
+  entry_t                                 d_upd_r;
+  entry_t                                 t_upd_r;
+  logic       [     GEN_W-1:0]            acc_gen_r;
+  snp_type_e                              acc_kind_r;
+  trk_idx_t                               c_in_idx;
+  trk_idx_t                               d_in_idx;
+  trk_idx_t                               t_in_idx;
+  upd_t                                   c_hit_r;
+  upd_t                                   d_hit_r;
+  upd_t                                   t_hit_r;
+  entry_t                                 c_rd_r;
+  entry_t                                 d_rd_r;
+  entry_t                                 t_rd_r;
+  logic                                   c_gen_eq_r;
+  logic                                   d_gen_eq_r;
+  logic                                   t_gen_eq_r;
+  snp_type_e                              c_kind_rd_r;
+  entry_t                                 c_prev;
+  entry_t                                 d_prev;
+  entry_t                                 t_prev;
+  logic                                   c_gen_ok;
+  logic                                   d_gen_ok;
+  logic                                   t_gen_ok;
+  snp_type_e                              c_kind;
 
   // combined response decode
   trk_idx_t                               c_idx;
@@ -233,11 +277,37 @@ module bhm_snp
     return 3'(1) << code;
   endfunction
 
+  // an entry read last cycle, with the writes of that cycle applied in table order
+  function automatic entry_t replay(entry_t read, upd_t hit, upd_t wr, entry_t c_val, entry_t d_val,
+                                    entry_t t_val);
+    entry_t value;
+    value = read;
+    if (wr.accept && hit.accept) value = '{busy: 1'b1, default: 1'b0};
+    if (wr.issue && hit.issue) value.live = 1'b1;
+    if (wr.resp && hit.resp) value = c_val;
+    if (wr.data && hit.data) value = d_val;
+    if (wr.timer && hit.timer) value = t_val;
+    return value;
+  endfunction
+
+  function automatic upd_t hits(trk_idx_t idx, trk_idx_t acc_idx, trk_idx_t hs_idx,
+                                trk_idx_t resp_idx, trk_idx_t data_idx, trk_idx_t timer_idx);
+    return
+    '{
+        accept: idx == acc_idx,
+        issue: idx == hs_idx,
+        resp: idx == resp_idx,
+        data: idx == data_idx,
+        timer: idx == timer_idx
+    }
+    ;
+  endfunction
+
   // issue path
 
   assign o_req_ready = req_ready_r;
   assign accept      = i_req_valid && req_ready_r;
-  assign new_tag     = '{gen: gen_r[i_req.trk] + 1'b1, trk: i_req.trk};
+  assign new_tag     = '{gen: gen_r[IDX_W'(i_req.trk)] + 1'b1, trk: i_req.trk};
   assign new_osnp    = '{kind: i_req.kind, addr: i_req.addr, tag: new_tag};
   assign handshake   = out_valid_r && i_osnp_ready;
   assign hs_trk      = out_r.tag.trk;
@@ -316,13 +386,62 @@ module bhm_snp
     if (i_sdata_valid) din_r <= i_sdata;
   end
 
+  // table reads: the entries of arriving responses, data beats and timer picks are read in the
+  // cycle before their decode, which sees them through the writes of the read cycle
+
+  assign upd = '{accept: accept, issue: handshake, resp: c_take, data: d_take, timer: t_write};
+  assign c_in_idx = (32'(i_cresp.tag.trk) < NUM_TRK) ? i_cresp.tag.trk : '0;
+  assign d_in_idx = (32'(i_sdata.tag.trk) < NUM_TRK) ? i_sdata.tag.trk : '0;
+  assign t_in_idx = TRK_W'(int'(pick_group_r) * SCAN_W + int'(pick_lane));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_r <= '0;
+    end else begin
+      upd_r <= upd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c_upd_r    <= c_next;
+    d_upd_r    <= d_next;
+    t_upd_r    <= t_next;
+    acc_gen_r  <= new_osnp.tag.gen;
+    acc_kind_r <= i_req.kind;
+    if (i_cresp_valid) begin
+      c_rd_r      <= entry_r[IDX_W'(c_in_idx)];
+      c_gen_eq_r  <= gen_r[IDX_W'(c_in_idx)] == i_cresp.tag.gen;
+      c_kind_rd_r <= kind_r[IDX_W'(c_in_idx)];
+      c_hit_r     <= hits(c_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r);
+    end
+    if (i_sdata_valid) begin
+      d_rd_r     <= entry_r[IDX_W'(d_in_idx)];
+      d_gen_eq_r <= gen_r[IDX_W'(d_in_idx)] == i_sdata.tag.gen;
+      d_hit_r    <= hits(d_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r);
+    end
+    t_rd_r     <= entry_r[IDX_W'(t_in_idx)];
+    t_gen_eq_r <= gen_r[IDX_W'(t_in_idx)] == pick_gen_r[pick_lane];
+    t_hit_r    <= hits(t_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r);
+  end
+
+  // a generation changes only at issue, which leaves its entry not live
+  always_comb begin
+    c_prev   = replay(c_rd_r, c_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r);
+    d_prev   = replay(d_rd_r, d_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r);
+    t_prev   = replay(t_rd_r, t_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r);
+    c_gen_ok = (upd_r.accept && c_hit_r.accept) ? (acc_gen_r == cin_r.tag.gen) : c_gen_eq_r;
+    d_gen_ok = (upd_r.accept && d_hit_r.accept) ? (acc_gen_r == din_r.tag.gen) : d_gen_eq_r;
+    t_gen_ok = (upd_r.accept && t_hit_r.accept) ? (acc_gen_r == t2_gen_r) : t_gen_eq_r;
+    c_kind   = (upd_r.accept && c_hit_r.accept) ? acc_kind_r : c_kind_rd_r;
+  end
+
   // combined response decode
 
   assign c_idx = (32'(cin_r.tag.trk) < NUM_TRK) ? cin_r.tag.trk : '0;
-  assign c_base = entry_r[c_idx];
+  assign c_base = c_prev;
   assign c_illegal = cin_valid_r && (cin_r.resp == cresp_e'(2'd3));
   assign c_match = cin_valid_r && !c_illegal && (32'(cin_r.tag.trk) < NUM_TRK) && c_base.live
-                   && (gen_r[c_idx] == cin_r.tag.gen);
+                   && c_gen_ok;
   assign c_take = c_match && !c_base.rsp;
   assign c_stray = cin_valid_r && !c_illegal && !c_take;
 
@@ -339,7 +458,7 @@ module bhm_snp
         if (!c_base.quar) begin
           c_push    = 1'b1;
           c_res.kind = (cin_r.resp == CRESP_CLEAN) ? SRES_CLEAN : SRES_MISS;
-          c_res.err = (cin_r.resp == CRESP_CLEAN) && (kind_r[c_idx] != SNP_SR);
+          c_res.err = (cin_r.resp == CRESP_CLEAN) && (c_kind != SNP_SR);
           c_next    = '0;
         end
       end else if (c_base.data) begin
@@ -356,11 +475,10 @@ module bhm_snp
 
   // data decode, after the response of the same cycle
 
-  assign d_idx = (32'(din_r.tag.trk) < NUM_TRK) ? din_r.tag.trk : '0;
-  assign d_base = (c_take && (c_idx == d_idx)) ? c_next : entry_r[d_idx];
-  assign d_match = din_valid_r && (32'(din_r.tag.trk) < NUM_TRK) && d_base.live
-                   && (gen_r[d_idx] == din_r.tag.gen);
-  assign d_take = d_match && !d_base.data && !(d_base.rsp && !d_base.modified);
+  assign d_idx   = (32'(din_r.tag.trk) < NUM_TRK) ? din_r.tag.trk : '0;
+  assign d_base  = (c_take && (c_idx == d_idx)) ? c_next : d_prev;
+  assign d_match = din_valid_r && (32'(din_r.tag.trk) < NUM_TRK) && d_base.live && d_gen_ok;
+  assign d_take  = d_match && !d_base.data && !(d_base.rsp && !d_base.modified);
   assign d_stray = din_valid_r && !d_take;
 
   always_comb begin
@@ -453,7 +571,7 @@ module bhm_snp
       pick_gen_r   <= scan_gen;
       pick_group_r <= scan_group_r;
     end
-    t2_trk_r  <= TRK_W'(int'(pick_group_r) * SCAN_W + int'(pick_lane));
+    t2_trk_r  <= t_in_idx;
     t2_quar_r <= pick_quar_r[pick_lane];
     t2_owed_r <= pick_owed_r[pick_lane];
     t2_gen_r  <= pick_gen_r[pick_lane];
@@ -466,11 +584,11 @@ module bhm_snp
   // a timeout is declared whether or not the result queue has room. without room its result
   // is owed and queued by a later scan, together with a late MODIFIED that completed meanwhile,
   // so a stalled error channel never delays the declaration
-  assign t_base = entry_r[t2_trk_r];
+  assign t_base = t_prev;
   assign t_clash = (c_take && (c_idx == t2_trk_r)) || (d_take && (d_idx == t2_trk_r));
 
   assign t_late_done = t_base.rsp && t_base.modified && t_base.data;
-  assign t_valid = t2_valid_r && !t_clash && (gen_r[t2_trk_r] == t2_gen_r);
+  assign t_valid = t2_valid_r && !t_clash && t_gen_ok;
   assign t_declare = t_valid && !t2_quar_r && !t2_owed_r && t_base.live && !t_base.quar;
   assign t_owed_push = t_valid && t2_owed_r && t_base.owed && timer_room;
   assign t_timeout = (t_declare && timer_room) || t_owed_push;
@@ -526,17 +644,18 @@ module bhm_snp
     end
   end
 
-  // snoop line of each tracker, read for error records
+  // snoop line of each tracker, read for error records. the table enables are gated by reset
+  // because their registers are undefined until the first reset edge
   bhm_ram_1r1w #(
       .DEPTH(NUM_TRK),
       .WIDTH(LINE_ADDR_W)
   ) u_addr_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (accept),
-      .i_wr_addr(i_req.trk),
+      .i_wr_en  (accept && i_rst_n),
+      .i_wr_addr(IDX_W'(i_req.trk)),
       .i_wr_data(i_req.addr),
-      .i_rd_en  (res_pop && res_head.err),
-      .i_rd_addr(res_head.trk),
+      .i_rd_en  (res_pop && res_head.err && i_rst_n),
+      .i_rd_addr(IDX_W'(res_head.trk)),
       .o_rd_data(addr_q)
   );
 
@@ -546,11 +665,11 @@ module bhm_snp
       .WIDTH(DATA_RAM_W)
   ) u_data_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (d_take),
-      .i_wr_addr(d_idx),
+      .i_wr_en  (d_take && i_rst_n),
+      .i_wr_addr(IDX_W'(d_idx)),
       .i_wr_data({din_r.poison, din_r.data}),
-      .i_rd_en  (res_pop && head_data),
-      .i_rd_addr(res_head.trk),
+      .i_rd_en  (res_pop && head_data && i_rst_n),
+      .i_rd_addr(IDX_W'(res_head.trk)),
       .o_rd_data(data_q)
   );
 
@@ -747,14 +866,14 @@ module bhm_snp
   logic [STAMP_W-1:0] stamp_r[NUM_TRK];
 
   always_ff @(posedge i_clk) begin
-    if (handshake) stamp_r[hs_trk] <= now_r;
+    if (handshake) stamp_r[IDX_W'(hs_trk)] <= now_r;
   end
 
   a_req_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> 32'(i_req.trk) < NUM_TRK)
   else $error("snoop request for a tracker out of range");
   a_req_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !entry_r[i_req.trk].busy)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !entry_r[IDX_W'(i_req.trk)].busy)
   else $error("second snoop for a tracker with one outstanding");
   a_osnp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -770,7 +889,7 @@ module bhm_snp
   else $error("error event dropped or changed before its handshake");
   a_hs_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    handshake |-> entry_r[hs_trk].busy && !entry_r[hs_trk].live)
+    handshake |-> entry_r[IDX_W'(hs_trk)].busy && !entry_r[IDX_W'(hs_trk)].live)
   else $error("osnp handshake for a tracker not waiting to issue");
   a_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_used <= CREDIT_W'(RES_DEPTH))
@@ -784,7 +903,7 @@ module bhm_snp
   else $error("pending stray count saturated");
   a_quar_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    t_quar_done |-> (now_r - stamp_r[t2_trk_r]) >= STAMP_W'(RESP_BOUND))
+    t_quar_done |-> (now_r - stamp_r[IDX_W'(t2_trk_r)]) >= STAMP_W'(RESP_BOUND))
   else $error("quarantine ended before the response bound");
 `endif
 
