@@ -72,16 +72,17 @@ GLS_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 .PHONY: synth synth-units pnr gls pd-flow
-.PHONY: $(addprefix synth-,top slice $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
+.PHONY: $(addprefix synth-,top slice slice_full $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
 
 pd-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 	mkdir -p $(PD)
 
 # synthesis and setup timing of one block at the slow corner
-$(addprefix synth-,top slice $(PD_UNITS)): synth-%: pd-flow
+$(addprefix synth-,top slice slice_full $(PD_UNITS)): synth-%: pd-flow
 	$(PD_FLOW) BHM_BLOCK=$* $(call pd_results,$*)/1_2_yosys.v
-	BHM_TOP=bhm_$* BHM_NETLIST=$(call pd_results,$*)/1_2_yosys.v BHM_SDC=syn/bhm.sdc BHM_OUT=$(PD) \
+	BHM_TOP=bhm_$(*:_full=) BHM_NAME=bhm_$* BHM_NETLIST=$(call pd_results,$*)/1_2_yosys.v \
+	  BHM_SDC=syn/bhm.sdc BHM_OUT=$(PD) \
 	  BHM_LIBS="$$($(PD_FLOW) -s BHM_BLOCK=$* print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(PD)/bhm_$*_sta.log
 	{ echo "== bhm_$* at the slow corner, before placement"; \

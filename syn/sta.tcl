@@ -8,7 +8,7 @@ link_design $::env(BHM_TOP)
 read_sdc $::env(BHM_SDC)
 
 set out_dir $::env(BHM_OUT)
-set top $::env(BHM_TOP)
+set top $::env(BHM_NAME)
 
 # unit of a pin: the instance path without generate scopes, two levels deep
 proc unit_of {name} {
