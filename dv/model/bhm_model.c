@@ -65,6 +65,7 @@ typedef struct line {
   uint64_t rd_err_t[8];
   int rd_err_code[8];
   int nrd_err;
+  int refresh_due;
 } line_t;
 
 typedef struct {
@@ -122,6 +123,9 @@ typedef struct {
   uint64_t t_issue;
   int done;
   uint32_t widx;
+  /* lines failed by a fabric fault, and lines already returned */
+  uint8_t slot_fail[64 * 4 + 1];
+  uint8_t slot_done[64 * 4 + 1];
   /* read collection of the current group */
   int group_slot;
   int group_first_beat;
@@ -180,7 +184,7 @@ static uint64_t now;
 static int errors;
 static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
 
-static uint64_t longest_request;
+static uint64_t longest_request, longest_port[NUM_PORTS];
 static uint64_t count_mem_writes, count_lands, count_refresh, count_reads_checked,
     count_agent_obs, count_osnp[3], count_cresp[3], count_isnp;
 
@@ -428,6 +432,168 @@ int m_errors(void) { return errors; }
 
 int m_slice_of(long long line) { return slice_of((uint64_t)line); }
 
+/* error records that fabric faults and refresh errors must log */
+enum { REC_CLEAN_INV = 6, REC_TIMEOUT = 7, REC_STRAY = 8, REC_REFRESH = 12 };
+
+typedef struct {
+  int code;
+  int slice;
+  uint64_t addr;
+  int min;
+  int max;
+  int seen;
+  uint64_t t;
+} rexp_t;
+
+static rexp_t *rexp;
+static int nrexp, caprexp;
+
+static void rec_expect(int code, int slice, uint64_t addr, int min, int max) {
+  if (nrexp == caprexp) {
+    caprexp = caprexp ? caprexp * 2 : 256;
+    rexp = (rexp_t *)realloc(rexp, sizeof(rexp_t) * caprexp);
+  }
+  rexp_t *r = &rexp[nrexp++];
+  r->code = code;
+  r->slice = slice;
+  r->addr = addr;
+  r->min = min;
+  r->max = max;
+  r->seen = 0;
+  r->t = now;
+}
+
+static int fabric_code(int code) {
+  return code == REC_CLEAN_INV || code == REC_TIMEOUT || code == REC_STRAY || code == REC_REFRESH;
+}
+
+/* a record read from the queue head; codes of other sources are not predicted here */
+void m_rec_seen(int info, long long addr) {
+  int code = info & 15, fatal = info >> 4 & 1, src = info >> 5 & 1, unit = info >> 6 & 3;
+  int id = info >> 8 & 255;
+  if (!(info >> 31 & 1) || !fabric_code(code)) return;
+  if (fatal || !src || id)
+    fail("record %08x: code %d must be a non-fatal slice record with ID 0", info, code);
+  rexp_t *pick = NULL;
+  for (int i = 0; i < nrexp && !pick; i++) {
+    rexp_t *r = &rexp[i];
+    if (r->code == code && r->slice == unit && r->addr == (uint64_t)addr && r->seen < r->min) pick = r;
+  }
+  for (int i = 0; i < nrexp && !pick; i++) {
+    rexp_t *r = &rexp[i];
+    if (r->code == code && r->slice == unit && r->addr == (uint64_t)addr && r->seen < r->max) pick = r;
+  }
+  if (!pick) {
+    fail("unexpected record: code %d slice %d address 0x%llx", code, unit, addr);
+    return;
+  }
+  pick->seen++;
+}
+
+/* every predicted record was read, unless the queue overflowed, and the counters agree */
+void m_rec_final(int overflow, long long clean_inv, long long timeout, long long stray,
+                 long long refresh) {
+  static const int codes[4] = {REC_CLEAN_INV, REC_TIMEOUT, REC_STRAY, REC_REFRESH};
+  long long counted[4] = {clean_inv, timeout, stray, refresh};
+  for (int c = 0; c < 4; c++) {
+    long long lo = 0, hi = 0;
+    for (int i = 0; i < nrexp; i++)
+      if (rexp[i].code == codes[c]) {
+        lo += rexp[i].min;
+        hi += rexp[i].max;
+      }
+    if (counted[c] < lo || counted[c] > hi)
+      fail("error counter of code %d reads %lld, expected %lld to %lld", codes[c], counted[c], lo,
+           hi);
+    printf("model: records of code %d: %lld (expected %lld to %lld)\n", codes[c], counted[c], lo,
+           hi);
+  }
+  if (overflow) return;
+  for (int i = 0; i < nrexp; i++)
+    if (rexp[i].seen < rexp[i].min)
+      fail("no record of code %d for slice %d address 0x%llx (fault at %llu)", rexp[i].code,
+           rexp[i].slice, (unsigned long long)rexp[i].addr, (unsigned long long)rexp[i].t);
+}
+
+/* the one outstanding request that a snoop of this kind to the line can serve */
+typedef struct {
+  burst_t *b;
+  int slot;
+  wline_t *w;
+  int n;
+} cand_t;
+
+static cand_t fab_candidate(int kind, uint64_t line) {
+  cand_t c = {NULL, 0, NULL, 0};
+  if (kind == SNP_SR) {
+    for (int h = nbursts - 1; h >= 0 && h >= nbursts - 4096; h--) {
+      burst_t *b = bursts[h];
+      if (b->write || b->done || b->port_err || !b->snoop) continue;
+      for (int s = 0; s < b->nslots; s++)
+        if (b->slot_line[s] == line && !b->slot_done[s]) {
+          c.b = b;
+          c.slot = s;
+          c.n++;
+        }
+    }
+  } else {
+    line_t *l = get_line(line);
+    for (int k = 0; k < l->nwrites; k++) {
+      wline_t *w = &wl[l->writes[k]];
+      burst_t *b = bursts[w->burst];
+      if (b->done || b->port_err || !b->snoop || w->landed) continue;
+      c.w = w;
+      c.n++;
+    }
+  }
+  return c;
+}
+
+int m_fab_can_fail(int kind, long long line) {
+  cand_t c = fab_candidate(kind, (uint64_t)line);
+  return c.n == 1 && (!c.w || c.w->lands == 1);
+}
+
+/* the snoop's request fails with SLVERR and logs one record of the code */
+void m_fab_fail(int slice, int kind, long long line_in, int code) {
+  uint64_t line = (uint64_t)line_in;
+  cand_t c = fab_candidate(kind, line);
+  if (c.n != 1 || (c.w && c.w->lands != 1)) {
+    fail("fabric fault on line 0x%llx names no single request", line_in);
+    return;
+  }
+  if (c.b) {
+    c.b->slot_fail[c.slot] = 1;
+  } else {
+    burst_t *b = bursts[c.w->burst];
+    c.w->lands = 0;
+    if (b->exp_resp == RESP_OKAY) b->exp_resp = RESP_SLVERR;
+  }
+  rec_expect(code, slice, line * LINE_BYTES, 1, 1);
+}
+
+/* a duplicate or a stray beat: STRAY records with address 0 */
+void m_fab_stray(int slice, int count) { rec_expect(REC_STRAY, slice, 0, count, count); }
+
+/* MODIFIED without its data: the CPU line is lost by the fabric, memory is the line's value */
+void m_fab_lost(long long line_in) {
+  line_t *l = get_line((uint64_t)line_in);
+  for (int a = 0; a < NUM_AGENTS; a++) l->state[a] = ST_I;
+  memcpy(l->val, l->mem, LINE_BYTES);
+  l->val_poison = l->mem_poison;
+  add_version(l);
+}
+
+/* MODIFIED with its data after the timeout: the CPU line must be written to memory */
+void m_fab_late_modified(long long line_in) { get_line((uint64_t)line_in)->refresh_due++; }
+
+/* the CPU line is delivered with poison marks, which it keeps from now on */
+void m_fab_poison(long long line_in, long long mask) {
+  line_t *l = get_line((uint64_t)line_in);
+  l->val_poison |= (uint64_t)mask;
+  add_version(l);
+}
+
 /* reset of the whole system: every outstanding transaction is abandoned */
 void m_reset(void) {
   for (int p = 0; p < NUM_PORTS; p++) {
@@ -459,8 +625,10 @@ void m_reset(void) {
       memcpy(l->val, l->mem, LINE_BYTES);
       l->val_poison = l->mem_poison;
       l->bridge_holds = l->bridge_reader = l->isnp_pending = l->regained = l->reader_again = 0;
+      l->refresh_due = 0;
       add_version(l);
     }
+  nrexp = 0;
 }
 
 /* device requests, called at the handshakes */
@@ -739,6 +907,7 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
   } else if (refresh) {
     l->last_write = -1;
     count_refresh++;
+    if (l->refresh_due > 0) l->refresh_due--;
   } else {
     memcpy(l->val, l->mem, LINE_BYTES);
     l->val_poison = l->mem_poison;
@@ -763,6 +932,7 @@ void m_mem_error(long long line_in, int code, int is_write) {
   line_t *l = get_line((uint64_t)line_in);
   if (is_write) {
     if (l->last_write >= 0) bursts[wl[l->last_write].burst]->alt_resp |= 1 << code;
+    else rec_expect(REC_REFRESH, slice_of(l->addr), l->addr * LINE_BYTES, 1, 1);
   } else {
     l->rd_err_t[l->nrd_err % 8] = now;
     l->rd_err_code[l->nrd_err % 8] = code;
@@ -786,6 +956,7 @@ void m_b(int port, int id, int resp) {
   {
     uint64_t start = b->t_last_w > b->t_issue ? b->t_last_w : b->t_issue;
     if (now - start > longest_request) longest_request = now - start;
+    if (now - start > longest_port[port]) longest_port[port] = now - start;
   }
   int allowed = b->alt_resp ? b->alt_resp | (b->exp_resp == RESP_SLVERR ? 1 << RESP_SLVERR : 0)
                             : 1 << b->exp_resp;
@@ -850,6 +1021,8 @@ static void check_group(burst_t *b) {
   line_t *l = get_line(line);
   int exp_resp = b->exp_resp;
   count_reads_checked++;
+  b->slot_done[b->group_slot] = 1;
+  if (exp_resp == RESP_OKAY && b->slot_fail[b->group_slot]) exp_resp = RESP_SLVERR;
   if (exp_resp != RESP_OKAY) {
     for (int i = 0; i < b->group_n; i++)
       if (b->group_resp[i] != exp_resp || b->group_ruser[i] != 0)
@@ -978,6 +1151,7 @@ void m_r_beat(int port, int id, const svBitVecVal *data, int resp, int ruser, in
     q_pop(&rq[port][id]);
     b->done = 1;
     if (now - b->t_issue > longest_request) longest_request = now - b->t_issue;
+    if (now - b->t_issue > longest_port[port]) longest_port[port] = now - b->t_issue;
   }
 }
 
@@ -1174,6 +1348,8 @@ int m_overdue(long long limit) {
   return n;
 }
 
+long long m_longest(int port) { return (long long)longest_port[port]; }
+
 int m_outstanding(void) {
   int n = 0;
   for (int h = 0; h < nbursts; h++)
@@ -1182,6 +1358,11 @@ int m_outstanding(void) {
 }
 
 void m_final(void) {
+  for (uint32_t h = 0; h < HASH_SIZE; h++)
+    for (line_t *l = line_hash[h]; l; l = l->next)
+      if (l->refresh_due > 0)
+        fail("line 0x%llx: a MODIFIED answer that arrived after its snoop timed out was never "
+             "written to memory", (unsigned long long)l->addr);
   for (int h = 0; h < nbursts; h++) {
     burst_t *b = bursts[h];
     if (!b->done)

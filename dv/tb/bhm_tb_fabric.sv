@@ -39,7 +39,19 @@ module bhm_tb_fabric
     longint     due;
     bit [511:0] data;
     bit [63:0]  poison;
+    longint     t_snoop;
+    bit         own;
+    bit         with_data;
+    bit         stray;
+    bit         dup;
   } cresp_t;
+
+  typedef struct {
+    int     kind;
+    longint line;
+    int     types;
+    int     delay;
+  } fault_t;
 
   typedef struct {
     bit     inv;
@@ -71,6 +83,27 @@ module bhm_tb_fabric
   int       answer_q[$][3];
   int       epoch;
 
+  // faults, at most one per snoop. +fab_<kind>=n sets a rate per 1,000 snoops on the slices of the
+  // mask +fab_slices, and inject() queues a directed fault that the first snoop it fits takes (line
+  // -1 fits any line of the slice, types has a bit per snoop type, delay 0 draws one). kinds:
+  // clean_inv answers CLEAN to an SRI or SI that would miss, duplicate sends the answer again delay
+  // cycles later with its data, missing sends nothing, late sends the answer delay cycles after the
+  // snoop, stray and stray_data send a beat whose tag was never issued, no_data sends MODIFIED
+  // without its data and poison delivers the CPU line with poison marks (delay, if set, is the
+  // mask). A fault that fails a request is only applied where the model knows which request the
+  // snoop serves. fab_check in the tests compares the records and error counters with the model.
+  int       fault_rate[NSLICE][F_KINDS];
+  fault_t   force_q[NSLICE][$];
+  longint   fault_count[F_KINDS];
+  longint   fault_t_snoop[F_KINDS];
+  // duplicates that arrived after their tracker had issued a newer snoop
+  longint   last_issue[NSLICE][256];
+  longint   dup_after_reuse;
+  // the programmed snoop timeout, so that a late answer lands clearly after its declaration
+  int       timeout_cycles = 512;
+  localparam int RESP_BOUND = 1024;
+  localparam int DECLARE_SLACK = 256;
+
   // figures
   longint   osnp_count[3];
   longint   cresp_count[3];
@@ -94,6 +127,184 @@ module bhm_tb_fabric
   function automatic bit chance(int percent);
     return percent > 0 && ($urandom % 100) < percent;
   endfunction
+
+  import "DPI-C" function int m_fab_can_fail(input int kind, input longint line);
+  import "DPI-C" function void m_fab_fail(input int slice, input int kind, input longint line,
+                                          input int code);
+  import "DPI-C" function void m_fab_stray(input int slice, input int count);
+  import "DPI-C" function void m_fab_lost(input longint line);
+  import "DPI-C" function void m_fab_late_modified(input longint line);
+  import "DPI-C" function void m_fab_poison(input longint line, input longint mask);
+  import "DPI-C" function void m_rec_seen(input int info, input longint addr);
+  import "DPI-C" function void m_rec_final(input int overflow, input longint clean_inv,
+                                           input longint timeout, input longint stray,
+                                           input longint refresh);
+  import "DPI-C" function longint m_longest(input int port);
+
+  function automatic void record_seen(int info, longint addr);
+    m_rec_seen(info, addr);
+  endfunction
+
+  function automatic void records_final(int overflow, longint counts[4]);
+    m_rec_final(overflow, counts[0], counts[1], counts[2], counts[3]);
+  endfunction
+
+  function automatic longint longest(int port);
+    return m_longest(port);
+  endfunction
+
+  function automatic void inject(int kind, longint line, int delay = 0, int types = 7, int s = -1);
+    fault_t f;
+    f.kind = kind;
+    f.line = line;
+    f.types = types;
+    f.delay = delay;
+    if (s < 0) s = m_slice_of(line);
+    force_q[s].push_back(f);
+  endfunction
+
+  function automatic bit faults_pending();
+    for (int s = 0; s < NSLICE; s++)
+      if (force_q[s].size() > 0 || cq[s].size() > 0 || dq[s].size() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // whether a fault can hit this snoop; a fault that fails a request needs exactly one request
+  // of the model that the snoop can serve
+  function automatic bit fits(int kind, cresp_t c);
+    case (kind)
+      F_CLEAN_INV: return c.kind != 0 && c.resp == 0 && m_fab_can_fail(c.kind, c.line) != 0;
+      F_MISSING:   return c.resp != 2 && m_fab_can_fail(c.kind, c.line) != 0;
+      F_LATE:      return m_fab_can_fail(c.kind, c.line) != 0;
+      F_NO_DATA:   return c.resp == 2 && m_fab_can_fail(c.kind, c.line) != 0;
+      F_POISON:    return c.resp == 2;
+      default:     return 1'b1;
+    endcase
+  endfunction
+
+  function automatic int random_delay(int kind, int lat);
+    int late_min = timeout_cycles + DECLARE_SLACK + 1;
+    case (kind)
+      F_DUPLICATE:
+        return chance(50) || lat > RESP_BOUND - 300 ? sdata_delay_max + 2 + $urandom % 8
+                                                    : 60 + $urandom % (RESP_BOUND - 160 - lat);
+      F_LATE: return late_min + $urandom % (RESP_BOUND - 20 - late_min);
+      default: return 1 + $urandom % 50;
+    endcase
+  endfunction
+
+  function automatic int stray_tag();
+    return ($urandom % 256) << 8 | (bhm_pkg::NUM_TRK + $urandom % (256 - bhm_pkg::NUM_TRK));
+  endfunction
+
+  // apply at most one fault to a snoop at its handshake; returns 0 when no answer is to be sent
+  function automatic bit apply_fault(int s, ref cresp_t c);
+    int kind = F_NONE;
+    int delay = 0;
+    cresp_t e;
+    for (int i = 0; i < force_q[s].size(); i++) begin
+      automatic fault_t f = force_q[s][i];
+      if ((f.line < 0 || f.line == c.line) && f.types[c.kind] && fits(f.kind, c)) begin
+        kind = f.kind;
+        delay = f.delay != 0 ? f.delay : random_delay(f.kind, int'(c.due - c.t_snoop));
+        force_q[s].delete(i);
+        break;
+      end
+    end
+    if (kind == F_NONE)
+      for (int k = 1; k < F_KINDS; k++)
+        if (fault_rate[s][k] > 0 && int'($urandom % 1000) < fault_rate[s][k] && fits(k, c)) begin
+          kind = k;
+          delay = random_delay(k, int'(c.due - c.t_snoop));
+          break;
+        end
+    if (kind == F_NONE) return 1'b1;
+    fault_count[kind]++;
+    fault_t_snoop[kind] = c.t_snoop;
+    if (trace)
+      $display("%0d slice %0d fault %0d on line %h tag %h delay %0d", i_cycle, s, kind, c.line,
+               c.tag, delay);
+    case (kind)
+      F_CLEAN_INV: begin
+        c.resp = 1;
+        c.own = 1'b0;
+        m_fab_fail(s, c.kind, c.line, 6);
+      end
+      F_DUPLICATE: begin
+        e = c;
+        e.due = c.due + delay;
+        e.own = 1'b0;
+        e.dup = 1'b1;
+        cq[s].push_back(e);
+        m_fab_stray(s, c.resp == 2 ? 2 : 1);
+      end
+      F_MISSING: begin
+        m_fab_fail(s, c.kind, c.line, 7);
+        return 1'b0;
+      end
+      F_LATE: begin
+        c.due = c.t_snoop + delay;
+        c.own = 1'b0;
+        m_fab_fail(s, c.kind, c.line, 7);
+        if (c.resp == 2) m_fab_late_modified(c.line);
+      end
+      F_NO_DATA: begin
+        c.with_data = 1'b0;
+        c.own = 1'b0;
+        m_fab_fail(s, c.kind, c.line, 7);
+        m_fab_lost(c.line);
+      end
+      F_POISON: begin
+        automatic bit [63:0] mask = {$urandom, $urandom};
+        if (delay != 0) mask = 64'(delay);
+        c.poison |= mask;
+        m_fab_poison(c.line, mask);
+      end
+      F_STRAY: begin
+        e.tag = stray_tag();
+        e.resp = $urandom % 3;
+        e.due = i_cycle + 1 + (delay > 0 ? delay : 1);
+        e.t_snoop = i_cycle;
+        e.own = 1'b0;
+        e.with_data = 1'b0;
+        e.stray = 1'b1;
+        e.kind = 0;
+        e.line = -1;
+        cq[s].push_back(e);
+        m_fab_stray(s, 1);
+      end
+      F_STRAY_DATA: begin
+        e.tag = stray_tag();
+        e.data = {16{$urandom}};
+        e.poison = '0;
+        e.due = i_cycle + 1 + (delay > 0 ? delay : 1);
+        e.t_snoop = i_cycle;
+        e.stray = 1'b1;
+        e.line = -1;
+        dq[s].push_back(e);
+        m_fab_stray(s, 1);
+      end
+      default: ;
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic void check_bound(int s, cresp_t c, string what);
+    if (!c.stray && i_cycle + 1 - c.t_snoop > RESP_BOUND)
+      m_fail($sformatf("fabric model: slice %0d %s for tag %h %0d cycles after its snoop", s, what,
+                       c.tag, i_cycle + 1 - c.t_snoop));
+  endfunction
+
+  initial begin
+    int rate;
+    int mask = 4'hf;
+    string names[F_KINDS] = '{"", "fab_clean_inv", "fab_duplicate", "fab_missing", "fab_late",
+                              "fab_stray", "fab_stray_data", "fab_no_data", "fab_poison"};
+    void'($value$plusargs("fab_slices=%d", mask));
+    for (int k = 1; k < F_KINDS; k++)
+      if ($value$plusargs({names[k], "=%d"}, rate))
+        for (int s = 0; s < NSLICE; s++) if (mask[s]) fault_rate[s][k] = rate;
+  end
 
   // queue an inbound snoop and wait for its answer; returns 0 if a reset intervened
   task automatic inbound(longint line, bit inv, output int resp, output bit ok);
@@ -160,6 +371,7 @@ module bhm_tb_fabric
         cq[s].delete();
         dq[s].delete();
         iq[s].delete();
+        force_q[s].delete();
         outstanding[s].delete();
         for (int t = 0; t < 256; t++) answered[s][t] = 1'b0;
       end
@@ -179,13 +391,19 @@ module bhm_tb_fabric
           c.resp = m_osnp(s, int'(i_osnp_type[s]), longint'(i_osnp_addr[s]), c.data, poison);
           c.poison = poison;
           c.due = i_cycle + lat;
-          osnp_count[i_osnp_type[s] % 3]++;
-          cresp_count[c.resp]++;
-          if (line_snoops.exists(longint'(i_osnp_addr[s]))) line_snoops[longint'(i_osnp_addr[s])]++;
-          else line_snoops[longint'(i_osnp_addr[s])] = 1;
-          cq[s].push_back(c);
           c.kind = int'(i_osnp_type[s]);
           c.line = longint'(i_osnp_addr[s]);
+          c.t_snoop = i_cycle;
+          c.own = c.kind != 0;
+          c.with_data = c.resp == 2;
+          c.stray = 1'b0;
+          c.dup = 1'b0;
+          last_issue[s][c.tag % 256] = i_cycle;
+          osnp_count[i_osnp_type[s] % 3]++;
+          if (line_snoops.exists(longint'(i_osnp_addr[s]))) line_snoops[longint'(i_osnp_addr[s])]++;
+          else line_snoops[longint'(i_osnp_addr[s])] = 1;
+          if (apply_fault(s, c)) cq[s].push_back(c);
+          cresp_count[c.resp]++;
           if (trace)
             $display("%0d slice %0d osnp %0d line %h tag %h -> %0d due %0d", i_cycle, s,
                      i_osnp_type[s], i_osnp_addr[s], i_osnp_tag[s], c.resp, c.due);
@@ -212,21 +430,28 @@ module bhm_tb_fabric
             o_cresp_resp[s] <= 2'(c.resp);
             o_cresp_tag[s]  <= 16'(c.tag);
             cq[s].delete(pick);
-            if (c.kind != 0) m_own_answer(c.line, i_cycle + 1);
-            if (c.resp == 2) begin
+            check_bound(s, c, "response");
+            if (c.dup && last_issue[s][c.tag % 256] > c.t_snoop) dup_after_reuse++;
+            if (c.own) m_own_answer(c.line, i_cycle + 1);
+            if (c.with_data) begin
               c.due = i_cycle + 1 + (sdata_delay_max > 0 ? $urandom % (sdata_delay_max + 1) : 0);
+              if (c.due - c.t_snoop > RESP_BOUND) c.due = c.t_snoop + RESP_BOUND;
               dq[s].push_back(c);
             end
           end
         end
-        if (dq[s].size() > 0 && dq[s][0].due <= i_cycle + 1) begin
-          o_sdata_valid[s]  <= 1'b1;
-          o_sdata_tag[s]    <= 16'(dq[s][0].tag);
-          o_sdata_data[s]   <= dq[s][0].data;
-          o_sdata_poison[s] <= dq[s][0].poison;
-          void'(dq[s].pop_front());
-        end else begin
-          o_sdata_valid[s] <= 1'b0;
+        begin
+          automatic int pick = -1;
+          for (int i = 0; i < dq[s].size(); i++)
+            if (dq[s][i].due <= i_cycle + 1 && (pick < 0 || dq[s][i].due < dq[s][pick].due)) pick = i;
+          o_sdata_valid[s] <= pick >= 0;
+          if (pick >= 0) begin
+            check_bound(s, dq[s][pick], "data beat");
+            o_sdata_tag[s]    <= 16'(dq[s][pick].tag);
+            o_sdata_data[s]   <= dq[s][pick].data;
+            o_sdata_poison[s] <= dq[s][pick].poison;
+            dq[s].delete(pick);
+          end
         end
         if (iq[s].size() > 0) begin
           o_isnp_valid[s] <= 1'b1;

@@ -55,6 +55,18 @@ package bhm_tb_pkg;
   localparam int OP_STORE = 1;
   localparam int OP_EVICT = 2;
 
+  // fabric faults, at most one per outbound snoop
+  localparam int F_NONE = 0;
+  localparam int F_CLEAN_INV = 1;
+  localparam int F_DUPLICATE = 2;
+  localparam int F_MISSING = 3;
+  localparam int F_LATE = 4;
+  localparam int F_STRAY = 5;
+  localparam int F_STRAY_DATA = 6;
+  localparam int F_NO_DATA = 7;
+  localparam int F_POISON = 8;
+  localparam int F_KINDS = 9;
+
   // address map used by the tests
   localparam longint COH_BASE = 64'h1000_0000;
   localparam longint NS_BASE = 64'h2000_0000;

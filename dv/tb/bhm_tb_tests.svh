@@ -1020,6 +1020,8 @@
     pass();
   endtask
 
+  `include "bhm_tb_tests_faults.svh"
+
   initial begin
     int seed = 1;
     longint v;
@@ -1061,6 +1063,15 @@
       "dr3": t_dr3();
       "dr4": t_dr4();
       "dr9": t_dr9();
+      "fab_dr1_abort": t_fab_dr1_abort();
+      "fab_dr6": t_fab_dr6();
+      "fab_late": t_fab_late();
+      "fab_dr8": t_fab_dr8();
+      "fab_dr10": t_fab_dr10();
+      "fab_r2_crossing": t_fab_r2_crossing();
+      "fab_r2_writeback": t_fab_r2_writeback();
+      "fab_r2_spec_read": t_fab_r2_spec_read();
+      "fab_random": t_fab_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

@@ -1,0 +1,426 @@
+  // fabric fault tests
+
+  // the request watchdog follows the completion bound of the programmed timeout
+  task automatic set_timeout(int cycles);
+    reg_write(m_reg("TIMEOUT", 0), cycles);
+    u_fabric.timeout_cycles = cycles;
+    if (longint'(cycles) + 2000 < req_limit) req_limit = longint'(cycles) + 2000;
+    $display("snoop timeout %0d cycles, completion bound %0d cycles", cycles, req_limit);
+  endtask
+
+  task automatic wait_fabric();
+    longint t0 = cycle;
+    while (u_fabric.faults_pending()) begin
+      @(posedge clk);
+      if (cycle - t0 > 4000) begin
+        for (int s = 0; s < NSLICE; s++)
+          if (u_fabric.force_q[s].size() > 0)
+            fail($sformatf("slice %0d: %0d directed faults were never applied", s,
+                           u_fabric.force_q[s].size()));
+        fail("fabric answers still pending after 4,000 cycles");
+      end
+    end
+  endtask
+
+  // every record in the queue goes to the model
+  task automatic fab_drain();
+    int info, lo, hi;
+    forever begin
+      reg_read(m_reg("ERR_LOG_INFO", 0), info);
+      if (!info[31]) break;
+      reg_read(m_reg("ERR_LOG_ADDR_LO", 0), lo);
+      reg_read(m_reg("ERR_LOG_ADDR_HI", 0), hi);
+      if (trace_records)
+        $display("%0d record %h address %h", cycle, info, {hi[15:0], lo});
+      u_fabric.record_seen(info, {16'h0, hi[15:0], lo});
+      reg_write(m_reg("ERR_LOG_POP", 0), 1);
+    end
+  endtask
+
+  // after the last late answer and refresh, the records and error counters against the model
+  task automatic fab_check();
+    int overflow;
+    longint counts[4];
+    int codes[4] = '{6, 7, 8, 12};
+    wait_fabric();
+    repeat (300) @(posedge clk);
+    fab_drain();
+    reg_read(m_reg("ERR_LOG_OVERFLOW", 0), overflow);
+    for (int c = 0; c < 4; c++) read_counter(32 + codes[c], counts[c]);
+    if (overflow != 0) $display("record queue overflowed by %0d, records checked by count", overflow);
+    u_fabric.records_final(overflow, counts);
+    for (int k = 1; k < F_KINDS; k++)
+      if (u_fabric.fault_count[k] > 0)
+        $display("fabric faults of kind %0d applied: %0d", k, u_fabric.fault_count[k]);
+  endtask
+
+  bit trace_records = $test$plusargs("trace_records");
+
+  function automatic longint r_errors(int p);
+    case (p)
+      0: return g_port[0].u_master.r_err;
+      1: return g_port[1].u_master.r_err;
+      2: return g_port[2].u_master.r_err;
+      default: return g_port[3].u_master.r_err;
+    endcase
+  endfunction
+
+  // a full-line write answered MODIFIED, then aborted by a WLAST missing from its last beat
+  task automatic t_fab_dr1_abort();
+    longint y;
+    longint c0;
+    longint aw0;
+    int s;
+    req_t r;
+    for (int k = 0; k < 4; k++) begin
+      y = slice_line(coh_line(1000 + 16 * k), k, 0);
+      if ((y * 64) % 4096 > 4096 - 128) fail("test lines must not cross a page");
+      s = m_slice_of(y);
+      u_fabric.agent_op(3, y, OP_STORE);
+      r = mkreq(1, 3, y * 64, 1, 6, 1);
+      r.bad_last = 1'b1;
+      g_port[1].u_master.w_gap = 100;
+      aw0 = g_port[1].u_master.aw_count;
+      c0 = u_fabric.cresp_count[2];
+      dev(1, r);
+      // no beat of the burst carries WLAST
+      g_port[1].u_master.w_q[g_port[1].u_master.w_q.size() - 2].last = 1'b0;
+      while (g_port[1].u_master.aw_count == aw0) @(posedge clk);
+      // one beat completes the first line, which is snooped while the burst is still open
+      @(negedge clk);
+      g_port[1].u_master.w_gap = 0;
+      @(negedge clk);
+      g_port[1].u_master.w_gap = 100;
+      while (u_fabric.cresp_count[2] == c0) @(posedge clk);
+      repeat (u_fabric.snp_latency + 30) @(posedge clk);
+      g_port[1].u_master.w_gap = 0;
+      wait_quiet();
+      check_record(3, 1, 3, y * 64);
+      if (m_line_writes(y) != 1)
+        fail($sformatf("aborted line %h: %0d memory writes, expected the CPU line once", y,
+                       m_line_writes(y)));
+      if (!m_mem_current(y)) fail($sformatf("aborted line %h: memory lacks the CPU line", y));
+      if (m_line_writes(y + 1) != 0) fail("second line of the aborted burst was written");
+      u_fabric.agent_op(4, y, OP_LOAD);
+      $display("slice %0d: full line answered MODIFIED and aborted, CPU line written back", s);
+    end
+    fab_check();
+    pass();
+  endtask
+
+  // duplicate MISS answers at varied delays while trackers are reused for CPU-dirty lines
+  task automatic t_fab_dr6();
+    int delays[8] = '{2, 9, 30, 70, 150, 300, 600, 900};
+    bit [63:0] st[$];
+    int n = 0;
+    st.push_back(64'h0ff0_0000_ffff_00f0);
+    for (int round = 0; round < 4; round++) begin
+      // one at a time, so a freed tracker is taken again at once, then in groups
+      for (int k = 0; k < 16; k++) begin
+        longint x = slice_line(coh_line(2000 + round * 512), 0, k);
+        if (k % 2 == 0) begin
+          u_fabric.inject(F_DUPLICATE, x, delays[(k / 2 + round) % 8], 2);
+        end else begin
+          u_fabric.agent_op(k % 8, x, OP_STORE);
+        end
+        dev_strobed(round % 2 == 0 ? 0 : k % 4, mkreq(1, k % 4, x * 64, 0, 6, 1), st);
+        n++;
+        if (round < 2) wait_quiet();
+        else if (k % 4 == 3) repeat (20) @(posedge clk);
+      end
+      wait_quiet();
+      fab_drain();
+    end
+    wait_fabric();
+    $display("duplicates sent %0d, of which %0d reached a tracker that had snooped again",
+             u_fabric.fault_count[F_DUPLICATE], u_fabric.dup_after_reuse);
+    if (u_fabric.dup_after_reuse == 0) fail("no duplicate reached a reused tracker");
+    for (int round = 0; round < 4; round++)
+      for (int k = 0; k < 16; k++)
+        u_fabric.agent_op(k % 8, slice_line(coh_line(2000 + round * 512), 0, k), OP_LOAD);
+    fab_check();
+    pass();
+  endtask
+
+  // late answers after a timeout, inside the quarantine; the timeout comes from +timeout
+  task automatic late_case(int kind, int resp, int delay, int port, longint x);
+    int s = m_slice_of(x);
+    longint e0 = r_errors(port);
+    longint w0 = m_line_writes(x);
+    bit [63:0] st[$];
+    if (resp == 2) u_fabric.agent_op(port, x, OP_STORE);
+    u_fabric.inject(F_LATE, x, delay, 1 << kind);
+    st.push_back(64'h00ff_00ff_0000_ff00);
+    case (kind)
+      0: dev(port, mkreq(0, 1, x * 64, 0, 6, 1));
+      1: dev_strobed(port, mkreq(1, 1, x * 64, 0, 6, 1), st);
+      default: dev(port, mkreq(1, 1, x * 64, 0, 6, 1));
+    endcase
+    // a second request of another port waits for the quarantine and reads the CPU line
+    repeat (u_fabric.timeout_cycles + 300) @(posedge clk);
+    dev((port + 1) % 4, mkreq(0, 2, x * 64, 0, 6, 1));
+    wait_quiet();
+    wait_fabric();
+    repeat (50) @(posedge clk);
+    if (kind == 0 && r_errors(port) != e0 + 1)
+      fail($sformatf("line %h: the timed-out read returned %0d error beats, expected 1", x,
+                     r_errors(port) - e0));
+    if (resp == 2 && m_line_writes(x) != w0 + 1)
+      fail($sformatf("line %h: %0d memory writes after a late MODIFIED, expected one refresh", x,
+                     m_line_writes(x) - w0));
+    if (resp != 2 && m_line_writes(x) != w0)
+      fail($sformatf("line %h: written after a late %0d answer", x, resp));
+    u_fabric.agent_op((port + 2) % 8, x, OP_LOAD);
+    $display("snoop type %0d, late answer %0d after %0d cycles at timeout %0d: line %h failed, %s",
+             kind, resp, delay, u_fabric.timeout_cycles, x,
+             resp == 2 ? "CPU line refreshed" : "answer dropped");
+  endtask
+
+  task automatic t_fab_late();
+    int timeout = 512;
+    int delays[2];
+    int n = 0;
+    void'($value$plusargs("timeout=%d", timeout));
+    set_timeout(timeout);
+    u_fabric.isnp_enforce = 1'b0;
+    delays = timeout <= 64 ? '{600, 1000} : '{800, 1000};
+    for (int kind = 0; kind < 3; kind++)
+      for (int d = 0; d < 2; d++) begin
+        late_case(kind, 2, delays[d], n % 4, coh_line(3000 + 8 * n));
+        n++;
+      end
+    late_case(1, 0, delays[0], 1, coh_line(3000 + 8 * n));
+    n++;
+    late_case(0, 0, delays[1], 2, coh_line(3000 + 8 * n));
+    n++;
+    // a read whose speculative memory read is still outstanding at the timeout
+    for (int s = 0; s < NSLICE; s++) begin
+      case (s)
+        0: g_slice[0].u_mem.rd_latency = timeout + 400;
+        1: g_slice[1].u_mem.rd_latency = timeout + 400;
+        2: g_slice[2].u_mem.rd_latency = timeout + 400;
+        default: g_slice[3].u_mem.rd_latency = timeout + 400;
+      endcase
+    end
+    late_case(0, 2, delays[0], 3, coh_line(3000 + 8 * n));
+    n++;
+    for (int s = 0; s < NSLICE; s++) begin
+      case (s)
+        0: g_slice[0].u_mem.rd_latency = 160;
+        1: g_slice[1].u_mem.rd_latency = 160;
+        2: g_slice[2].u_mem.rd_latency = 160;
+        default: g_slice[3].u_mem.rd_latency = 160;
+      endcase
+    end
+    fab_check();
+    pass();
+  endtask
+
+  // an error on a refresh write is logged once and never reaches the read
+  function automatic void refresh_error_next(int s);
+    case (s)
+      0: g_slice[0].u_mem.wr_err_every = int'(g_slice[0].u_mem.writes) + 1;
+      1: g_slice[1].u_mem.wr_err_every = int'(g_slice[1].u_mem.writes) + 1;
+      2: g_slice[2].u_mem.wr_err_every = int'(g_slice[2].u_mem.writes) + 1;
+      default: g_slice[3].u_mem.wr_err_every = int'(g_slice[3].u_mem.writes) + 1;
+    endcase
+  endfunction
+
+  function automatic void refresh_error_off();
+    g_slice[0].u_mem.wr_err_every = 0;
+    g_slice[1].u_mem.wr_err_every = 0;
+    g_slice[2].u_mem.wr_err_every = 0;
+    g_slice[3].u_mem.wr_err_every = 0;
+  endfunction
+
+  task automatic t_fab_dr8();
+    int info, lo, hi;
+    int records;
+    for (int k = 0; k < 4; k++) begin
+      longint x = slice_line(coh_line(4000 + 16 * k), k, 0);
+      longint e0 = r_errors(k);
+      u_fabric.agent_op(k, x, OP_STORE);
+      refresh_error_next(k);
+      dev(k, mkreq(0, 5, x * 64, 0, 6, 1));
+      wait_quiet();
+      repeat (100) @(posedge clk);
+      refresh_error_off();
+      if (r_errors(k) != e0) fail($sformatf("line %h: read answered with an error", x));
+      if (m_line_writes(x) != 1) fail($sformatf("line %h: %0d refresh writes", x, m_line_writes(x)));
+      // exactly one record, REFRESH for the line
+      records = 0;
+      forever begin
+        reg_read(m_reg("ERR_LOG_INFO", 0), info);
+        if (!info[31]) break;
+        reg_read(m_reg("ERR_LOG_ADDR_LO", 0), lo);
+        reg_read(m_reg("ERR_LOG_ADDR_HI", 0), hi);
+        records++;
+        if (info[3:0] != 12) fail($sformatf("line %h: record %h, expected only REFRESH", x, info));
+        u_fabric.record_seen(info, {16'h0, hi[15:0], lo});
+        reg_write(m_reg("ERR_LOG_POP", 0), 1);
+      end
+      if (records != 1) fail($sformatf("line %h: %0d records, expected one", x, records));
+      u_fabric.agent_op(k + 4, x, OP_LOAD);
+      $display("slice %0d: refresh write error logged once, read answered OKAY", k);
+    end
+    fab_check();
+    pass();
+  endtask
+
+  // one port's commit head waits on a missing response while the others stream
+  task automatic t_fab_dr10();
+    longint next_addr[NPORT];
+    longint lines0[NPORT];
+    longint head = coh_line(8192);
+    longint t0, t_head, t_end;
+    longint b0;
+    real rate;
+    u_fabric.inject(F_MISSING, head, 0, 4);
+    for (int p = 0; p < NPORT; p++) next_addr[p] = COH_BASE + 64'h0200_0000 * (p + 1);
+    next_addr[0] = head * 64;
+    b0 = b_done(0);
+    t0 = cycle;
+    for (int p = 0; p < NPORT; p++) lines0[p] = w_lines(p);
+    t_head = -1;
+    while (t_head < 0 || cycle < t_head + 1500) begin
+      for (int p = 0; p < NPORT; p++)
+        if (queued(p) < 8) begin
+          dev(p, mkreq(1, p, next_addr[p], 3, 6, 1, user_of(p, 0, 0, 0, 0)));
+          next_addr[p] += 256;
+        end
+      @(posedge clk);
+      if (t_head < 0 && b_done(0) > b0) begin
+        t_head = cycle;
+        $display("port 0 head answered at cycle %0d, %0d cycles after the stream began", cycle,
+                 cycle - t0);
+        for (int p = 0; p < NPORT; p++) begin
+          rate = real'(w_lines(p) - lines0[p]) / real'(cycle - t0);
+          $display("port %0d during the stall: %0d lines accepted, %.3f lines per cycle", p,
+                   w_lines(p) - lines0[p], rate);
+        end
+      end
+      if (cycle - t0 > 20000) fail("port 0 head never answered");
+    end
+    t_end = cycle;
+    wait_quiet();
+    for (int p = 0; p < NPORT; p++)
+      $display("port %0d: %.3f lines per cycle over the run, longest request %0d cycles", p,
+               real'(w_lines(p) - lines0[p]) / real'(t_end - t0), u_fabric.longest(p));
+    fab_check();
+    pass();
+  endtask
+
+  // inbound snoops from agents crossing the bridge's own snoops to the same line
+  task automatic t_fab_r2_crossing();
+    bit [63:0] st[$];
+    longint head;
+    st.push_back(64'h0000_ff00_ff00_00ff);
+    for (int k = 0; k < 24; k++) begin
+      longint x = coh_line(5000 + 4 * k);
+      int kind = k % 3;
+      if (k % 4 == 1) u_fabric.agent_op((k + 5) % 8, x, OP_STORE);
+      fork
+        case (kind)
+          0: dev(k % 4, mkreq(0, 1, x * 64, 0, 6, 1));
+          1: dev_strobed(k % 4, mkreq(1, 1, x * 64, 0, 6, 1), st);
+          default: dev(k % 4, mkreq(1, 1, x * 64, 0, 6, 1));
+        endcase
+        begin
+          repeat (2 * k) @(posedge clk);
+          u_fabric.agent_op(k % 8, x, k % 2 == 0 ? OP_STORE : OP_LOAD);
+        end
+      join
+      wait_quiet();
+      u_fabric.agent_op((k + 3) % 8, x, OP_LOAD);
+    end
+    // the same behind a stalled commit head, so the line is owned and not committed
+    head = coh_line(5200);
+    u_fabric.slow_line = head;
+    u_fabric.slow_latency = 300;
+    dev(0, mkreq(1, 0, head * 64, 0, 6, 1));
+    for (int k = 0; k < 12; k++) begin
+      longint x = coh_line(5201 + k);
+      automatic int kk = k;
+      if (k % 2 == 0) dev_strobed(0, mkreq(1, 1, x * 64, 0, 6, 1), st);
+      else dev(0, mkreq(1, 1, x * 64, 0, 6, 1));
+      fork
+        begin
+          repeat (3 * kk + 2) @(posedge clk);
+          u_fabric.agent_op(kk % 8, coh_line(5201 + kk), kk % 3 == 0 ? OP_LOAD : OP_STORE);
+        end
+      join_none
+    end
+    wait fork;
+    wait_quiet();
+    u_fabric.slow_line = -1;
+    for (int k = 0; k < 13; k++) u_fabric.agent_op(k % 8, head + k, OP_LOAD);
+    fab_check();
+    pass();
+  endtask
+
+  // an agent writes a dirty line back around the bridge's snoop of it
+  task automatic t_fab_r2_writeback();
+    bit [63:0] st[$];
+    st.push_back(64'hf0f0_0000_0000_0f0f);
+    for (int k = 0; k < 32; k++) begin
+      longint x = coh_line(6000 + 4 * k);
+      int agent = k % 8;
+      u_fabric.agent_op(agent, x, OP_STORE);
+      fork
+        if (k % 2 == 0) dev_strobed(k % 4, mkreq(1, 1, x * 64, 0, 6, 1), st);
+        else dev(k % 4, mkreq(1, 1, x * 64, 0, 6, 1));
+        begin
+          repeat (k * 2) @(posedge clk);
+          u_fabric.agent_op(agent, x, OP_EVICT);
+        end
+      join
+      wait_quiet();
+      u_fabric.agent_op((agent + 1) % 8, x, OP_LOAD);
+    end
+    fab_check();
+    pass();
+  endtask
+
+  // a speculative read and an agent write-back around the SR, with the SR handshake held back
+  task automatic t_fab_r2_spec_read();
+    u_fabric.osnp_stall = 70;
+    u_fabric.isnp_enforce = 1'b0;
+    for (int k = 0; k < 32; k++) begin
+      longint x = coh_line(7000 + 4 * k);
+      int agent = k % 8;
+      u_fabric.agent_op(agent, x, OP_STORE);
+      repeat (5) @(posedge clk);
+      fork
+        dev(k % 4, mkreq(0, 1, x * 64, 0, 6, 1));
+        begin
+          repeat (k) @(posedge clk);
+          u_fabric.agent_op(agent, x, OP_EVICT);
+        end
+      join
+      wait_quiet();
+    end
+    u_fabric.osnp_stall = 0;
+    fab_check();
+    pass();
+  endtask
+
+  // random traffic with the fault rates of the +fab_ plusargs
+  task automatic t_fab_random();
+    int per_port = 150;
+    int pool_lines = 256;
+    void'($value$plusargs("requests=%d", per_port));
+    u_fabric.isnp_enforce = 1'b0;
+    for (int i = 0; i < pool_lines; i++) u_fabric.pool.push_back(coh_line(i));
+    for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
+    for (int n = 0; n < per_port; n++) begin
+      for (int p = 0; p < NPORT; p++) dev(p, rand_req(p, pool_lines, 32'hf_ffff));
+      while (queued(0) > 6 || queued(1) > 6 || queued(2) > 6 || queued(3) > 6) @(posedge clk);
+      if (n % 40 == 39) fab_drain();
+    end
+    wait_quiet(200000);
+    for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 0;
+    repeat (200) @(posedge clk);
+    fab_check();
+    for (int i = 0; i < pool_lines; i++) u_fabric.agent_op(i % 8, coh_line(i), OP_LOAD);
+    pass();
+  endtask
