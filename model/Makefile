@@ -5,7 +5,7 @@ CC ?= cc
 CFLAGS_MODEL = -O2 -mcx16
 
 # the message model runs once per port program, so each run stays well inside the time limit
-MSG_RUNS = bhm_msg_v0 bhm_msg_v1 bhm_msg_v2
+MSG_RUNS = bhm_msg_v0 bhm_msg_v1 bhm_msg_v2 bhm_msg_v3
 RUNS = $(MSG_RUNS) bhm_pipe
 
 .PHONY: all check-tool counterexamples $(RUNS)
@@ -46,7 +46,7 @@ $(RUNS): %: $(BUILD)/%
 
 # each fabric rule and bypass switched off must produce a counterexample
 MSG_RULES = RULE_SNOOP_FIRST RULE_IN_ORDER RULE_CANCEL_WB RULE_SAMPLE_AFTER RULE_READ_KEEPS_SHARER
-PIPE_RULES = FWD_ALLOC MASK_LEFT FWD_INBOUND HOLD_FOR_ANSWER
+PIPE_RULES = FWD_ALLOC MASK_LEFT FWD_INBOUND HOLD_FOR_ANSWER REJOIN_CAM
 
 counterexamples: check-tool
 	@for c in $(MSG_RULES); do sh ./ablate.sh bhm_msg.m $$c false $(BUILD)/ablate off || exit 1; done

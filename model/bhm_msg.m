@@ -6,7 +6,7 @@ const
   NREQ: 4;
   NLINE: 2;
   NAGENT: 3;
-  NVARIANT: 3;
+  NVARIANT: 4;
   STORES: 1;
   AREQS: 2;
   CMAX: 6;
@@ -24,6 +24,8 @@ const
 
   -- waiter election: oldest of reads and commit-head writes
   ELECT_OLDEST: true;
+  -- a write that gains a line marks only the fetched reads whose ordering point is ahead
+  STALE_AHEAD_ONLY: true;
 
 type
   port_t: 0..NPORT-1;
@@ -67,8 +69,8 @@ type
     watch: boolean;
     stale: boolean;
     lowv: boolean;
+    lowp: count_t;
     lowc: cver_t;
-    ok: boolean;
   end;
 
   msg_kind_t: enum {M_SNOOP, M_INRSP};
@@ -150,9 +152,12 @@ begin
     if r = 1 | r = 2 then return K_READ; end;
     if r = 3 then return K_FULL; end;
     return K_PART;
-  else
+  elsif variant = 2 then
     if r = 1 | r = 3 then return K_READ; end;
     if r = 0 then return K_FULL; end;
+    return K_PART;
+  else
+    if r = 1 | r = 3 then return K_READ; end;
     return K_PART;
   end;
 end;
@@ -165,10 +170,27 @@ begin
   elsif variant = 1 then
     if r = 3 then return 1; end;
     return 0;
-  else
+  elsif variant = 2 then
     if r = 0 | r = 3 then return 0; end;
     return 1;
+  else
+    if r = 2 then return 1; end;
+    return 0;
   end;
+end;
+
+-- in the read-behind-write program agents request only the shared line, so that the run stays
+-- inside the time limit; line B there carries one full-line write, as in the other programs
+function agent_may_request(l: line_t): boolean;
+begin
+  return variant != 1 | l = 0;
+end;
+
+-- in the last program the read of port 0 has IDO set and a requester class of its own, so the
+-- older write of its port does not order it
+function other_class(r: req_t; o: req_t): boolean;
+begin
+  return variant = 3 & r = 1 & o = 0;
 end;
 
 function is_write(r: req_t): boolean;
@@ -185,7 +207,8 @@ end;
 function older_writes_done(r: req_t): boolean;
 begin
   for o: req_t do
-    if port_of(o) = port_of(r) & op_of(o) < op_of(r) & is_write(o) & !committed(o) then
+    if port_of(o) = port_of(r) & op_of(o) < op_of(r) & is_write(o) & !committed(o) &
+       !other_class(r, o) then
       return false;
     end;
   end;
@@ -197,9 +220,10 @@ begin
   return is_write(r) & !committed(r) & older_writes_done(r);
 end;
 
+-- a read answered MISS or CLEAN leaves its line and waits for memory under its watch
 function is_active(r: req_t): boolean;
 begin
-  return trk[r].st = T_SNOOP | trk[r].st = T_MEMWAIT | trk[r].st = T_REFRESH |
+  return trk[r].st = T_SNOOP | trk[r].st = T_REFRESH |
          trk[r].st = T_OWNED | trk[r].st = T_COMMIT | trk[r].st = T_WBREL;
 end;
 
@@ -239,8 +263,8 @@ begin
   undefine trk[r].wval;
   undefine trk[r].strobe;
   trk[r].lowv := false;
+  undefine trk[r].lowp;
   undefine trk[r].lowc;
-  trk[r].ok := false;
 end;
 
 procedure send(m: msg_t);
@@ -262,11 +286,14 @@ begin
   undefine inb[l].k;
 end;
 
-procedure mark_stale(l: line_t);
+-- an inbound INVALIDATE marks every watched read of the line; a write that gains the line marks
+-- only the reads whose ordering point is still ahead
+procedure mark_stale(l: line_t; inv: boolean);
 begin
   for r: req_t do
     if line_of(r) = l & kind_of(r) = K_READ & trk[r].watch &
-       (trk[r].st = T_MEMWAIT | trk[r].st = T_REFRESH | trk[r].st = T_READY) then
+       (trk[r].st = T_MEMWAIT | trk[r].st = T_REFRESH | trk[r].st = T_READY) &
+       (inv | !STALE_AHEAD_ONLY | !older_writes_done(r)) then
       trk[r].stale := true;
     end;
   end;
@@ -293,41 +320,45 @@ begin
   end;
 end;
 
--- reference for reads: a read may return any value its line held at an instant after both its
--- ordering point and the issue of its last snoop
-function read_has_data(r: req_t): boolean;
+-- reference for reads: line values follow each other in the order (position of the last device
+-- write, cpu generation), so a read may return any value at or above the line's value at the later
+-- of its ordering point and the issue of its last snoop, and at or below the current one
+function posd(v: val_t): count_t;
 begin
-  return kind_of(r) = K_READ & trk[r].buf_valid & (trk[r].st = T_REFRESH | trk[r].st = T_READY);
+  if v.d = 0 then return 0; end;
+  return pos[v.d - 1];
 end;
 
-procedure sample_reads(l: line_t);
+function at_or_after(v: val_t; p: count_t; c: cver_t): boolean;
 begin
-  for r: req_t do
-    if line_of(r) = l & read_has_data(r) & older_writes_done(r) &
-       trk[r].buf.d = gv[l].d & trk[r].buf.c = gv[l].c then
-      trk[r].ok := true;
-    end;
-  end;
+  return posd(v) > p | (posd(v) = p & v.c >= c);
+end;
+
+function ver_ge(a: val_t; b: val_t): boolean;
+begin
+  return at_or_after(a, posd(b), b.c);
+end;
+
+function fetching(r: req_t): boolean;
+begin
+  return kind_of(r) = K_READ &
+         (trk[r].st = T_SNOOP | trk[r].st = T_MEMWAIT | trk[r].st = T_REFRESH | trk[r].st = T_READY);
 end;
 
 procedure open_window(r: req_t);
+var l: line_t;
 begin
-  if !trk[r].lowv & !read_has_data(r) & older_writes_done(r) then
+  l := line_of(r);
+  if !trk[r].lowv & fetching(r) & older_writes_done(r) then
     trk[r].lowv := true;
-    trk[r].lowc := gv[line_of(r)].c;
+    trk[r].lowp := posd(gv[l]);
+    trk[r].lowc := gv[l].c;
   end;
 end;
 
 procedure data_arrives(r: req_t);
-var l: line_t;
 begin
-  l := line_of(r);
-  assert trk[r].buf.d = gv[l].d & trk[r].buf.c <= gv[l].c "read data is a line value that never existed";
-  if trk[r].lowv & trk[r].buf.c >= trk[r].lowc then
-    trk[r].ok := true;
-  end;
-  trk[r].lowv := false;
-  undefine trk[r].lowc;
+  assert ver_ge(gv[line_of(r)], trk[r].buf) "read data is newer than the line";
 end;
 
 procedure issue_snoop(r: req_t);
@@ -342,6 +373,7 @@ begin
   case K_READ:
     m.snp := SR;
     trk[r].mr := MR_PEND;
+    trk[r].lowv := false;
     open_window(r);
   case K_PART:
     m.snp := SRI;
@@ -549,7 +581,7 @@ ruleset r: req_t do
         trk[r].buf := data;
       end;
       trk[r].st := T_OWNED;
-      mark_stale(l);
+      mark_stale(l, false);
     end;
   end;
 
@@ -590,7 +622,7 @@ ruleset r: req_t do
       trk[r].watch := false;
       trk[r].stale := false;
     else
-      assert trk[r].ok | (trk[r].buf.d = gv[l].d & trk[r].buf.c = gv[l].c)
+      assert trk[r].lowv & at_or_after(trk[r].buf, trk[r].lowp, trk[r].lowc)
         "device read returns a value its line did not hold after the read's ordering point";
       trk[r].st := T_DONE;
     end;
@@ -605,7 +637,6 @@ ruleset r: req_t do
   var l: line_t;
   begin
     l := line_of(r);
-    sample_reads(l);
     lpos[l] := lpos[l] + 1;
     pos[r] := lpos[l];
     if kind_of(r) = K_FULL then
@@ -630,12 +661,9 @@ ruleset r: req_t do
     undefine trk[r].buf;
     trk[r].st := T_COMMIT;
     for o: req_t do
-      if kind_of(o) = K_READ & port_of(o) = port_of(r) then
+      if port_of(o) = port_of(r) then
         open_window(o);
       end;
-    end;
-    for x: line_t do
-      sample_reads(x);
     end;
   end;
 
@@ -694,7 +722,7 @@ ruleset l: line_t do
   ==>
   begin
     if inb[l].k = IN_INV then
-      mark_stale(l);
+      mark_stale(l, true);
     end;
     answer_inbound(l, IR_MISS);
   end;
@@ -753,7 +781,7 @@ end;
 ruleset a: agent_t do
   ruleset l: line_t do
     rule "agent read miss"
-      areq[a].st = A_NONE & cache[a][l].st = C_I & !wb[a][l].valid & areqs > 0
+      areq[a].st = A_NONE & cache[a][l].st = C_I & !wb[a][l].valid & areqs > 0 & agent_may_request(l)
     ==>
     begin
       areqs := areqs - 1;
@@ -762,7 +790,8 @@ ruleset a: agent_t do
     end;
 
     rule "agent write miss"
-      areq[a].st = A_NONE & cache[a][l].st != C_M & !wb[a][l].valid & stores > 0 & areqs > 0
+      areq[a].st = A_NONE & cache[a][l].st != C_M & !wb[a][l].valid & stores > 0 & areqs > 0 &
+      agent_may_request(l)
     ==>
     begin
       areqs := areqs - 1;
@@ -774,7 +803,6 @@ ruleset a: agent_t do
       cache[a][l].st = C_M & stores > 0
     ==>
     begin
-      sample_reads(l);
       stores := stores - 1;
       cgen[l] := cgen[l] + 1;
       cache[a][l].v.c := cgen[l];

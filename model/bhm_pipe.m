@@ -20,6 +20,10 @@ const
   HOLD_FOR_ANSWER: true;
   -- owned writes yield to a waiting commit head
   YIELD: true;
+  -- a write that gains a line marks only the fetched reads whose ordering point is ahead
+  STALE_AHEAD_ONLY: true;
+  -- a refetched read rejoins its line through the cam, not straight into the waiter set
+  REJOIN_CAM: true;
 
 type
   port_t: 0..NPORT-1;
@@ -31,7 +35,7 @@ type
   kind_t: enum {K_READ, K_WRITE};
 
   tst_t: enum {
-    T_FREE, T_WAIT, T_ACT, T_SNP, T_OWN, T_RELQ, T_CMT, T_WBX, T_REFR, T_RDY
+    T_FREE, T_WAIT, T_ACT, T_SNP, T_OWN, T_RELQ, T_CMT, T_WBX, T_REFR, T_MRD, T_RDY, T_REJ, T_REJP
   };
 
   trk_t: record
@@ -50,10 +54,14 @@ type
   s1_t: record
     valid: boolean;
     req: req_t;
+    rejoin: boolean;
+    trk: trk_id_t;
   end;
   s2_t: record
     valid: boolean;
     req: req_t;
+    rejoin: boolean;
+    trk: trk_id_t;
     match: match_t;
   end;
 
@@ -97,6 +105,7 @@ var
   relreq_msg: array[req_t] of boolean;
   relans_msg: array[req_t] of ans_t;
   head_r: array[req_t] of boolean;
+  passed_r: array[req_t] of boolean;
 
   finished: boolean;
   idle_tick: boolean;
@@ -152,9 +161,16 @@ begin
   return true;
 end;
 
+-- a read answered MISS or CLEAN leaves its line and waits for memory under its watch
 function in_set(t: trk_id_t): boolean;
 begin
-  return trk[t].st != T_FREE & trk[t].st != T_RDY;
+  return trk[t].st != T_FREE & trk[t].st != T_MRD & trk[t].st != T_RDY &
+         trk[t].st != T_REJ & trk[t].st != T_REJP;
+end;
+
+function fetched(t: trk_id_t): boolean;
+begin
+  return (trk[t].st = T_MRD | trk[t].st = T_RDY) & trk[t].watch;
 end;
 
 function is_active(t: trk_id_t): boolean;
@@ -225,10 +241,12 @@ begin
   trk[t].st := T_FREE;
 end;
 
-procedure mark_stale(l: line_t);
+-- an inbound INVALIDATE marks every fetched read of the line; a write that gains the line marks
+-- the reads whose ordering point is ahead by the head the slice registered last cycle
+procedure mark_stale(l: line_t; inv: boolean);
 begin
   for u: trk_id_t do
-    if trk[u].st = T_RDY & tline(u) = l & trk[u].watch then
+    if fetched(u) & tline(u) = l & (inv | !STALE_AHEAD_ONLY | !passed_r[trk[u].req]) then
       trk[u].stale := true;
     end;
   end;
@@ -257,7 +275,7 @@ begin
     end;
   end;
   if !act then
-    if k = IN_INV then mark_stale(l); end;
+    if k = IN_INV then mark_stale(l, true); end;
     answer_inbound(l);
     return true;
   end;
@@ -312,6 +330,7 @@ ruleset v: variant_t do
       relreq_msg[r] := false;
       relans_msg[r] := A_NONE;
       head_r[r] := false;
+      passed_r[r] := false;
     end;
     undefine s1;
     s1.valid := false;
@@ -336,9 +355,11 @@ ruleset pin: 0..NPORT do
 ruleset rsp_now: boolean do
 ruleset rsp_dirty: boolean do
 ruleset mem_now: boolean do
+ruleset rd: 0..NTRK do
 ruleset ib: 0..2*NLINE do
   rule "clock"
     !finished &
+    (rd = NTRK | trk[rd].st = T_MRD | (trk[rd].st = T_SNP & kind_of(trk[rd].req) = K_READ)) &
     (pin = NPORT | port_has_req(pin)) &
     (ib = 0 | (inbounds > 0 & !inbound_open((ib - 1) / 2)))
   ==>
@@ -392,7 +413,7 @@ ruleset ib: 0..2*NLINE do
     else
       undefine m_is1;
     end;
-    in_pipe := (s1.valid ? 1 : 0) + (s2.valid ? 1 : 0);
+    in_pipe := (s1.valid & !s1.rejoin ? 1 : 0) + (s2.valid & !s2.rejoin ? 1 : 0);
 
     -- ordering units: owned reports, one commit per port, then release test-and-clear
     for r: req_t do
@@ -488,16 +509,16 @@ ruleset ib: 0..2*NLINE do
           trk[pick].st := T_OWN;
           trk[pick].dirty := rsp_dirty;
           owned_msg[trk[pick].req] := true;
-          mark_stale(l);
+          mark_stale(l, false);
           for u: trk_id_t do
-            if trk[u].st = T_RDY & tline(u) = l then
+            if fetched(u) & tline(u) = l & !older_writes_committed(trk[u].req) then
               trk[u].owned_since := true;
             end;
           end;
         elsif rsp_dirty then
           trk[pick].st := T_REFR;
         else
-          trk[pick].st := T_RDY;
+          trk[pick].st := T_MRD;
           vacated[l] := true;
         end;
       end;
@@ -539,16 +560,25 @@ ruleset ib: 0..2*NLINE do
       end;
     end;
 
+    -- slice: memory read data of a read answered MISS or CLEAN, this cycle or earlier
+    if rd != NTRK & trk[rd].st = T_MRD then
+      trk[rd].st := T_RDY;
+    end;
+
     -- slice: pull of ready reads at their ordering point
     for t: trk_id_t do
       if trk[t].st = T_RDY & older_writes_committed(trk[t].req) then
         if trk[t].stale then
-          trk[t].st := T_WAIT;
+          if REJOIN_CAM then
+            trk[t].st := T_REJ;
+          else
+            trk[t].st := T_WAIT;
+          end;
           trk[t].watch := false;
           trk[t].stale := false;
           trk[t].owned_since := false;
         else
-          assert !(trk[t].watch & trk[t].owned_since) "read returned without refetch after a write gained its line";
+          assert !(trk[t].watch & trk[t].owned_since) "read returned without refetch after a write gained its line ahead of its ordering point";
           done[trk[t].req] := true;
           free_trk(t);
         end;
@@ -594,21 +624,28 @@ ruleset ib: 0..2*NLINE do
           any := true;
         end;
       end;
-      alloc_valid := false;
-      for t: trk_id_t do
-        if !alloc_valid & trk[t].st = T_FREE then
-          alloc_valid := true;
-          alloc_trk := t;
+      if s2.rejoin then
+        -- a refetched read keeps its tracker and its rank
+        alloc_valid := true;
+        alloc_trk := s2.trk;
+        assert trk[alloc_trk].st = T_REJP "rejoining read lost its tracker";
+      else
+        alloc_valid := false;
+        for t: trk_id_t do
+          if !alloc_valid & trk[t].st = T_FREE then
+            alloc_valid := true;
+            alloc_trk := t;
+          end;
         end;
+        assert alloc_valid "request reached allocation without a free tracker";
+        trk[alloc_trk].req := s2.req;
+        trk[alloc_trk].rank := NTRK - free_count();
+        trk[alloc_trk].dirty := false;
+        trk[alloc_trk].watch := kind_of(s2.req) = K_READ;
+        trk[alloc_trk].stale := false;
+        trk[alloc_trk].owned_since := false;
+        trk[alloc_trk].relpend := false;
       end;
-      assert alloc_valid "request reached allocation without a free tracker";
-      trk[alloc_trk].req := s2.req;
-      trk[alloc_trk].rank := NTRK - free_count();
-      trk[alloc_trk].dirty := false;
-      trk[alloc_trk].watch := kind_of(s2.req) = K_READ;
-      trk[alloc_trk].stale := false;
-      trk[alloc_trk].owned_since := false;
-      trk[alloc_trk].relpend := false;
       if any then
         trk[alloc_trk].st := T_WAIT;
       else
@@ -642,6 +679,12 @@ ruleset ib: 0..2*NLINE do
       s1_line := line_of(s1.req);
       s2.valid := true;
       s2.req := s1.req;
+      s2.rejoin := s1.rejoin;
+      if s1.rejoin then
+        s2.trk := s1.trk;
+      else
+        undefine s2.trk;
+      end;
       s2.match := m_s1;
       if FWD_ALLOC & alloc_valid & line_of(trk[alloc_trk].req) = s1_line then
         s2.match[alloc_trk] := true;
@@ -662,10 +705,27 @@ ruleset ib: 0..2*NLINE do
       is2.valid := false;
     end;
 
-    -- inputs: a request enters stage 1 only with a tracker left for it
-    if pin != NPORT & free_before > in_pipe then
+    -- inputs: a refetched read rejoins ahead of new requests, and a new request enters stage 1
+    -- only with a tracker left for it
+    any := false;
+    undefine pick;
+    for t: trk_id_t do
+      if !any & trk[t].st = T_REJ then
+        any := true;
+        pick := t;
+      end;
+    end;
+    if any then
+      s1.valid := true;
+      s1.req := trk[pick].req;
+      s1.rejoin := true;
+      s1.trk := pick;
+      trk[pick].st := T_REJP;
+    elsif pin != NPORT & free_before > in_pipe then
       s1.valid := true;
       s1.req := next_req(pin);
+      s1.rejoin := false;
+      undefine s1.trk;
       issued[s1.req] := true;
     else
       undefine s1;
@@ -684,13 +744,14 @@ ruleset ib: 0..2*NLINE do
     -- head broadcast, registered
     for r: req_t do
       head_r[r] := is_head_now(r);
+      passed_r[r] := older_writes_committed(r);
     end;
 
     if forall r: req_t do done[r] end then
       finished := true;
     end;
   end;
-end; end; end; end; end;
+end; end; end; end; end; end;
 
 rule "idle after the last request"
   finished
