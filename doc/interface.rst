@@ -434,16 +434,25 @@ A read line is served as follows:
    speculative read. Otherwise it is issued after MISS or CLEAN.
 2. MISS or CLEAN uses the memory data. MODIFIED uses the snoop data, discards the memory data, and
    writes the line to memory as a refresh with all strobes and the snoop data's poison marks.
-3. Once the data is held and a refresh has completed its data handshake, the read no longer blocks
-   its line. From its fetch until it is returned, the read watches its line.
-4. The read is returned when it is next in its ID's order and its ordering point has passed (see
-   Ordering). A read whose watch has fired is not returned but fetched again from step 1, and the
-   second fetch is returned without a watch.
+3. The read stops being its line's active request when its SR is answered MISS or CLEAN, while its
+   memory read may still be outstanding. After MODIFIED it stops when the refresh has completed its
+   data handshake. The line's next request is elected at that point (see Requests that meet).
+4. From its fetch until it is returned, the read watches its line.
+5. The read is returned when its data is held, it is next in its ID's order, and its ordering
+   point has passed (see Ordering). A read whose watch has fired is not returned but fetched again
+   from step 1. It keeps its age in the election, and the second fetch is returned without a watch.
 
-The watch fires on an inbound INVALIDATE to the line and when a bridge write of any port gains
-ownership of the line, a reacquire included. A non-snooped read whose ordering point has not
-passed when it is issued is fetched with its watch already fired, so the data it returns is always
-fetched after its ordering point.
+The watch fires on an inbound INVALIDATE to the line. It also fires when a bridge write of any port
+gains ownership of the line (a reacquire included) while the read's ordering point has not yet
+passed. A read whose ordering point has passed when a write gains its line is not fetched again.
+The value it fetched, or is still fetching from memory, is a value that the line held at an instant
+after its ordering point, because every change of the line before that instant would have fired the
+watch. The slice may judge the ordering point later than it passes (from a delayed copy of the
+port's head, or for an IDO read against every older write of its port), and a read marked for that
+reason is only fetched again.
+
+A non-snooped read whose ordering point has not passed when it is issued is fetched with its watch
+already fired, so the data it returns is always fetched after its ordering point.
 
 Ordering
 ========
@@ -485,7 +494,8 @@ ordered only after those writes of its requester class. RO does not relax a read
 The root port must present a write's AW no later than any read that follows it.
 
 Each line of a read returns the value of the line at one instant that lies after its ordering
-point has passed and before its first R beat. Lines of one burst take their instants independently.
+point has passed and before its first R beat. Every read line takes its instant independently, the
+lines of one burst included, so a line can return an older value than a line returned before it.
 The mode of a read is the one sampled at its AR handshake.
 
 Non-snooped streams
@@ -704,12 +714,15 @@ response, and poison in it is not reported.
 Requests that meet
 ==================
 
-Within a slice the requests to one line are served one at a time. When the active request of a line
-leaves it (it is freed, it is a read that holds its data, or it yields), the line's waiter set
-elects the next one: the oldest among the waiting reads and the waiting writes that are their port's
-commit head, and otherwise the oldest waiting write. Age is the order in which the requests reached
-the slice, and a read that is fetched again, or a write that was released or yielded, keeps its age.
-An owned write that has not committed yields when a waiter of its line is its port's commit head.
+Within a slice the requests to one line are served one at a time. The active request of a line
+leaves it when it is freed, when it is released or yields, and when it is a read whose SR was
+answered MISS or CLEAN or whose refresh after MODIFIED has completed its data handshake. The line's
+waiter set then elects the next one: the oldest among the waiting reads and the waiting writes that
+are their port's commit head, and otherwise the oldest waiting write. Age is the order in which the
+requests reached the slice, and a read that is fetched again, or a write that was released or
+yielded, keeps its age. A read that is fetched again rejoins its line as a new request would, ahead
+of new requests, so it becomes active at once on a line without an active request. An owned write
+that has not committed yields when a waiter of its line is its port's commit head.
 
 .. list-table::
    :header-rows: 1
@@ -722,9 +735,10 @@ An owned write that has not committed yields when a waiter of its line is its po
        free, and every observer sees the same order.
    * - two writes of one port to one line
      - In the order of the port when the mode orders the younger after the older, otherwise free.
-   * - a read behind an older write of its port (AW handshake in the read's AR cycle or earlier)
+   * - a read behind an older write of its port that orders it (see Ordering, Reads)
      - The read returns the write's bytes, or those of a later write, unless the write failed.
-   * - a read ahead of a younger write of its port (AW handshake after the AR cycle)
+   * - a read and a write of its port that does not order it (a younger write, or for an IDO read an
+       older write of another requester class)
      - Free. The read returns the line without or with the whole write, never part of it.
    * - a read and a write of different ports, or a device request and an agent access
      - Free, within the rule that a read returns the line's value at one instant after its
@@ -735,9 +749,13 @@ An owned write that has not committed yields when a waiter of its line is its po
    * - inbound snoop while the owning write commits
      - Either the release is granted (the agent sees the line without the write, and the write
        commits later) or it is refused (the agent sees the write). Both are answered RELEASED.
-   * - inbound INVALIDATE, or ownership gained by a bridge write, while a read holds data that has
-       not been returned
+   * - inbound INVALIDATE while a read of the line has been fetched and not returned
      - The read is fetched again and returns data fetched after its ordering point.
+   * - ownership gained by a bridge write while a read of the line has been fetched and not
+       returned, its memory data possibly still outstanding
+     - If the read's ordering point has not passed, the read is fetched again and returns data
+       fetched after its ordering point. If it has passed, the read returns the value it fetched,
+       with or without the write, and the write can complete before the read returns.
    * - full-line write answered MODIFIED
      - The CPU line is dropped at commit, or written back when the write is released, yields, is
        aborted or fails.

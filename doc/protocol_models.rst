@@ -15,8 +15,9 @@ Message model
 -------------
 
 The model holds two root ports, one slice, three CPU agents with MSI caches, a home node with memory,
-and two lines. Each port runs a program of two line requests in strict mode. The three programs are
-run as separate checks so that each one stays well inside the time limit.
+and two lines. Each port runs a program of two line requests in strict mode, except for one read
+with IDO set in the last program. The four programs are run as separate checks so that each one
+stays inside the time limit.
 
 .. list-table:: Port programs
    :header-rows: 1
@@ -37,21 +38,30 @@ run as separate checks so that each one stays well inside the time limit.
      - full-line write A, read B
      - partial write B, read A
      - reads fetched ahead of their ordering point, full-line write with MODIFIED data
+   * - ``bhm_msg_v3``
+     - partial write A, read A with IDO in a requester class of its own
+     - partial write B, read A
+     - a read whose ordering point passes at once while the older write of its port, which does
+       not order it, and the other port's write take its line
 
-A bridge tracker can be waiting in the line's waiter set, snooping
-(SR, SRI or SI with the speculative memory read on SR), owned, committed with its write-back
-outstanding, releasing with the held CPU line being written back, read with a refresh write
-outstanding, or a read ready with its invalidation watch. The combined response, the inbound snoop and
-each memory handshake are separate steps, so every interleaving of them is explored. The outbound
-snoops and the inbound answers of the slice travel to the fabric in one queue of four entries. The
-combined responses and the inbound snoops travel to the slice unordered. Agents may read, may write
-once in total, may write a dirty line back, and may start two requests in total. A response in a
-state that does not expect it, a second response, CLEAN on SRI or SI, and an inbound answer that the
-fabric does not wait for are errors.
+A bridge tracker can be waiting in the line's waiter set, snooping (SR, SRI or SI with the
+speculative memory read on SR), owned, committed with its write-back outstanding, releasing with the
+held CPU line being written back, a read with a refresh write outstanding, a read answered MISS or
+CLEAN that waits for its memory data and no longer holds the line, or a read ready with its
+invalidation watch. The combined response, the inbound snoop and each memory handshake are separate
+steps, so every interleaving of them is explored. The memory read samples memory when it returns, at
+any time after its snoop is ordered, so it can return a value written after the read left its line.
+The outbound snoops and the inbound answers of the slice travel to the fabric in one queue of four
+entries. The combined responses and the inbound snoops travel to the slice unordered. Agents may
+read, may write once in total, may write a dirty line back, and may start two requests in total. A
+response in a state that does not expect it, a second response, CLEAN on SRI or SI, and an inbound
+answer that the fabric does not wait for are errors.
 
 Line values are abstract. A value holds the last device write to the line and a generation of the
 bytes that CPU agents write (a full-line device write starts a new generation). The model keeps the
 reference value of each line, which changes when an agent stores and when bhm_ord commits a write.
+The values of a line follow one another in the order of the position of the last device write, then
+of the CPU generation, so two values can be compared by age.
 
 .. list-table:: Checks of the message model
    :header-rows: 1
@@ -64,10 +74,11 @@ reference value of each line, which changes when an agent stores and when bhm_or
    * - Every accepted write byte lands exactly once
      - Every cached copy equals the reference value. Memory equals the reference value whenever no agent
        holds the line dirty, no write-back is pending, and no tracker holds CPU data or has a write
-       outstanding. Every memory read returns a value that the line held.
+       outstanding. Every memory read returns a value no newer than the line.
    * - Port order of reads
      - A read returns a value that its line held at some instant after both its ordering point and the
-       issue of its last snoop.
+       issue of its last snoop: the value is no older than the line's value at the later of those two
+       events. The ordering point of the IDO read counts only the writes of its requester class.
    * - Flag-after-data
      - Once an agent has seen a write of a port, every later read by that agent of the line of an earlier
        write of that port returns that write or a later one.
@@ -81,18 +92,21 @@ Pipeline model
 The model holds one slice with three trackers, two lines and two ports, each with two line requests,
 and the bhm_ord of each port. One Murphi rule is one clock cycle, and its parameters are the inputs of
 the cycle: which port presents a request, whether the fabric answers the oldest outstanding snoop and
-whether that answer is MODIFIED, whether memory completes one write handshake, and whether an inbound
+whether that answer is MODIFIED, which read answered MISS or CLEAN receives its memory data (in the
+cycle of the answer or later), whether memory completes one write handshake, and whether an inbound
 READ or INVALIDATE arrives (one per run). The owned report, the commit message, the release request
-and the release answer each take one cycle. The per-port head is broadcast to the slice through a
-register. Run ``bhm_pipe`` uses two programs: the crossed writes of ``bhm_msg_v0``, and the
-read-behind-write program of ``bhm_msg_v1``.
+and the release answer each take one cycle. The per-port head, and with it whether a read's ordering
+point has passed, is broadcast to the slice through a register. Run ``bhm_pipe`` uses two programs:
+the crossed writes of ``bhm_msg_v0``, and the read-behind-write program of ``bhm_msg_v1``.
 
 A cycle is evaluated in a fixed order, and a later step sees the results of an earlier step in the
 same cycle: bhm_ord applies owned reports, commits at most one write per port, then answers release
-requests; the slice takes the messages from bhm_ord, the snoop response and the memory handshake,
-pulls ready reads, raises release requests, decides waiting inbound snoops again, issues the snoops of
-trackers elected in the previous cycle, allocates the request in CAM stage 2, decides the inbound
-snoop in stage 2, and elects on every line whose active tracker left.
+requests; the slice takes the messages from bhm_ord, the snoop response, the memory write handshake
+and the memory read data, pulls ready reads, raises release requests, decides waiting inbound snoops
+again, issues the snoops of trackers elected in the previous cycle, places the request of CAM stage 2,
+decides the inbound snoop in stage 2, and elects on every line whose active tracker left. A read that
+is fetched again enters CAM stage 1 in the next cycle, ahead of a new request, and keeps its tracker
+and its rank.
 
 .. list-table:: Checks of the pipeline model
    :header-rows: 1
@@ -112,7 +126,8 @@ snoop in stage 2, and elects on every line whose active tracker left.
      - An inbound snoop is never answered while a tracker of its line has a snoop outstanding, owns the
        line, or has a write-back or refresh outstanding.
    * - Stale mark
-     - A watched read never returns after a write of its line gained ownership during its watch.
+     - A watched read is never returned after a write gained its line during the watch at a time when
+       the read's ordering point had not passed in bhm_ord.
    * - Progress
      - No state before the last completion leaves every input without effect (rumur's stuttering
        deadlock check).
@@ -150,6 +165,15 @@ finding's counterexample. The other rules were chosen to write the models and we
    * - An inbound snoop is answered MISS when its line has only waiting trackers. A tracker that has
        been elected but has not issued its snoop counts as a snoop outstanding.
      - Defines the first row of the inbound table exactly.
+   * - A read leaves its line when its SR is answered MISS or CLEAN, and its memory read completes
+       under its watch. After MODIFIED it leaves at the data handshake of its refresh.
+     - Shortens the time a read holds its line.
+   * - A write that gains a line marks only the fetched reads whose ordering point has not passed. An
+       inbound INVALIDATE marks every fetched read of the line.
+     - A read whose ordering point has passed holds, or is fetching, a value that the line held after
+       that point. The message model checks this with the exact ordering point, per requester class
+       for the IDO read. The pipeline model judges the ordering point from the registered head, which
+       lags, so it marks more reads and never fewer.
    * - A read refetched after its ordering point may return the value the line held at its second
        fetch.
      - Refetch carries no watch.
@@ -157,9 +181,12 @@ finding's counterexample. The other rules were chosen to write the models and we
        waiter when there is neither. Age is the order of allocation and is kept across refetch, release
        and yield.
      - Election with the change for read starvation.
-   * - The election runs in the cycle in which the active tracker is freed, becomes a ready read, or is
-       released, after the allocation of that cycle.
+   * - The election runs in the cycle in which the active tracker is freed, is a read answered MISS or
+       CLEAN, completes its refresh, or is released, after the allocation of that cycle.
      - A request allocated in that cycle must take part.
+   * - A read that is fetched again rejoins its line through the CAM like a new request, ahead of new
+       requests, and keeps its tracker and its age.
+     - Finding P5.
    * - CAM stage 1 compares against the table as registered at the start of the cycle. Stage 2 adds the
        allocation made by the request one stage ahead, and drops matches on trackers that have left the
        waiter set since stage 1.
@@ -182,7 +209,8 @@ Results
 
 ``make model`` measured the figures below with two verifier threads on an eight-core machine shared
 with other jobs, so the times vary by about a factor of two with the load. Each run is limited to
-300 seconds.
+300 seconds. With agents free to request both lines, ``bhm_msg_v1`` had explored more than 3.3
+million states after 356 seconds without finishing, so that run is cut down (see Limits).
 
 .. list-table::
    :header-rows: 1
@@ -192,16 +220,25 @@ with other jobs, so the times vary by about a factor of two with the load. Each 
      - Time (s)
    * - ``bhm_msg_v0``
      - 436,919
-     - 23
+     - 48
    * - ``bhm_msg_v1``
-     - 1,934,695
-     - 192
+     - 957,308
+     - 176
    * - ``bhm_msg_v2``
-     - 1,427,522
-     - 75
+     - 1,403,195
+     - 240
+   * - ``bhm_msg_v3``
+     - 1,490,835
+     - 207
    * - ``bhm_pipe``
-     - 101,410
-     - 24
+     - 123,685
+     - 151
+
+No run of the rules above found a counterexample to the read leaving its line at MISS or CLEAN or to
+the marking of only the reads whose ordering point has not passed. In particular, in ``bhm_msg_v1``
+and ``bhm_msg_v3`` a read whose ordering point has passed can have its memory data return after a
+write of the other port has gained, committed and written the line, and the value it returns is
+still one the line held after its ordering point.
 
 Counterexamples and directed tests
 ----------------------------------
@@ -267,40 +304,54 @@ directed top-level test.
        The owned report reaches bhm_ord and the write commits in the same cycle in which the slice sends
        the release request. The memory handshake of the write-back completes in the next cycle and frees
        the tracker. The refusal then arrives for a tracker that no longer holds the write.
-     - Queue an inbound snoop to line A, then send a partial write to A that is its port's head, with the
-       memory write channel ready every cycle, and send a new request that takes the freed tracker at
-       once. Expected: one refusal consumed by the committed write, no effect on the new request, and
-       the inbound snoop answered after the write-back handshake.
+     - Queue an inbound snoop to line A behind the SRI of a partial write to A that is its port's head,
+       with the memory write channel ready every cycle, and send new writes to the slice that take the
+       freed tracker at once (``top_p1_refusal_after_free``). Expected: the inbound snoop is answered
+       RELEASED after the write-back handshake, and every value is correct.
    * - P2 (``FWD_ALLOC``)
      - Two requests to one line enter the CAM in consecutive cycles. The second compares before the
        first is allocated, finds no tracker, and becomes a second active tracker of the line.
      - Send writes to one line from two ports into one slice in consecutive cycles. Expected: one snoop
        for the line outstanding at a time, and the second write joins the waiter set.
    * - P3 (``MASK_LEFT``)
-     - A request matches the only tracker of its line in stage 1. That tracker becomes a ready read before
-       stage 2, and the line is left without an active tracker. The request joins the waiter set and is
-       never elected.
-     - Send a device read of A, and time a second request to A to reach the CAM in the cycle in which the
-       read's data arrives. Expected: the second request becomes active at once and completes.
+     - A request matches the only tracker of its line in stage 1. That tracker is a read whose SR is
+       answered MISS before stage 2, so it leaves the line, and the line is left without an active
+       tracker. The request joins the waiter set and is never elected.
+     - Send a device read of A, and time a second request to A to reach the CAM in the cycle in which
+       the read's snoop is answered, swept over the cycles around it, and the same after MODIFIED
+       around the refresh handshake (``top_p3_cam_holder_leaves``). Expected: the second request
+       becomes active at once and completes.
    * - P4 (``FWD_INBOUND``)
      - An inbound snoop compares in stage 1 while a request to the same idle line is allocated. Its
        stage 2 still sees no tracker and answers MISS after the new tracker has issued its snoop.
-     - Send a device write to an idle line A and an inbound snoop to A one cycle later. Expected: the
-       bridge waits for the write's snoop response and answers RELEASED after releasing or writing the
-       line back.
+     - Complete a device write to A, so that the fabric still records the bridge as owner. Then send a
+       second device write to A and an agent access to A at offsets swept over 16 cycles
+       (``top_p4_inbound_behind_alloc``). Expected: the bridge answers MISS ahead of the write's snoop
+       or waits for that snoop's response, and every value is correct.
+   * - P5 (``REJOIN_CAM``)
+     - A read answered MISS leaves its line and waits for its memory data. An inbound INVALIDATE to
+       the line is answered MISS and marks the read. The read's data arrives, the pull finds it marked,
+       and the read rejoins the waiter set directly while no request is active on the line, so it is
+       never elected.
+     - Send a device read of A with a long memory latency. After its MISS, an agent writes A, and in
+       some rounds another port sends a request to A. Expected: the read is fetched again and
+       completes within the completion bound with a value the reference model allows
+       (``top_p5_refetch_rejoins_idle_line``).
 
 Limits
 ------
 
-Both models check strict ordering only. They leave out the relaxed and ID-based orders, non-snooped
-windows, speculation switched off, every error path (CLEAN on SRI or SI, the snoop timeout and its
-quarantine, poison, misplaced WLAST and memory errors), tracker reservations and per-port caps, the
-replay queue, the arbiter over the request queues, and the order of device responses. The message
-model gives every request its own tracker and performs each agent-to-agent transfer at the home node
-in one step. The pipeline model carries no line data, returns read data with the snoop response, and
-admits one inbound snoop per run. Neither model checks a bound on latency, and neither checks that a
-request waiting in a waiter set is eventually elected while other requests keep arriving (read
-starvation): the programs are finite.
+The message model checks strict ordering, with one IDO read in ``bhm_msg_v3``. The models leave out
+RO writes and IDO writes, non-snooped windows, speculation switched off, every error path (CLEAN on
+SRI or SI, the snoop timeout and its quarantine, poison, misplaced WLAST and memory errors), tracker
+reservations and per-port caps, the replay queue, the arbiter over the request queues, and the order
+of device responses. The message model gives every request its own tracker and performs each
+agent-to-agent transfer at the home node in one step. In ``bhm_msg_v1`` the agents request only line
+A, so agent accesses to line B, which carries the full-line write of port 1 there, are left out of
+that run. Agents meet full-line writes in ``bhm_msg_v2``. The pipeline model carries no line data, so it
+checks the stale mark but not the values of reads, and admits one inbound snoop per run. Neither model
+checks a bound on latency, and neither checks that a request waiting in a waiter set is eventually
+elected while other requests keep arriving (read starvation): the programs are finite.
 
 With the yield switched off (``YIELD``), neither model finds a deadlock at these sizes. With two writes
 per port, a port's head is always allocated before the port's second write, so the crossed ownership
