@@ -116,9 +116,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `M13`: the mutant that drops the mark of fetched reads when a write takes their line survives
   slice_random_1, whose reads are not checked against their ordering point. A slice test of a read
   fetched before a same-port write takes the line is still to be written.
-- `M20`: the mutant that narrows the cast of the completion queue's one-bit pop increment survives
-  slice_basic. By reading it is equivalent (the increment keeps its value at either width); an eqy
-  proof has not been run.
 - `M30`: the mutant that clears the one-hot select of the inbound search's second stage survives
   slice_insnp; no slice test yet shows its effect.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
