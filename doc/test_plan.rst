@@ -1,0 +1,637 @@
+=========
+Test plan
+=========
+
+The block is verified at two levels. The top-level testbench (``dv/tb``) drives the four root ports
+with AXI4 master models, serves the fabric channels of every slice with a fabric model and eight CPU
+agents with small caches, and serves the memory masters with a home node model. A C reference model
+(``dv/model``), reached over DPI, predicts every device response and checks every memory write and
+every agent observation against the line values and the ordering rules of the interface
+specification. Unit testbenches (``dv/unit``) surround one unit, or the slice core (bhm_trk, bhm_own,
+bhm_snp and bhm_mem together), with their own models of the neighbouring units.
+
+Every test is one line of ``dv/tb/tests.txt`` or ``dv/unit/<unit>/tests.txt``: a name, a build and
+its plusargs. ``make test TESTS=<glob>`` builds and runs the matching tests with their fixed seeds,
+from a random initial state and with the design's assertions on. A test passes only when it prints
+``TEST PASSED``. A test that fails and is listed in the README's known issues does not fail the run.
+The mutant table (``dv/mutants/mutants.tsv``) names, for every deliberate one-line fault, the test
+that must catch it.
+
+Use cases
+=========
+
+The acceptance figures of the requirements are given here once. The tests of the following sections
+refer to them by number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 24 70
+
+   * - No.
+     - Use case
+     - Acceptance
+   * - 1
+     - Ordered posted writes at line rate
+     - Four ports write strictly ordered 256-byte bursts to distinct lines that miss everywhere.
+       Each port sustains at least 0.76 lines per cycle over 20,000 cycles, and eight CPU agents
+       never see a new flag with old data.
+   * - 2
+     - Coherent reads
+     - An idle coherent miss returns its first R beat within 176 cycles of AR, and every returned
+       value matches the model. A read never passes an earlier posted write of its port, and a read
+       fetched early is fetched again if its line is invalidated before its ordering point.
+   * - 3
+     - CPU snoops to bridge-owned lines
+     - Every inbound snoop is answered within 64 cycles, with no deadlock while eight agents contend
+       for 16 lines.
+   * - 4
+     - Bad input
+     - At one fault per 100 requests every bad request gets SLVERR or DECERR and one log record, no
+       good byte is corrupted, poisoned bytes reach memory only with their mark, and every request
+       completes within the snoop timeout plus 2,000 cycles.
+   * - 5
+     - Observability
+     - Directed APB tests of the counters, the error log and the interrupts.
+
+Checks of every top-level test
+==============================
+
+The top-level testbench applies these checks in every test unless the test's row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - reference model
+     - Every R and B response gets an allowed code, and every read returns the line's value at one
+       instant after its ordering point. Every memory write matches an accepted device write or a
+       CPU line, memory holds the current value whenever an inbound snoop is answered, and no agent
+       sees a line without a write that its port ordered before an observed one. At the end every
+       accepted write has reached memory and no request is outstanding.
+   * - request watchdog
+     - No request waits longer than ``req_limit`` cycles, 2,512 by default (the largest snoop
+       timeout of 512 cycles plus 2,000). A write is timed from its last W or AW handshake and a
+       read from its AR handshake to its response. Every test prints its longest request.
+   * - inbound answer
+     - Every inbound snoop is answered within 64 cycles of its handshake. The count of late answers
+       is checked when the test ends (``isnp_enforce``).
+   * - cycle watchdog
+     - The test ends within 200,000 cycles.
+   * - fabric and memory protocol
+     - The fabric model rejects a reserved snoop type and an inbound answer without its snoop. The
+       home node model rejects a memory transfer that is not one 64-byte INCR beat, a nonzero AWID,
+       a second read with an outstanding ARID and RREADY low outside reset.
+
+Top-level tests
+===============
+
+Writes, reads and attributes
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_read_coherent
+     - 2
+     - A read miss, a clean hit and a modified hit each take one snoop with the expected answer.
+       The modified hit refreshes memory exactly once with the CPU line.
+   * - top_write_coherent
+     - 1
+     - A partial write that misses is written once with its strobes, a partial write over a
+       modified line is written as one merged line, and a full-line write over a modified line is
+       written once with the CPU line dropped.
+   * - top_nonsnooped
+     - 2
+     - Writes and reads to a non-snooped window, and with NS set in a window that honours it, issue
+       no snoop and return the written data.
+   * - top_bursts
+     - 1, 2
+     - Narrow, unaligned and WRAP bursts across lines are gathered and split correctly, and FIXED
+       bursts are served in a non-snooped window.
+   * - top_id_order
+     - 1, 2
+     - B and R keep per-ID order while the oldest requests wait on a slow line.
+   * - top_counters
+     - 5
+     - The line, burst, snoop, response and inbound counters read the counts of known traffic.
+
+Errors and reset
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_port_errors
+     - 4, 5
+     - Each port-level fault (4 KB crossing, FIXED or exclusive to a coherent window, blocked or
+       unmapped window, forbidden burst, poisoned write under the forward policy) gets its code and
+       exactly one record with port, ID and address. The first-error register, the non-fatal
+       interrupt and its clearing are checked, and good traffic still works afterwards.
+   * - top_memory_errors
+     - 4
+     - Random traffic without backpressure while every slice's home node returns SLVERR or DECERR on
+       about one read and one write in 40. The model predicts each code and record.
+   * - top_reset_traffic
+     - 4
+     - A reset in the middle of random traffic with backpressure, then traffic from the first cycle
+       after reset. Registers return to their reset values and every request after the reset is
+       checked.
+
+Inbound snoops and same-line service
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_inbound_release
+     - 3
+     - Agents load and store twelve lines that the bridge owns behind a commit head stalled for 400
+       cycles, and then eight agents contend for 16 lines that the four ports keep writing. Every
+       answer within 64 cycles, every value checked.
+   * - top_p2_cam_back_to_back
+     - 1, 2
+     - All four ports send requests to one line in the same cycles, so back-to-back requests meet
+       in the same-line CAM.
+   * - top_m1_read_keeps_sharer
+     - 2
+     - A read fetched before its ordering point, while an agent loads and then stores its line, is
+       fetched again and returns the agent's value.
+   * - top_r2_nonsnoop_read_refetch
+     - 2
+     - A non-snooped read ordered after a stalled write returns data fetched after its ordering
+       point, although an agent writes the line meanwhile.
+
+Design review cases
+-------------------
+
+The rows of the design review are covered as listed there. These tests build their failing cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 6 60
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_dr1_full_line_release
+     - 1, 3
+     - A full-line write answered MODIFIED and released before commit lets the agent read the CPU
+       line, and a full-line burst over a modified line aborted by a misplaced WLAST writes the CPU
+       line back and logs one record.
+   * - top_dr2_dirty_trackers
+     - 1
+     - Every write tracker of one slice holds a partial write to a CPU-dirty line behind a stalled
+       commit head, and every write completes with the merged value.
+   * - top_dr3_refresh_window
+     - 2
+     - An agent reads a line while the refresh after a MODIFIED answer to an SR is held back by the
+       home node, and sees the CPU line. The refresh is written once.
+   * - top_dr4_nonsnooped_flag
+     - 1
+     - Non-snooped data and a coherent flag of one strict port, with the data held back by the home
+       node. An agent never sees the new flag with old data.
+   * - top_dr5_read_behind_write_same_line
+     - 2
+     - A read behind its own port's write to a line held by another port's read returns the
+       write's bytes, also when an agent takes the line while the write owns it.
+   * - top_dr9_head_stall
+     - 3
+     - A commit head stalled for 210 cycles behind 120 owned lines, whose backlog eight agents
+       snoop. Every answer within 64 cycles.
+
+Random traffic
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_random_strict
+     - 1, 2, 4
+     - 250 requests per port over 48 shared lines in strict mode, with port, memory and fabric
+       backpressure and agents loading, storing and evicting the same lines.
+   * - top_random_ro
+     - 1, 2, 4
+     - The same in RO mode with random attributes.
+   * - top_random_ro_ido
+     - 1, 2, 4
+     - The same in RO and IDO mode with random requester IDs.
+   * - top_random_calm
+     - 1, 2
+     - 250 requests per port over 48 lines in strict mode without backpressure.
+
+Measured targets
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_perf_write_rate
+     - 1, 3
+     - Four ports stream strictly ordered 256-byte bursts to distinct missing lines for 20,000
+       cycles after 2,000 cycles of warm-up while eight agents run flag-after-data checks. Each port
+       must accept at least 0.76 lines per cycle, and every inbound answer must come within 64
+       cycles.
+   * - top_perf_read_latency
+     - 2
+     - Sixteen idle coherent misses, one at a time over every port and slice. The first R beat must
+       come within 176 cycles of AR.
+
+Environment checks
+------------------
+
+These tests run the top-level environment against a serial behavioural model of the bridge
+(``tb_loop``). A test with ``+expect_fault`` passes only when the checks report the fault planted in
+that model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - env_loop_directed
+     - Directed writes pass against the behavioural bridge.
+   * - env_loop_random
+     - Random traffic passes against the behavioural bridge.
+   * - env_loop_fault_merge
+     - A partial write merged wrongly into a CPU line is reported.
+   * - env_loop_fault_refresh
+     - A released CPU line that is never written back is reported.
+   * - env_loop_fault_early_answer
+     - An inbound answer given before the write-back's data handshake is reported.
+   * - env_loop_fault_early_b
+     - A B response before the memory write completed is reported.
+
+Unit tests
+==========
+
+Root port (bhm_port)
+--------------------
+
+The testbench models the ordering unit, the read return unit, the crossbar credits and the
+completions, and checks every line, allocation and response against the AXI bursts it sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - port_random
+     - 3,000 random bursts with checks and errors: line splitting, masks, sequence numbers, ordering
+       window room, read table entries, B and R in per-ID order.
+   * - port_random_fatal
+     - The same with poisoned writes under the fatal policy.
+   * - port_backpressure
+     - Every channel and credit throttled.
+   * - port_many_ids
+     - 256 IDs with slow heads and completions.
+   * - port_ido_nospec
+     - RO and IDO mode with speculation off and the shortest timeout.
+   * - port_head_stall
+     - A stalled ordering head with a full window of writes.
+   * - port_slow_cpl
+     - Line completions 100 to 400 cycles late.
+   * - port_stream
+     - Full-line write bursts must be accepted at 0.76 lines per cycle or more.
+   * - port_latency
+     - AR to read line at most 3 cycles and delivered line to R at most 1 cycle.
+   * - port_narrow
+     - Narrow and unaligned bursts only.
+   * - port_reset
+     - A reset in mid-traffic and an access in the first cycle after it.
+   * - port_drain
+     - A drain request stops AW and AR, and the port reports idle once empty.
+   * - port_ro
+     - RO mode attributes.
+
+Ordering unit (bhm_ord)
+-----------------------
+
+The testbench models the slices' owned, done and failed reports and release requests, and checks
+every commit against the mode rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ord_strict_stream
+     - A strict stream commits at one write per cycle.
+   * - ord_strict_random
+     - Strict mode with releases, failures, aborts, non-snooped writes and head stalls.
+   * - ord_ro_random
+     - The same in RO mode.
+   * - ord_ido_random
+     - The same in RO and IDO mode, with class heads.
+   * - ord_mixed_random
+     - Modes mixed over the run, longer bursts, more faults.
+   * - ord_mixed_seed7
+     - The same with another seed.
+   * - ord_head_stall
+     - RO writes passing a stalled head, and releases refused exactly when committed.
+   * - ord_reset_traffic
+     - A reset in mid-traffic leaves no state behind.
+   * - ord_ro_stream_held
+     - RO writes stream past a head held for 64 cycles.
+   * - ord_ido_stream_held
+     - IDO writes stream past a head of another class held for 64 cycles.
+
+Read return (bhm_dat)
+---------------------
+
+The testbench models the slices' ready reports and pull answers and the port's deliveries, and
+checks per-ID order, ordering points and data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - dat_idle_latency
+     - An idle pull leaves in the cycle after its ready report and the line is delivered in the
+       cycle after its data.
+   * - dat_stream
+     - Read return of at least 0.9 lines per cycle with near pull answers.
+   * - dat_stream_far
+     - The same with pull answers 10 cycles away.
+   * - dat_random
+     - Random traffic with pull and delivery backpressure.
+   * - dat_order_points
+     - Ordering points of reads among many writes, with IDO.
+   * - dat_refetch
+     - Refetch answers followed by new ready reports.
+   * - dat_errors
+     - Failed and local lines keep their code and carry no data.
+   * - dat_one_id
+     - One ID with long bursts.
+   * - dat_many_ids_slow
+     - 64 IDs with slow answers and deliveries.
+   * - dat_reset_traffic
+     - A reset in mid-traffic and allocation in the first cycle after it.
+
+Crossbar (bhm_xbar)
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - xbar_random
+     - Every item is delivered once, in order, to its destination, credits return once, and the
+       sideband is one cycle behind.
+   * - xbar_random_slow
+     - The same with slow senders, pops and readies.
+   * - xbar_hotspot
+     - All ports on one slice, with fair arbitration.
+   * - xbar_stream
+     - Request queues, response routes and the pull route at line rate (90% or more).
+   * - xbar_reset
+     - A reset in mid-traffic.
+
+Slice core (bhm_trk, bhm_own, bhm_snp, bhm_mem)
+-----------------------------------------------
+
+The testbench models the four ports' queues, the ordering unit in strict mode, the read return,
+the fabric with one agent group per line, and the home node. It checks every read value against
+the line's value at its pull, memory against the model at every inbound answer and at the end,
+completion codes, and that a line has at most one outbound snoop outstanding. The small build has
+16 read and 8 write trackers, the full build 128 and 64.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - slice_basic
+     - A few writes and reads to distinct lines.
+   * - slice_rd_idle
+     - Cycles from the queue head to the snoop and memory requests of an idle read, and from memory
+       R to the ready report.
+   * - slice_same_line
+     - Back-to-back requests of every port to one and then two lines; every write takes its snoop.
+   * - slice_caps_small, slice_caps_full
+     - A port's tracker caps and the other ports' reserved trackers while port 0's snoops are held.
+   * - slice_insnp
+     - The inbound answer in every state of a line: no tracker, snoop outstanding, read fetching
+       (INVALIDATE forces a refetch), owned and released, committed, full line released with the CPU
+       line written first, read with its refresh outstanding, aborted write with a CPU line.
+   * - slice_yield
+     - An owned write yields to another port's commit head waiting on its line.
+   * - slice_random_1, slice_random_2, slice_random_3, slice_random_full
+     - Random reads, writes and agent accesses on 3 to 12 lines, with varied memory and snoop
+       latencies.
+   * - slice_random_bp
+     - The same with backpressure on the outbound snoop, completions and memory writes.
+   * - slice_races
+     - Requests and inbound snoops meeting on one line at every offset of a few cycles.
+   * - slice_clean
+     - CLEAN on SRI and SI fails the write with SLVERR and a record.
+   * - slice_timeout
+     - Snoop answers after the 64-cycle timeout fail their requests; late MODIFIED data is written
+       back.
+   * - slice_faults_mix
+     - Timeouts and CLEAN answers with speculation off.
+   * - slice_mem_rerr
+     - Memory read errors fail their reads with SLVERR.
+   * - slice_rate
+     - The slice places one new line per cycle from four ports (0.95 or more).
+   * - slice_poison
+     - Poisoned writes mark their bytes, and reads of them are reported.
+   * - slice_nonsnoop
+     - Non-snooped lines mixed with coherent ones.
+   * - slice_fail_free
+     - Writes that time out or get CLEAN give their trackers and lines back. A write to a line in
+       quarantine is snooped only after the response bound, late MODIFIED lines are written back,
+       and every tracker serves good writes afterwards. One record per failure.
+   * - slice_release_count
+     - Each inbound snoop to an owned, uncommitted write makes exactly one release request, and the
+       released write acquires its line again with one new snoop.
+   * - slice_stale_own
+     - A read that holds its data before its ordering point is fetched again when an older write of
+       its port, or a write of another port, gains ownership of its line.
+
+In every slice test a release request must name a write that has reported OWNED and has not been
+released since.
+
+Snoop unit (bhm_snp)
+--------------------
+
+The testbench injects stray, duplicate, illegal and late answers and checks each result, timeout
+window, and error record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - snp_basic
+     - Snoops with the 512-cycle timeout and no faults.
+   * - snp_fast
+     - One request per cycle with short answers; results in order.
+   * - snp_faults_64, snp_faults_512, snp_faults_64_long
+     - 40% faulty answers at the shortest and longest timeouts.
+   * - snp_mixed_tmo, snp_mixed_tmo_long
+     - Timeouts varied per request.
+   * - snp_reuse
+     - Four trackers reused at once with faulty answers (tag generations).
+   * - snp_all_busy
+     - Every tracker busy with a faulty answer.
+   * - snp_err_stall, snp_err_owed, snp_err_owed_s3, snp_err_owed_512
+     - Error records held back by the error unit; timeouts still declared within their window.
+   * - snp_reset_mid, snp_reset_one
+     - Resets in mid-traffic, of three cycles and one cycle.
+   * - snp_late_edge
+     - Answers that arrive around the timeout.
+   * - snp_packed_64, snp_packed_mix
+     - Adjacent trackers snooped back to back with faults.
+
+Memory master (bhm_mem)
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - mem_basic
+     - Reads and writes are single 64-byte INCR beats, R passes on at once, B matches in issue order,
+       and the data handshake is reported after AW and W.
+   * - mem_backpress
+     - AR, AW and W throttled with slow R and B.
+   * - mem_urgent, mem_urgent_s5
+     - Urgent writes go ahead of the normal queue.
+   * - mem_errors, mem_errors_long
+     - SLVERR and DECERR become completion codes and records.
+   * - mem_err_stall
+     - Error records held back by the error unit.
+   * - mem_rate
+     - Reads and writes issued at 95% of the cycles or more.
+   * - mem_reset_mid, mem_reset_one
+     - Resets in mid-traffic.
+
+Registers (bhm_csr)
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - csr_reset_values
+     - 5
+     - Every register and the configuration outputs after reset.
+   * - csr_decode
+     - 5
+     - Unmapped, read-only and write-only addresses get PSLVERR as specified.
+   * - csr_modes
+     - 5
+     - Global control, timeout range and ordering modes.
+   * - csr_windows
+     - 5
+     - Window registers are written only while drained.
+   * - csr_counters
+     - 5
+     - The 48-bit counters count their events and carry into the high word.
+   * - csr_errors
+     - 4, 5
+     - First error, the record queue, its overflow count and the interrupts.
+   * - csr_reset_first_cycle
+     - 5
+     - An APB access in the first cycle after reset.
+
+Measured targets
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Figure of the requirements
+     - Test limit
+   * - top_perf_write_rate
+     - 0.76 lines per cycle per port (use case 1), inbound answer within 64 cycles (use case 3)
+     - 0.76 lines per cycle over 20,000 cycles, 64 cycles
+   * - top_perf_read_latency
+     - first R beat within 176 cycles of AR (use case 2)
+     - 176 cycles
+   * - top_inbound_release, top_dr9_head_stall
+     - inbound answer within 64 cycles (use case 3)
+     - 64 cycles
+   * - every top-level test
+     - completion within the snoop timeout plus 2,000 cycles (use case 4)
+     - 2,512 cycles
+   * - slice_rate
+     - one new line per cycle per slice, the sizing of the slices
+     - 0.95 lines per cycle
+   * - port_stream
+     - 0.76 lines per cycle per port (use case 1)
+     - 0.76 lines per cycle
+   * - xbar_stream, mem_rate, dat_stream
+     - one line per cycle per slice and port
+     - 90%, 95% and 90% of the cycles
+
+Raised limits
+=============
+
+A test may keep a request watchdog above 2,512 cycles only where this table lists it, and only when
+it holds a device's R or B channel, or a memory channel, low for long stretches. Such a test prints
+its longest request. No acceptance test (use cases 3 and 4), no random test without backpressure
+and no design-review test raises the watchdog. The inbound answer check is turned off only where the
+test delays memory writes or snoop answers on purpose, because an answer that waits for a write-back
+then waits for the held channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Test
+     - Limit
+     - Reason
+   * - top_random_strict, top_random_ro, top_random_ro_ido
+     - request watchdog 20,000 cycles, inbound answer check off
+     - Port, memory and fabric backpressure on every channel.
+   * - top_reset_traffic
+     - request watchdog 20,000 cycles, inbound answer check off
+     - Port backpressure on every channel.
+   * - top_dr2_dirty_trackers
+     - inbound answer check off
+     - The commit head's snoop answer is held for 400 cycles.
+   * - top_dr3_refresh_window
+     - request watchdog 20,000 cycles, inbound answer check off
+     - The refresh write is held by the home node for 300 cycles.
+   * - top_dr4_nonsnooped_flag
+     - request watchdog 20,000 cycles, inbound answer check off
+     - The data line's memory write is held for 400 cycles.
