@@ -154,16 +154,19 @@ def main():
             results[number] = f"pending: joins when the {unit} unit tests pass"
 
     start = time.monotonic()
-    passing = baseline(sorted({t for f in run.values() for t in f[6].split(",")}), units, work, args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for number, fields in run.items():
-            if set(fields[6].split(",")) <= passing:
-                futures[number] = pool.submit(run_row, fields, work)
-            else:
-                results[number] = f"not run: {fields[6]} fails without the mutant"
+    # the baseline runs beside the rows; a row counts only if its tests pass without the mutant
+    tests = sorted({t for f in run.values() for t in f[6].split(",")})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1) as base_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        base = base_pool.submit(baseline, tests, units, work, args.jobs)
+        futures = {number: pool.submit(run_row, fields, work) for number, fields in run.items()}
+        passing = base.result()
         for number, future in futures.items():
-            results[number] = future.result()
+            result = future.result()
+            if set(run[number][6].split(",")) <= passing:
+                results[number] = result
+            else:
+                results[number] = f"not run: {run[number][6]} fails without the mutant"
 
     for number, result in results.items():
         table[number] = "\t".join(rows[number][:7] + [result])
