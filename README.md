@@ -116,9 +116,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `M13`: the mutant that drops the mark of fetched reads when a write takes their line survives
   slice_random_1, whose reads are not checked against their ordering point. A slice test of a read
   fetched before a same-port write takes the line is still to be written.
-- `M20`: the mutant that narrows the cast of the completion queue's one-bit pop increment survives
-  slice_basic. By reading it is equivalent (the increment keeps its value at either width); an eqy
-  proof has not been run.
 - `M30`: the mutant that clears the one-hot select of the inbound search's second stage survives
   slice_insnp; no slice test yet shows its effect.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
@@ -127,7 +124,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   block timing stands unit by unit. bhm_own fails setup on the write-back pick into the read buffer
   address and bhm_snp on the snoop data tag to the tracker entry (`syn/results.rst`).
 - Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
-- `rtl/bhm_trk.sv` holds about 1,550 lines and is due to be split.
 - Not yet covered by a top-level test: design-review rows DR-6, DR-7, DR-8 and DR-10 (snoop response
   faults and a stalled port), the yield of a non-head owner to another port's commit head, the
   fatal poison policy, traffic during a drain, agent write-backs racing a snoop, and read starvation
