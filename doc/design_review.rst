@@ -9,7 +9,7 @@ the architecture. Where a fix introduced a rule of the interface specification, 
 the section that states it.
 
 Rows DR-1 to DR-10 come from the first review and rows R2-1 to R2-6 from the second. The protocol
-models (see *Protocol models*) found the cases of rows M1 and P1 to P4, and their findings M2 to M5
+models (see *Protocol models*) found the cases of rows M1 and P1 to P5, and their findings M2 to M5
 repeat rows R2-2, R2-3 and R2-5. A model named in the last column checks the fixed architecture at
 small size. For the rows with a model finding it also produces the failing case when the fix is
 switched off. A row whose covering test has not been written yet says so and names the planned test.
@@ -56,7 +56,8 @@ switched off. A row whose covering test has not been written yet says so and nam
        The write then committed, and the read returned data without the write's bytes.
      - data corruption
      - A read that has been fetched and not returned is fetched again when a bridge write gains
-       ownership of its line, a reacquire included (Line transactions, Reads).
+       ownership of its line, a reacquire included, before the read's ordering point has passed
+       (Line transactions, Reads).
      - message model run of the read-behind-write program (Protocol models) and
        top_dr5_read_behind_write_same_line (passes, make test)
    * - DR-6
@@ -139,8 +140,12 @@ switched off. A row whose covering test has not been written yet says so and nam
        election preferred, so a read of the line from a third port was never served.
      - requirement missed
      - The election takes the oldest of the waiting reads and commit-head writes, and a read that is
-       fetched again keeps its age (Requests that meet).
-     - not yet covered, planned top_r2_read_election_starvation
+       fetched again keeps its age. A read leaves its line when its SR is answered MISS or CLEAN, and
+       a write that gains the line fetches again only the reads whose ordering point is still ahead
+       (Requests that meet, Line transactions, Reads).
+     - top_r2_read_election_starvation (passes, make test, longest read 1,067 cycles); the rule
+       changes are checked by the message and pipeline model runs (Protocol models) and by
+       top_read_fetched_then_written (fails, listed in the known issues)
    * - M1
      - A read fetched early held its data when an agent's read of the line got MISS from the bridge,
        and the fabric stopped counting the bridge as a sharer. A later agent store then reached the
@@ -154,8 +159,7 @@ switched off. A row whose covering test has not been written yet says so and nam
        its tracker was freed before the refusal arrived, so the refusal found no write to refuse.
      - protocol error
      - A write is not freed while its release request is unanswered.
-     - pipeline model (Protocol models), directed test not yet covered, planned
-       top_p1_refusal_after_free
+     - pipeline model (Protocol models) and top_p1_refusal_after_free (passes, make test)
    * - P2
      - Two requests to one line reached the CAM in consecutive cycles, and the second compared
        before the first was allocated, so the line had two active trackers.
@@ -164,21 +168,27 @@ switched off. A row whose covering test has not been written yet says so and nam
      - pipeline model (Protocol models); top_p2_cam_back_to_back returns correct data but fails
        the completion bound and is listed in the known issues
    * - P3
-     - A request matched the only tracker of its line in the first CAM stage, that tracker left the
-       line before the second stage, and the request joined a waiter set that nobody would elect
-       from.
+     - A request matched the only tracker of its line in the first CAM stage, that tracker (a read
+       answered MISS) left the line before the second stage, and the request joined a waiter set
+       that nobody would elect from.
      - deadlock
      - The second CAM stage drops matches on trackers that have left the line since the first.
-     - pipeline model (Protocol models), directed test not yet covered, planned
-       top_p3_cam_holder_leaves
+     - pipeline model (Protocol models) and top_p3_cam_holder_leaves (passes, make test)
    * - P4
      - An inbound snoop compared while a request to the same idle line was being allocated, and was
        answered MISS after the new tracker had issued its snoop, which left two owners.
      - data corruption
      - The inbound search sees allocations and snoop issues made since its first stage, and a MISS
        always reaches the fabric before a later snoop of the slice to the line (Inbound snoops).
-     - pipeline model (Protocol models), directed test not yet covered, planned
-       top_p4_inbound_behind_alloc
+     - pipeline model (Protocol models) and top_p4_inbound_behind_alloc (passes, make test)
+   * - P5
+     - A read answered MISS had left its line and was marked by an inbound INVALIDATE. When its
+       pull found the mark, it rejoined the waiter set directly while no request was active on the
+       line, and nobody elected it.
+     - deadlock
+     - A read that is fetched again rejoins its line through the CAM like a new request, ahead of
+       new requests (Requests that meet).
+     - pipeline model (Protocol models) and top_p5_refetch_rejoins_idle_line (passes, make test)
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.

@@ -1020,6 +1020,8 @@
     pass();
   endtask
 
+  `include "bhm_tb_tests_sameline.svh"
+
   initial begin
     int seed = 1;
     longint v;
@@ -1061,6 +1063,12 @@
       "dr3": t_dr3();
       "dr4": t_dr4();
       "dr9": t_dr9();
+      "r2_read_election_starvation": t_r2_read_election_starvation();
+      "p1_refusal_after_free": t_p1_refusal_after_free();
+      "p3_cam_holder_leaves": t_p3_cam_holder_leaves();
+      "p4_inbound_behind_alloc": t_p4_inbound_behind_alloc();
+      "read_fetched_then_written": t_read_fetched_then_written();
+      "p5_refetch_rejoins_idle_line": t_p5_refetch_rejoins_idle_line();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

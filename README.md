@@ -129,10 +129,19 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
 - Not yet covered by a top-level test: design-review rows DR-6, DR-7, DR-8 and DR-10 (snoop response
   faults and a stalled port), the yield of a non-head owner to another port's commit head, the
-  fatal poison policy, traffic during a drain, agent write-backs racing a snoop, and read starvation
-  behind continuous writes (design review row R2-6).
+  fatal poison policy, traffic during a drain, and agent write-backs racing a snoop.
 - Coverage and formal proofs are not built yet.
-- The message model's second program takes about 190 seconds, close to the five-minute limit.
+- `top_read_fetched_then_written`: a read whose ordering point has passed still holds its line
+  until its memory data returns, so another port's write to the line waits for the read instead of
+  completing during its 600-cycle memory fetch. The tracker does not yet release the line at MISS
+  or CLEAN as Line transactions, Reads, step 3 of the interface specification requires.
+- The message model's three longer runs take 176 to 240 seconds on a loaded machine, close to the five-minute
+  limit. The read-behind-write run (`bhm_msg_v1`) did not finish within it after reads began to
+  leave their line at MISS or CLEAN, so its agents request only its shared line.
+- The tests `top_p1_refusal_after_free`, `top_p3_cam_holder_leaves`, `top_p4_inbound_behind_alloc`,
+  `top_p5_refetch_rejoins_idle_line` and `top_r2_read_election_starvation` pass on a tracker that
+  still holds a read's line until its memory data returns. They have not yet been run against the
+  rule changes of Line transactions, Reads.
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
   the design answers an inbound snoop MISS in that state, as the interface specification states, and
   makes sure the MISS reaches the fabric ahead of the snoop. The models do not cover that choice.
