@@ -1021,6 +1021,7 @@
   endtask
 
   `include "bhm_tb_tests_faults.svh"
+  `include "bhm_tb_tests_sameline.svh"
 
   initial begin
     int seed = 1;
@@ -1072,6 +1073,12 @@
       "fab_r2_writeback": t_fab_r2_writeback();
       "fab_r2_spec_read": t_fab_r2_spec_read();
       "fab_random": t_fab_random();
+      "r2_read_election_starvation": t_r2_read_election_starvation();
+      "p1_refusal_after_free": t_p1_refusal_after_free();
+      "p3_cam_holder_leaves": t_p3_cam_holder_leaves();
+      "p4_inbound_behind_alloc": t_p4_inbound_behind_alloc();
+      "read_fetched_then_written": t_read_fetched_then_written();
+      "p5_refetch_rejoins_idle_line": t_p5_refetch_rejoins_idle_line();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
