@@ -193,6 +193,8 @@ module tb_slice;
   bit trace = 0;
   int clean_pct = 0;
   int late_pct = 0;
+  int late_min = 40;
+  bit late_seen = 1'b0;
   int req_tmo = TIMEOUT_MAX;
   int rerr_pct = 0;
   int wpoison_pct = 0;
@@ -275,7 +277,9 @@ module tb_slice;
     bit         cpl;
     bit         failed;
     bit         ns_done;
+    bit         skip;
     int         owned_count;
+    int         rel_reqs;
   } wr_t;
 
   wr_t wr     [NUM_PORTS][SEQ_MOD];
@@ -314,7 +318,8 @@ module tb_slice;
   wline_t wq_q[NUM_PORTS][$];
   rline_t rq_q[NUM_PORTS][$];
 
-  task automatic put_write(int p, line_addr_t a, line_mask_t strb, line_data_t d);
+  // skip: the write skips its snoop on a coherent line, as with NS honoured
+  task automatic put_write(int p, line_addr_t a, line_mask_t strb, line_data_t d, bit skip = 1'b0);
     int s;
     wline_t l;
     touch(a);
@@ -325,11 +330,12 @@ module tb_slice;
     wr[p][s%SEQ_MOD].strb  = strb;
     wr[p][s%SEQ_MOD].data  = d;
     wr[p][s%SEQ_MOD].poison = pct(wpoison_pct);
+    wr[p][s%SEQ_MOD].skip  = is_ns(a) || skip;
     l = '0;
     l.port    = PORT_W'(p);
     l.addr    = a;
     l.seq     = seq_t'(s);
-    l.snoop   = !is_ns(a);
+    l.snoop   = !wr[p][s%SEQ_MOD].skip;
     l.timeout = timeout_t'(req_tmo);
     l.strb    = strb;
     l.poison  = wr[p][s%SEQ_MOD].poison;
@@ -407,6 +413,7 @@ module tb_slice;
   fab_rsp_t   fab_q[$];
   int         osnp_out[line_addr_t];
   int         osnp_count[line_addr_t];
+  int         osnp_hs[line_addr_t][$];
   line_addr_t fab_hold_addr;
   bit         fab_hold;
   bit         fab_hold_all;
@@ -614,6 +621,7 @@ module tb_slice;
         if (osnp_out.exists(a) && osnp_out[a] != 0) fail("two outbound snoops outstanding on one line");
         osnp_out[a] = 1;
         osnp_count[a] = osnp_count.exists(a) ? osnp_count[a] + 1 : 1;
+        osnp_hs[a].push_back(cyc);
         r = '{default: '0};
         r.due      = cyc + $urandom_range(snp_lat_max, snp_lat_min);
         r.addr     = a;
@@ -633,7 +641,10 @@ module tb_slice;
           if (osnp.kind != SNP_SR) cpu_st[a] = CPU_I;
         end
         // a late answer arrives after the timeout and inside the response bound
-        if (pct(late_pct)) r.due = cyc + req_tmo + $urandom_range(600, 40);
+        if (pct(late_pct)) begin
+          r.due = cyc + req_tmo + $urandom_range(600, late_min);
+          late_seen = 1'b1;
+        end
         fab_q.push_back(r);
         if (trace) $display("%0d osnp %s line %h tag %h -> %s", cyc, osnp.kind.name(), a, osnp.tag, r.c.resp.name());
       end
@@ -674,11 +685,11 @@ module tb_slice;
             wr[p][s%SEQ_MOD].owned_count++;
           end
           OEVT_DONE: begin
-            if (!is_ns(wr[p][s%SEQ_MOD].addr) || !wr[p][s%SEQ_MOD].committed) fail("DONE for a snooped or uncommitted write");
+            if (!wr[p][s%SEQ_MOD].skip || !wr[p][s%SEQ_MOD].committed) fail("DONE for a snooped or uncommitted write");
             wr[p][s%SEQ_MOD].ns_done = 1'b1;
           end
           OEVT_FAILED: begin
-            if (clean_pct == 0 && late_pct == 0) fail("write failed without an injected fault");
+            if (clean_pct == 0 && !late_seen) fail("write failed without an injected fault");
             wr[p][s%SEQ_MOD].done   = 1'b1;
             wr[p][s%SEQ_MOD].failed = 1'b1;
           end
@@ -704,7 +715,7 @@ module tb_slice;
         // a non-snooped write counts once its data handshake is reported
         while (wr_head[p] < wr_tail[p] &&
                ((wr[p][wr_head[p]%SEQ_MOD].committed &&
-                 (!is_ns(wr[p][wr_head[p]%SEQ_MOD].addr) || wr[p][wr_head[p]%SEQ_MOD].ns_done)) ||
+                 (!wr[p][wr_head[p]%SEQ_MOD].skip || wr[p][wr_head[p]%SEQ_MOD].ns_done)) ||
                 wr[p][wr_head[p]%SEQ_MOD].done)) begin
           wr_head[p]++;
         end
@@ -742,7 +753,10 @@ module tb_slice;
         p = int'(q.r.port);
         s = find_wr(p, q.r.seq);
         if (s < 0) fail("release of an unknown write");
+        // a release names a write that has reported OWNED and has not been released since
+        if (!wr[p][s%SEQ_MOD].owned && !wr[p][s%SEQ_MOD].cmt_sent) fail("release request for a write not owned");
         rel_count++;
+        wr[p][s%SEQ_MOD].rel_reqs++;
         r.trk     = q.r.trk;
         r.granted = wr[p][s%SEQ_MOD].owned && !wr[p][s%SEQ_MOD].cmt_sent;
         if (r.granted) begin
@@ -829,7 +843,7 @@ module tb_slice;
         if (rrdy.slice != SLICE_W'(SLICE)) fail("ready report with a wrong slice");
         rd[p][s].trk = rrdy.trk;
         if (rrdy.resp != RESP_OKAY) begin
-          if (!((late_pct > 0 && rrdy.resp == RESP_SLVERR) ||
+          if (!((late_seen && rrdy.resp == RESP_SLVERR) ||
                 (rerr_seen[rrdy.trk] && rrdy.resp == RESP_SLVERR))) begin
             fail("read failed");
           end
@@ -933,7 +947,7 @@ module tb_slice;
       end
 
       if (err_valid) begin
-        if (!(err.code == ERR_CLEAN_INV && clean_pct > 0) && !(err.code == ERR_TIMEOUT && late_pct > 0) &&
+        if (!(err.code == ERR_CLEAN_INV && clean_pct > 0) && !(err.code == ERR_TIMEOUT && late_seen) &&
             !(err.code == ERR_MEM_SLVERR && rerr_pct > 0) &&
             !(err.code == ERR_RPOISON && wpoison_pct > 0 && !err.fatal)) begin
           $display("error event %s", err.code.name());
@@ -1010,7 +1024,7 @@ module tb_slice;
       @(posedge clk);
       n++;
       // a snoop quarantine lasts the response bound after its handshake
-      if (n > ((late_pct > 0) ? RESP_BOUND + 400 : 200)) fail("slice not idle after the last completion");
+      if (n > (late_seen ? RESP_BOUND + 400 : 200)) fail("slice not idle after the last completion");
     end
   endtask
 

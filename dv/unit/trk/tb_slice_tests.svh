@@ -399,6 +399,221 @@ task automatic t_races();
   drain(20000);
 endtask
 
+// failed writes give their trackers and lines back: timeouts with late answers, then CLEAN
+task automatic t_fail_free();
+  int n;
+  int q;
+  int done;
+  int n_cycles;
+  req_tmo  = TIMEOUT_MIN;
+  late_min = 260;
+  n = 3 * WR_TRK;
+  q = WR_TRK / 2;
+
+  // every snoop answered after its timeout, inside the response bound; two lines cpu-dirty
+  late_pct = 100;
+  for (int k = 0; k < 2; k++) begin
+    touch(line_of(60 + k));
+    cpu_st[line_of(60 + k)] = CPU_M;
+    set_exp(line_of(60 + k), rand_line(), '0);
+  end
+  for (int k = 0; k < n; k++) put_write(k % NUM_PORTS, line_of(60 + k), rand_strb(k % 2 == 0), rand_line());
+  drain(3 * n * RESP_BOUND);
+  for (int k = 0; k < n; k++) begin
+    if (osnp_count[line_of(60 + k)] != 1) fail("timed-out write snooped again");
+  end
+
+  // new writes to lines in quarantine wait for its end
+  for (int k = 0; k < q; k++) put_write(k % NUM_PORTS, line_of(60 + 2 * n + k), rand_strb(0), rand_line());
+  n_cycles = 0;
+  done = 0;
+  while (done < q) begin
+    @(posedge clk);
+    done = 0;
+    for (int k = 0; k < q; k++) if (osnp_hs.exists(line_of(60 + 2 * n + k))) done++;
+    if (++n_cycles > 2000) fail("writes of the quarantine round not snooped");
+  end
+  late_pct = 0;
+  done = wr_cpl_count;
+  n_cycles = 0;
+  while (wr_cpl_count == done) begin
+    @(posedge clk);
+    if (++n_cycles > TIMEOUT_MIN + 1000) fail("timed-out write did not complete");
+  end
+  for (int k = 0; k < q; k++) put_write((k + 1) % NUM_PORTS, line_of(60 + 2 * n + k), rand_strb(1), rand_line());
+  drain(4 * RESP_BOUND);
+  for (int k = 0; k < q; k++) begin
+    line_addr_t a;
+    a = line_of(60 + 2 * n + k);
+    if (osnp_hs[a].size() != 2) fail("write behind a quarantine did not take one snoop");
+    if (osnp_hs[a][1] - osnp_hs[a][0] < RESP_BOUND) fail("line snooped again inside its quarantine");
+  end
+
+  // every tracker serves good writes afterwards
+  for (int k = 0; k < n; k++) put_write((k + 2) % NUM_PORTS, line_of(60 + k), rand_strb(k % 3 == 0), rand_line());
+  drain(20000);
+
+  // CLEAN on SRI and SI fails the write at once
+  clean_pct = 100;
+  for (int k = 0; k < n; k++) put_write(k % NUM_PORTS, line_of(60 + n + k), rand_strb(k % 2 == 1), rand_line());
+  drain(20000);
+  clean_pct = 0;
+  for (int k = 0; k < n; k++) put_write((k + 3) % NUM_PORTS, line_of(60 + n + k), rand_strb(k % 2 == 0), rand_line());
+  drain(20000);
+  for (int k = 0; k < n; k++) begin
+    if (osnp_count[line_of(60 + n + k)] != 2) fail("write after a CLEAN failure did not take one snoop");
+  end
+  if (!err_count.exists(ERR_TIMEOUT) || !err_count.exists(ERR_CLEAN_INV)) fail("no failure records");
+  $display("timeouts %0d, CLEAN failures %0d", err_count[ERR_TIMEOUT], err_count[ERR_CLEAN_INV]);
+  if (err_count[ERR_TIMEOUT] != n + q || err_count[ERR_CLEAN_INV] != n) fail("failure records");
+endtask
+
+// one release request per inbound snoop that finds an owned write, and one reacquire each
+task automatic t_release_count();
+  line_addr_t head;
+  int base;
+  int t;
+  head = line_of(140);
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
+  put_write(0, head, rand_strb(0), rand_line());
+  base = wr_tail[0];
+  for (int k = 0; k < 4; k++) put_write(0, line_of(141 + k), rand_strb(k == 1), rand_line());
+  wait_cycles(100);
+  for (int k = 0; k < 4; k++) begin
+    if (!wr[0][(base + k) % SEQ_MOD].owned) fail("write behind the held head not owned");
+  end
+
+  // snoop each owned write once; its release is granted and it acquires the line again
+  for (int k = 0; k < 4; k++) begin
+    agent_snoop(line_of(141 + k), k % 2 ? ISNP_READ : ISNP_INVALIDATE);
+    t = last_tag(line_of(141 + k));
+    wait_until_answered(t, 100);
+    if (ins[t].resp != IRESP_RELEASED) fail("owned write: RELEASED");
+    if (k % 2 == 0) cpu_store(line_of(141 + k));
+    wait_cycles(60);
+  end
+  wait_cycles(100);
+  for (int k = 0; k < 4; k++) begin
+    if (wr[0][(base + k) % SEQ_MOD].rel_reqs != 1) fail("release requests per inbound snoop");
+    if (!wr[0][(base + k) % SEQ_MOD].owned || wr[0][(base + k) % SEQ_MOD].owned_count != 2) fail("released write not owned again");
+  end
+  if (rel_count != 4 || rel_granted != 4) fail("release count");
+  fab_hold = 1'b0;
+  drain(4000);
+  for (int k = 0; k < 4; k++) if (osnp_count[line_of(141 + k)] != 2) fail("snoops of a released write");
+  if (rel_count != 4) fail("release request after the reacquire");
+endtask
+
+// a read fetched before an older write of its port, or a write of another port, gains its line
+task automatic t_stale_own();
+  line_addr_t a;
+  line_addr_t head;
+  wline_t held;
+  int r;
+  int n_cycles;
+
+  // the older write of the same port reaches the slice after the read has its data
+  for (int k = 0; k < 4; k++) begin
+    a = line_of(160 + k);
+    put_write(k, a, rand_strb(k == 3), rand_line());
+    held = wq_q[k].pop_back();
+    r = rd_tail[k];
+    put_read(k, a);
+    n_cycles = 0;
+    while (rd[k][r % RD_LINES].st != RD_READY) begin
+      @(posedge clk);
+      if (++n_cycles > 1000) fail("read not ready");
+    end
+    wait_cycles(10);
+    wq_q[k].push_back(held);
+    drain(4000);
+    if (refetch_count != k + 1) fail("read holding its data was not fetched again when the write took the line");
+  end
+
+  // a write of another port takes the line while the read waits for its own head
+  head = line_of(170);
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
+  put_write(0, head, rand_strb(0), rand_line());
+  a = line_of(171);
+  r = rd_tail[0];
+  put_read(0, a);
+  n_cycles = 0;
+  while (rd[0][r % RD_LINES].st != RD_READY) begin
+    @(posedge clk);
+    if (++n_cycles > 1000) fail("read not ready");
+  end
+  put_write(1, a, rand_strb(0), rand_line());
+  wait_cycles(100);
+  fab_hold = 1'b0;
+  drain(4000);
+  if (refetch_count != 5) fail("read holding its data was not fetched again when another port took the line");
+
+  // a write that skips its snoop (NS honoured on a coherent line) takes the line at once
+  head = line_of(172);
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
+  put_write(2, head, rand_strb(0), rand_line());
+  a = line_of(173);
+  r = rd_tail[2];
+  put_read(2, a);
+  n_cycles = 0;
+  while (rd[2][r % RD_LINES].st != RD_READY) begin
+    @(posedge clk);
+    if (++n_cycles > 1000) fail("read not ready");
+  end
+  put_write(3, a, rand_strb(0), rand_line(), 1'b1);
+  n_cycles = 0;
+  while (!wr[3][(wr_tail[3] - 1) % SEQ_MOD].ns_done) begin
+    @(posedge clk);
+    if (++n_cycles > 1000) fail("write that skips its snoop not written");
+  end
+  fab_hold = 1'b0;
+  drain(4000);
+  if (refetch_count != 6) fail("read holding its data was not fetched again when a write skipping its snoop took the line");
+endtask
+
+// a released write keeps its age: the older of two waiting writes, neither a commit head, goes first
+task automatic t_elect_age();
+  line_addr_t head;
+  line_addr_t a;
+  int older;
+  int younger;
+  int t;
+  int n_cycles;
+  head = line_of(180);
+  a    = line_of(181);
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
+
+  // both ports' commit heads wait on the held line
+  put_write(0, head, rand_strb(0), rand_line());
+  put_write(1, head, rand_strb(0), rand_line());
+  older = wr_tail[0];
+  put_write(0, a, rand_strb(0), rand_line());
+  wait_cycles(100);
+  if (!wr[0][older % SEQ_MOD].owned) fail("older write not owned");
+  younger = wr_tail[1];
+  put_write(1, a, rand_strb(0), rand_line());
+  wait_cycles(30);
+
+  // the release puts the older write back among the waiters, and it wins the election
+  agent_snoop(a, ISNP_INVALIDATE);
+  t = last_tag(a);
+  wait_until_answered(t, 100);
+  if (ins[t].resp != IRESP_RELEASED) fail("owned write: RELEASED");
+  cpu_store(a);
+  n_cycles = 0;
+  while (wr[0][older % SEQ_MOD].owned_count < 2 && wr[1][younger % SEQ_MOD].owned_count == 0) begin
+    @(posedge clk);
+    if (++n_cycles > 1000) fail("no write took the line after the release");
+  end
+  if (wr[1][younger % SEQ_MOD].owned_count != 0) fail("younger waiting write elected ahead of the released older one");
+  fab_hold = 1'b0;
+  drain(4000);
+endtask
+
 // one new line per cycle into the slice from four ports
 task automatic t_rate();
   int n;
@@ -440,6 +655,10 @@ task automatic run_test();
     "random":    t_random();
     "races":     t_races();
     "rate":      t_rate();
+    "fail_free": t_fail_free();
+    "release_count": t_release_count();
+    "stale_own": t_stale_own();
+    "elect_age": t_elect_age();
     default:     fail("unknown test");
   endcase
 endtask
