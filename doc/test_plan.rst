@@ -476,7 +476,11 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
        released write acquires its line again with one new snoop.
    * - slice_stale_own
      - A read that holds its data before its ordering point is fetched again when an older write of
-       its port, or a write of another port, gains ownership of its line.
+       its port, a write of another port, or a write that skips its snoop (NS honoured on a
+       coherent line) gains ownership of its line.
+   * - slice_elect_age
+     - A released write rejoins its line's waiters with its age and is elected ahead of a younger
+       waiting write when neither is its port's commit head.
 
 In every slice test a release request must name a write that has reported OWNED and has not been
 released since.
