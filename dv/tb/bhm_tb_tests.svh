@@ -1020,6 +1020,9 @@
     pass();
   endtask
 
+  `include "bhm_tb_tests_faults.svh"
+  `include "bhm_tb_tests_sameline.svh"
+
   initial begin
     int seed = 1;
     longint v;
@@ -1061,6 +1064,21 @@
       "dr3": t_dr3();
       "dr4": t_dr4();
       "dr9": t_dr9();
+      "fab_dr1_abort": t_fab_dr1_abort();
+      "fab_dr6": t_fab_dr6();
+      "fab_late": t_fab_late();
+      "fab_dr8": t_fab_dr8();
+      "fab_dr10": t_fab_dr10();
+      "fab_r2_crossing": t_fab_r2_crossing();
+      "fab_r2_writeback": t_fab_r2_writeback();
+      "fab_r2_spec_read": t_fab_r2_spec_read();
+      "fab_random": t_fab_random();
+      "r2_read_election_starvation": t_r2_read_election_starvation();
+      "p1_refusal_after_free": t_p1_refusal_after_free();
+      "p3_cam_holder_leaves": t_p3_cam_holder_leaves();
+      "p4_inbound_behind_alloc": t_p4_inbound_behind_alloc();
+      "read_fetched_then_written": t_read_fetched_then_written();
+      "p5_refetch_rejoins_idle_line": t_p5_refetch_rejoins_idle_line();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
