@@ -744,6 +744,194 @@
     pass();
   endtask
 
+`ifndef BHM_TB_NO_PROBE
+  // write path hold times, taken at the ports of the block and of its units. a line is stamped
+  // at each step; its intervals are counted when its burst's B arrives inside the window
+  localparam int WP_SEQS = 512;
+  localparam int WP_AW = 0;
+  localparam int WP_SENT = 1;
+  localparam int WP_ALLOC = 2;
+  localparam int WP_SNOOP = 3;
+  localparam int WP_OWNED = 4;
+  localparam int WP_COMMIT = 5;
+  localparam int WP_WHS = 6;
+  localparam int WP_MB = 7;
+  localparam int WP_B = 8;
+  localparam int WP_LAST_W = 9;
+  localparam int WP_HOLD = 10;
+  localparam int WP_TRK = 11;
+  localparam int WP_ROWS = NPORT + NSLICE;
+  localparam int WP_FIGURES = 12;
+  function automatic string wp_name(int figure);
+    case (figure)
+      WP_AW: return "AW to line sent";
+      WP_SENT: return "line sent to allocation";
+      WP_ALLOC: return "allocation to snoop issue";
+      WP_SNOOP: return "snoop issue to owned";
+      WP_OWNED: return "owned to commit";
+      WP_COMMIT: return "commit to memory W handshake";
+      WP_WHS: return "memory W handshake to memory B";
+      WP_MB: return "memory B to device B";
+      WP_LAST_W: return "burst, AW to last W";
+      WP_HOLD: return "burst entry and window line, AW to B";
+      default: return "write tracker, allocation to free";
+    endcase
+  endfunction
+
+  bit     wp_on = 1'b0;
+  longint wp_from;
+  longint wp_to;
+  longint wp_time[NPORT][WP_SEQS][WP_B+1];
+  int     wp_slice[NPORT][WP_SEQS];
+  longint wp_aw_q[NPORT][$];
+  longint wp_tag_aw[NPORT][MAX_BURSTS];
+  longint wp_bq_base[NPORT][$];
+  int     wp_bq_lines[NPORT][$];
+  int     wp_trk_port[NSLICE][NUM_WR_TRK];
+  int     wp_trk_seq[NSLICE][NUM_WR_TRK];
+  longint wp_trk_alloc[NSLICE][NUM_WR_TRK];
+  int     wp_mw_q[NSLICE][$];
+  longint wp_sum[WP_ROWS][WP_FIGURES];
+  longint wp_max[WP_ROWS][WP_FIGURES];
+  longint wp_n[WP_ROWS][WP_FIGURES];
+  longint wp_rel[NPORT][2];
+
+  function automatic void wp_add(int row, int figure, longint value);
+    wp_sum[row][figure] += value;
+    wp_n[row][figure]++;
+    if (value > wp_max[row][figure]) wp_max[row][figure] = value;
+  endfunction
+
+  function automatic void wp_stamp(int p, int seq, int step);
+    wp_time[p][seq % WP_SEQS][step] = cycle;
+  endfunction
+
+  // a write tracker's line, or -1 when the tracker index is not a write tracker
+  function automatic int wp_trk_key(int s, int trk);
+    int w = trk - RD_TRK;
+    if (w < 0 || w >= WR_TRK) return -1;
+    return w;
+  endfunction
+
+  function automatic void wp_finish(int p, longint base, int lines);
+    for (int i = 0; i < lines; i++) begin
+      int seq = int'((base + i) % WP_SEQS);
+      wp_time[p][seq][WP_B] = cycle;
+      if (!wp_on || wp_time[p][seq][WP_AW] < wp_from) continue;
+      for (int k = 0; k < WP_B; k++) begin
+        longint d = wp_time[p][seq][k+1] - wp_time[p][seq][k];
+        wp_add(p, k, d);
+        wp_add(NPORT + wp_slice[p][seq], k, d);
+      end
+      wp_add(p, WP_HOLD, cycle - wp_time[p][seq][WP_AW]);
+    end
+  endfunction
+
+  for (genvar p = 0; p < NPORT; p++) begin : g_wprobe_port
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        wp_aw_q[p].delete();
+        wp_bq_base[p].delete();
+        wp_bq_lines[p].delete();
+      end else begin
+        if (s_awvalid[p] && s_awready[p]) wp_aw_q[p].push_back(cycle);
+        if (u_dut.g_port[p].u_port.u_aw.o_table_alloc && wp_aw_q[p].size() > 0) begin
+          automatic longint t = wp_aw_q[p].pop_front();
+          automatic int lines = int'(u_dut.g_port[p].u_port.u_aw.o_table_lines);
+          automatic longint base = longint'(u_dut.g_port[p].u_port.u_aw.o_table_base);
+          wp_tag_aw[p][u_dut.g_port[p].u_port.u_aw.i_table_tag] = t;
+          for (int i = 0; i < lines; i++) wp_time[p][(base + i) % WP_SEQS][WP_AW] = t;
+          wp_bq_base[p].push_back(base);
+          wp_bq_lines[p].push_back(lines);
+        end
+        if (u_dut.g_port[p].u_port.u_w.o_wdone_valid) begin
+          automatic longint t = wp_tag_aw[p][u_dut.g_port[p].u_port.u_w.o_wdone_tag];
+          if (wp_on && t >= wp_from) wp_add(p, WP_LAST_W, cycle - t);
+        end
+        if (u_dut.g_port[p].u_port.o_wline_valid)
+          wp_stamp(p, int'(u_dut.g_port[p].u_port.o_wline.seq), WP_SENT);
+        if (s_bvalid[p] && s_bready[p] && wp_bq_base[p].size() > 0)
+          wp_finish(p, wp_bq_base[p].pop_front(), wp_bq_lines[p].pop_front());
+        for (int s = 0; s < NSLICE; s++) begin
+          if (wp_on && u_dut.g_port[p].u_ord.o_rel_rsp_valid[s])
+            wp_rel[p][u_dut.g_port[p].u_ord.o_rel_rsp[s].granted]++;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NSLICE; s++) begin : g_wprobe_slice
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        wp_mw_q[s].delete();
+      end else begin
+        automatic int w;
+        if (u_dut.g_slice[s].u_slice.u_trk.o_wa_valid) begin
+          automatic int p = int'(u_dut.g_slice[s].u_slice.u_trk.o_wa.port);
+          automatic int seq = int'(u_dut.g_slice[s].u_slice.u_trk.o_wa.seq);
+          w = int'(u_dut.g_slice[s].u_slice.u_trk.o_wa.w);
+          wp_trk_port[s][w] = p;
+          wp_trk_seq[s][w] = seq;
+          wp_trk_alloc[s][w] = cycle;
+          wp_slice[p][seq % WP_SEQS] = s;
+          wp_stamp(p, seq, WP_ALLOC);
+          wp_time[p][seq % WP_SEQS][WP_SNOOP] = -1;
+        end
+        if (u_dut.g_slice[s].u_slice.o_osnp_valid && u_dut.g_slice[s].u_slice.i_osnp_ready) begin
+          w = wp_trk_key(s, int'(u_dut.g_slice[s].u_slice.o_osnp.tag.trk));
+          // the first snoop of a write; a reacquire after a release counts in snoop to owned
+          if (w >= 0 && wp_time[wp_trk_port[s][w]][wp_trk_seq[s][w] % WP_SEQS][WP_SNOOP] < 0)
+            wp_stamp(wp_trk_port[s][w], wp_trk_seq[s][w], WP_SNOOP);
+        end
+        if (u_dut.g_slice[s].u_slice.o_evt_valid && u_dut.g_slice[s].u_slice.o_evt.kind == OEVT_OWNED)
+          wp_stamp(int'(u_dut.g_slice[s].u_slice.o_evt.port), int'(u_dut.g_slice[s].u_slice.o_evt.seq),
+                   WP_OWNED);
+        for (int p = 0; p < NPORT; p++) begin
+          if (u_dut.g_slice[s].u_slice.i_commit_valid[p] &&
+              u_dut.g_slice[s].u_slice.i_commit[p].kind == CMT_COMMIT) begin
+            w = wp_trk_key(s, int'(u_dut.g_slice[s].u_slice.i_commit[p].trk));
+            if (w >= 0) wp_stamp(wp_trk_port[s][w], wp_trk_seq[s][w], WP_COMMIT);
+          end
+        end
+        // memory writes complete in issue order, so the B is matched through a queue
+        if (u_dut.g_slice[s].u_slice.u_mem.o_wr_hs_valid) begin
+          w = wp_trk_key(s, int'(u_dut.g_slice[s].u_slice.u_mem.o_wr_hs.trk));
+          if (w >= 0 && u_dut.g_slice[s].u_slice.u_mem.o_wr_hs.kind == MWR_WRITEBACK) begin
+            wp_stamp(wp_trk_port[s][w], wp_trk_seq[s][w], WP_WHS);
+            wp_mw_q[s].push_back(wp_trk_port[s][w] * WP_SEQS + wp_trk_seq[s][w] % WP_SEQS);
+          end else begin
+            wp_mw_q[s].push_back(-1);
+          end
+        end
+        if (u_dut.g_slice[s].u_slice.u_mem.o_wr_rsp_valid && wp_mw_q[s].size() > 0) begin
+          automatic int key = wp_mw_q[s].pop_front();
+          if (key >= 0) wp_time[key / WP_SEQS][key % WP_SEQS][WP_MB] = cycle;
+        end
+        for (int f = 0; f < WR_TRK; f++) begin
+          if (u_dut.g_slice[s].u_slice.u_own.o_wfree[f] && wp_on && wp_trk_alloc[s][f] >= wp_from)
+            wp_add(NPORT + s, WP_TRK, cycle - wp_trk_alloc[s][f]);
+        end
+      end
+    end
+  end
+
+  function automatic void wp_report();
+    string line;
+    for (int row = 0; row < WP_ROWS; row++) begin
+      $display("%s %0d hold times in cycles, mean / max (lines, bursts or trackers counted):",
+               row < NPORT ? "port" : "slice", row < NPORT ? row : row - NPORT);
+      if (row < NPORT)
+        $display("  releases granted %0d, refused %0d", wp_rel[row][1], wp_rel[row][0]);
+      for (int f = 0; f < WP_FIGURES; f++) begin
+        if (wp_n[row][f] == 0) continue;
+        $display("  %-38s %7.1f / %5d  (%0d)", wp_name(f),
+                 real'(wp_sum[row][f]) / real'(wp_n[row][f]), wp_max[row][f], wp_n[row][f]);
+      end
+    end
+    $display("budget at 0.76 lines per cycle: burst entry and window line 337 cycles from AW, write tracker 84 cycles from allocation");
+  endfunction
+`endif
+
   // four ports stream ordered 256-byte writes to distinct lines while agents check flags
   task automatic t_perf_write();
     longint start_lines[NPORT];
@@ -775,6 +963,10 @@
       end
       begin
         repeat (warm) @(posedge clk);
+`ifndef BHM_TB_NO_PROBE
+        wp_from = cycle;
+        wp_on = 1'b1;
+`endif
         for (int p = 0; p < NPORT; p++) begin
           start_lines[p] = w_lines(p);
           start_b[p] = b_done(p);
@@ -782,6 +974,10 @@
           start_w[p] = wait_cycles(p, 1);
         end
         repeat (window) @(posedge clk);
+`ifndef BHM_TB_NO_PROBE
+        wp_on = 1'b0;
+        wp_report();
+`endif
         $display("agents: %0d flag-after-data loads, %0d inbound snoops, longest answer %0d cycles",
                  u_fabric.agent_ops.sum(), u_fabric.isnp_count, u_fabric.isnp_max);
         for (int p = 0; p < NPORT; p++) begin

@@ -12,4 +12,4 @@ BUILDS       += tb_loop
 tb_loop_TOP  := bhm_tb
 tb_loop_SRCS := rtl/bhm_pkg.sv dv/tb/bhm_tb_pkg.sv dv/tb/bhm_tb_loopback.sv $(filter-out dv/tb/bhm_tb_pkg.sv,$(tb_BENCH))
 tb_loop_CSRCS := dv/model/bhm_model.c
-tb_loop_VFLAGS := -Idv/tb +define+BHM_TB_DUT=bhm_tb_loopback
+tb_loop_VFLAGS := -Idv/tb +define+BHM_TB_DUT=bhm_tb_loopback +define+BHM_TB_NO_PROBE
