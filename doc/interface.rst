@@ -683,7 +683,8 @@ requests:
    * - line read
      - ARID is the read tracker index (0 to 127). At most one read per ARID is outstanding, so R
        may return in any order. A speculative read is presented no earlier than the cycle after the
-       snoop handshake of its SR, and is the only read issued before its snoop is answered.
+       snoop handshake of its SR, and in that cycle when no other read waits on the channel. It is
+       the only read issued before its snoop is answered.
    * - write-back
      - a committed device write, with the device strobes or all strobes for a merged line
    * - refresh

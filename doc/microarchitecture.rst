@@ -113,19 +113,21 @@ ready, and the receiver takes them in the cycle they are valid.
    * - rd_alloc
      - bhm_port, bhm_dat
      - valid/ready
-     - one read table entry per line, with ID, burst tag, ordering point and class
+     - one read table entry per line, with ID, burst tag, ordering point and class. An index
+       offered with ready stays offered until it is taken
    * - rd_deliver
      - bhm_dat, bhm_port
      - valid/ready
      - a line in per-ID order with its code, data and poison
-   * - rrdy
+   * - place
      - bhm_trk, bhm_xbar, bhm_dat
      - valid/ready, then valid-only
-     - a read line is ready in (slice, tracker), or failed with its code
+     - the (slice, tracker) of a read line, reported once when the line takes its tracker
    * - pull, pdata
      - bhm_dat and the slice through bhm_xbar
      - valid/ready
-     - a request for a ready line and its answer, data or refetch
+     - a request for a placed line, held in the slice until the line's result is there, and its
+       answer: data with poison, an error code, or refetch
    * - wcpl
      - bhm_own, bhm_xbar, bhm_port
      - valid/ready, then valid-only
@@ -149,11 +151,16 @@ ready, and the receiver takes them in the cycle they are valid.
    * - snp_req, snp_issued, snp_rsp
      - bhm_trk and bhm_snp
      - valid/ready, valid-only
-     - snoop issue, the report of its fabric handshake, then exactly one result
+     - snoop issue with the speculative read flag, the report of its fabric handshake, then
+       exactly one result
+   * - osnp_spec, spec_room
+     - bhm_snp and bhm_mem
+     - level
+     - the speculative read flag of the outbound snoop register, and room for speculative reads
    * - mrd_req, mrd_rsp
      - bhm_trk and bhm_mem
      - valid/ready, valid-only
-     - line read by tracker and its data
+     - line read by tracker (not speculative) and the data of every read
    * - mwr_req, mwr_hs, mwr_rsp
      - bhm_own and bhm_mem
      - valid/ready, valid-only
@@ -202,8 +209,10 @@ replaces OKAY. The answering burst is picked by a tree in one stage and answered
 The AR side has the same skid register and decision stage, then walks the lines of the burst at
 one per cycle. The ordering point of a read is the write tail once every AW accepted up to the
 read's AR handshake has been allocated in bhm_ord. Each line takes a read table entry from bhm_dat
-(rd_alloc) and is sent under per-slice credits, through a queue that is bypassed when empty. A
-failed burst takes one local entry and sends nothing. A non-snooped read whose ordering point has
+(rd_alloc) and is sent under per-slice credits, through a queue that is bypassed when empty. When no
+line is queued or waiting for its entry, the line is sent in its issue cycle with the index that
+bhm_dat offers, and the entry is taken in the next cycle. This relies on an offered index staying
+offered until it is taken. A failed burst takes one local entry and sends nothing. A non-snooped read whose ordering point has
 not passed at issue is sent with its stale flag set. Burst tags come from a 64-entry free list.
 
 The R unit takes delivered lines into a two-entry buffer and cuts each into its beats (narrow,
@@ -245,26 +254,31 @@ from a FIFO of the indices freed at delivery. Each allocation appends the line t
 AXI ID. The ordering point of every line is compared against the heads a quarter of the table per
 cycle, so a line sees a head change within four cycles.
 
-A line is pulled when it is at the front of its ID's list, its ordering point has passed, its slice
-has reported it ready, and a return buffer slot is free. The pull stage takes, in order of priority,
-a ready report that qualifies at once (the bypass), the next line of the last pulled burst, and a
-two-stage pick over the table. The return buffer has 16 line slots in a RAM, enough for the pull
-round trip, and the last free slot is kept for a line that is next to deliver. A dispatch stage
-moves one line per cycle into a two-line output queue in per-ID order, bypassing the RAM when the
-pulled data is next. A refetch answer clears the ready report, and the line waits for a new one.
+The slices report where each line is placed (slice and tracker) when the line takes its tracker. A
+line is pulled when it is at the front of its ID's list, its ordering point has passed, it has been
+placed, and a return buffer slot is free. Its data need not have arrived, because the slice holds a
+pull until the line's result is there. The pull stage takes the next line of the last pulled burst
+first and then a two-stage pick over the table. The return buffer has 16 line slots in a RAM, and
+the last free slot is kept for a line that is next to deliver. A pull that waits in its slice holds
+its slot, so at most 16 lines of a port are pulled ahead of their data.
+
+Pulled answers are registered at the unit input, so the slot lookup of an answer starts from a
+register. A dispatch stage moves one line per cycle into a two-line output queue in per-ID order,
+bypassing the RAM when the answer is next to deliver. An answer carries the line's response code,
+and a failed line is delivered like a data line, with zero data. A refetch answer frees the slot,
+and the line is pulled again.
 
 Crossbar
 ========
 
 bhm_xbar holds a write queue and a read queue of four entries for every (slice, port) pair, 32
 queues in all. A port holds a credit per queue and sends only with one. The credit returns one
-cycle after the slice pops the entry. Write completions, ready reports and pulled data run from
+cycle after the slice pops the entry. Write completions, placement reports and pulled data run from
 the slices to the ports, and pulls from the ports to the slices, each through a route with a
 two-entry skid buffer per source, a round-robin arbiter per destination and an output register.
-An item that finds its skid buffer empty and its destination free passes in one cycle. A
-ready report is held while a refetch answer from its slice to its port is still in the pulled-data
-route, so it never overtakes that answer. The sideband runs through one register in each
-direction.
+An item that finds its skid buffer empty and its destination free passes in one cycle. The routes
+are independent, because a placement report always reaches bhm_dat before the line can be pulled.
+The sideband runs through one register in each direction.
 
 Slice
 =====
@@ -313,17 +327,26 @@ rank first, then the older 16-bit arrival stamp wins. A read that is fetched aga
 was released keep their stamp. The leaving tracker keeps the line's token until the result is
 applied, so requests that arrive meanwhile join its waiter set, and the election runs again when
 its winner can no longer take the line and a request has joined. Round-robin pickers then hand the
-active trackers to snoop issue, memory read issue, refresh issue and ready reporting.
+active trackers to snoop issue, memory read issue, refresh issue and pull answers.
 
 A request that becomes active in an idle slice goes from stage 2 straight into the snoop output
-register. A read tracker issues SR. When speculation is on it issues its memory read on the issue
-report of the snoop unit, directly into the memory read output register, otherwise after MISS or
-CLEAN. A non-snooped read issues the memory read at once. The tracker keeps the read's watch and
-stale mark, reports ready (with SLVERR for poison under the fatal policy, timeouts and memory
-errors) and answers the pull in one step with the watch. A slice takes at most one pull every second
-cycle. A read whose memory read is still outstanding when it is pulled or fails waits in a drain
-state until the data returns, so its ARID is never reused early. The tracker logs RPOISON when it
-reports a poisoned line ready.
+register. A read tracker issues SR. When speculation is on the SR carries a flag, and bhm_mem
+issues the memory read itself at the snoop's fabric handshake, so the issue report of the snoop
+unit only marks the read outstanding. Otherwise the memory read is issued after MISS or CLEAN. A
+non-snooped read issues the memory read at once. A read whose memory read is still outstanding
+when it is answered or fails waits in a drain state until the data returns, so its ARID is never
+reused early.
+
+The read return part (bhm_trk_rdret) reports each read tracker's placement once after allocation
+and takes one pull per cycle. A pull marks its tracker, and the read is answered once its result is
+there, in one step with its watch: data, refetch when the read is stale, or an error code (SLVERR
+for poison under the fatal policy and for timeouts, the memory code for memory errors). A pull that
+waits when the memory data of its read arrives is answered from that data in the same cycle (a
+direct answer), unless the read is stale or failed. The other answers are picked round-robin and
+read the read buffer, so they wait while memory data is on its way into it. Two answer credits
+follow the answer slots in bhm_own. The tracker logs RPOISON when it answers a poisoned line with
+its data. A read that timed out leaves its line at the end of its quarantine whether or not its
+SLVERR has been pulled, because the pull may wait for a write that needs the line.
 
 Owned lines
 -----------
@@ -340,7 +363,9 @@ full line, the merged line for a partial line with a CPU line held, and the stro
 otherwise. A granted release, an abort or a late MODIFIED writes the held CPU line as a refresh.
 Writes wait for memory issue in two round-robin pickers, the urgent one (an inbound snoop waits on
 the write) ahead of the normal one, alternated with the refresh writes of read trackers. Pull
-answers and memory writes each have two output slots.
+answers and memory writes each have two output slots. A direct pull answer takes the memory data
+from the register in which it waits for the keep decision, and enters the answer slots in that
+cycle without a read buffer access.
 
 The inbound snoop queue (bhm_own_isnp) holds 16 entries, and its ready is registered from the free
 count. Each entry is looked up in the CAM and gets one of three results. MISS is answered in the
@@ -379,7 +404,9 @@ ends 1,028 cycles after the handshake at the earliest, four cycles past the resp
 the input registers.
 
 The issue report has its own channel and leaves in the cycle after the snoop handshake, so a slice
-can issue one snoop per cycle. The results (MISS, CLEAN, MODIFIED, TIMEOUT, LATE_MOD, QUAR_DONE)
+can issue one snoop per cycle. The speculative read flag of a snoop stays with it in the output
+register, where bhm_mem sees it together with the fabric handshake. A snoop is accepted only while
+bhm_mem reports room for speculative reads. The results (MISS, CLEAN, MODIFIED, TIMEOUT, LATE_MOD, QUAR_DONE)
 enter a 256-entry result queue, up to four in a cycle (bhm_snp_resq), in the order they must reach
 the tracker. Room for the answer of every live snoop is reserved at issue. A queued result leaves
 through two register stages, the second reading the snoop data RAM.
@@ -387,8 +414,13 @@ through two register stages, the second reading the snoop data RAM.
 Memory master
 -------------
 
-bhm_mem issues reads through an output register with a skid entry, ARID being the tracker. RREADY is
-a register that is high after reset, and R data is registered and passed on without a stall. A read
+bhm_mem issues reads through an output register with a skid entry, ARID being the tracker. A
+speculative read is taken from the outbound snoop channel of the slice in the cycle of its SR
+handshake, and is presented in the next cycle when the address register is free. Otherwise it
+waits in an eight-entry queue. The skid entry goes first, then the speculative reads, then the
+tracker's reads. The room reported to bhm_snp keeps five entries free for the snoops in flight.
+RREADY is a register that is high after reset, and R data is registered and passed on without a
+stall. A read
 error is queued with its line address (a 192-entry line RAM by tracker) in a 256-entry RAM queue
 (bhm_mem_ramq) and becomes a record.
 
@@ -471,6 +503,10 @@ Storage
      - 256 entries, 192 x 42
      - bhm_mem
      - RAM wrapper
+   * - speculative read queue
+     - 8 entries
+     - bhm_mem
+     - flops
    * - ordering window
      - 256 entries
      - bhm_ord
@@ -514,37 +550,28 @@ latency test of ``make test`` (top_perf_read_latency) measures the figure.
      - Step
    * - bhm_port
      - 1
-     - decision stage (window, shape, checks)
+     - decision stage (window, shape, checks), line issue with the offered table index
    * - bhm_port
      - 2
-     - line issue, read table entry offered to bhm_dat
-   * - bhm_port
-     - 3
-     - rline register, after the read table handshake
+     - rline register, read table handshake
    * - bhm_xbar
-     - 4
+     - 3
      - read queue head visible to the slice, stage 0 of the tracker
    * - bhm_trk
-     - 5
+     - 4
      - CAM compare (stage 1)
    * - bhm_trk
-     - 6
+     - 5
      - CAM reduce and activation (stage 2)
    * - bhm_trk
-     - 7
+     - 6
      - snoop request register (direct from stage 2)
    * - bhm_snp
-     - 8
+     - 7
      - outbound snoop register, handshake
-   * - bhm_snp
-     - 9
-     - issue report
-   * - bhm_trk
-     - 10
-     - memory read register
    * - bhm_mem
-     - 11
-     - memory AR
+     - 8
+     - memory AR, loaded at the snoop handshake
 
 .. list-table:: Memory R handshake (cycle 0) to device R
    :header-rows: 1
@@ -555,42 +582,30 @@ latency test of ``make test`` (top_perf_read_latency) measures the figure.
      - Step
    * - bhm_mem
      - 1
-     - R register to the tracker and the line buffers
+     - R register to the tracker and the line buffers, direct answer decided
    * - bhm_trk
      - 2
-     - read ready, ready report picked
-   * - bhm_trk
+     - answer command to bhm_own, memory data in the keep register
+   * - bhm_own
      - 3
-     - ready report register
+     - pulled data register
    * - bhm_xbar
      - 4
-     - ready report at bhm_dat
-   * - bhm_dat
-     - 5
-     - pull register (ready report bypass)
-   * - bhm_xbar
-     - 6
-     - pull at the slice
-   * - bhm_trk
-     - 7
-     - pull command to bhm_own
-   * - bhm_own
-     - 8 to 10
-     - answer queue, read buffer read, pulled data register
-   * - bhm_xbar
-     - 11
      - pulled data at bhm_dat
    * - bhm_dat
-     - 12
+     - 5
+     - answer input register
+   * - bhm_dat
+     - 6
      - output queue, delivered to the port
    * - bhm_port
-     - 13
+     - 7
      - first R beat
 
-As built, the request path takes 11 cycles against its budget of 8 and the return path 13 against 8,
-so with a 160-cycle memory round trip the first R beat comes about 8 cycles later than the
-requirement allows. A bypass in which memory data answers a pull that is already waiting is not
-built: a pull is issued only after the slice has reported the line ready.
+The pull has reached the slice long before the memory data, because bhm_dat pulls a line as soon as
+it is placed and its ordering point has passed. With the memory AR at cycle 8, a 160-cycle memory
+round trip and 7 cycles back to the device, the first R beat comes 175 cycles after the AR
+handshake.
 
 An inbound snoop must be answered within 64 cycles. Without a commit backlog the longest wait is a
 release of an owned line with a held CPU line: queue and CAM lookup, the release round trip through

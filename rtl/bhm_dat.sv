@@ -14,8 +14,8 @@ module bhm_dat
     input  rd_alloc_t                i_alloc,
 
     // slices through the crossbar
-    input  logic   i_rrdy_valid,
-    input  rrdy_t  i_rrdy,
+    input  logic   i_place_valid,
+    input  place_t i_place,
     output logic   o_pull_valid,
     input  logic   i_pull_ready,
     output pull_t  o_pull,
@@ -48,7 +48,7 @@ module bhm_dat
   vec_t                                        pdone_r;
   vec_t                                        dfront_r;
   vec_t                                        ddone_r;
-  vec_t                                        rdy_r;
+  vec_t                                        placed_r;
   vec_t                                        zero_r;
   vec_t                                        pulled_r;
   vec_t                                        have_r;
@@ -60,7 +60,7 @@ module bhm_dat
   vec_t                                        pdone_nxt;
   vec_t                                        dfront_nxt;
   vec_t                                        ddone_nxt;
-  vec_t                                        rdy_nxt;
+  vec_t                                        placed_nxt;
   vec_t                                        zero_nxt;
   vec_t                                        pulled_nxt;
   vec_t                                        have_nxt;
@@ -135,7 +135,6 @@ module bhm_dat
   vec_t                                        pass_ok;
   vec_t                                        pull_req;
   logic                                        pull_load;
-  logic                                        rrdy_bypass;
   logic                                        chain_valid_r;
   idx_t                                        chain_idx_r;
   logic                                        chain_go;
@@ -153,7 +152,9 @@ module bhm_dat
   idx_t                                        pact_next;
   logic        [PICK_GROUP_W-1:0]              ppick_start_r;
 
-  // pulled data
+  // pulled data, registered at the input
+  logic                                        pdata_v_r;
+  pdata_t                                      pdata_r;
   logic                                        pdata_data;
   logic                                        pdata_refetch;
   idx_t                                        pdata_idx;
@@ -304,11 +305,12 @@ module bhm_dat
     end
   end
 
-  // pull stage: the ready bypass first, then the next line of the last pull, then the pick.
+  // pull stage: the next line of the last pull first, then the pick. a line is pulled once it is
+  // placed, whether or not its data has arrived, and the slice holds the pull until it can answer.
   // the flags of the chained and picked lines are looked up in parallel with the choice
   always_comb begin
     for (int i = 0; i < RD_LINES; i++) begin
-      wait_ok[i] = valid_r[i] && rdy_r[i] && !pulled_r[i] &&
+      wait_ok[i] = valid_r[i] && placed_r[i] && !pulled_r[i] &&
                    ((pfront_r[i] && passed_r[i]) || repull_r[i]);
       pass_ok[i] = valid_r[i] && pfront_r[i] && passed_r[i] && zero_r[i];
     end
@@ -316,23 +318,15 @@ module bhm_dat
     pull_req = pull_ok | pass_ok;
     pull_load = !o_pull_valid || i_pull_ready;
 
-    rrdy_bypass = pull_load && i_rrdy_valid && i_rrdy.resp == RESP_OKAY &&
-                  valid_r[i_rrdy.rd_idx] && !pulled_r[i_rrdy.rd_idx] && slot_ok[i_rrdy.rd_idx] &&
-                  ((pfront_r[i_rrdy.rd_idx] && passed_r[i_rrdy.rd_idx]) || repull_r[i_rrdy.rd_idx]);
     chain_pull = wait_ok[chain_idx_r] && (slot_two || (slot_one && dfront_r[chain_idx_r]));
     pcand_pull = wait_ok[pcand_idx] && (slot_two || (slot_one && dfront_r[pcand_idx]));
-    chain_go = !rrdy_bypass && chain_valid_r && (pass_ok[chain_idx_r] || (pull_load && chain_pull));
-    pcand_go = !rrdy_bypass && !chain_go && pcand_valid &&
-               (pass_ok[pcand_idx] || (pull_load && pcand_pull));
+    chain_go = chain_valid_r && (pass_ok[chain_idx_r] || (pull_load && chain_pull));
+    pcand_go = !chain_go && pcand_valid && (pass_ok[pcand_idx] || (pull_load && pcand_pull));
     pcand_take = pcand_valid && (pcand_go || !(pass_ok[pcand_idx] || pcand_pull));
 
-    pact = rrdy_bypass || chain_go || pcand_go;
-    pact_idx = rrdy_bypass ? i_rrdy.rd_idx : chain_go ? chain_idx_r : pcand_idx;
-    if (rrdy_bypass) begin
-      pact_pull     = 1'b1;
-      pact_front    = pfront_r[i_rrdy.rd_idx];
-      pact_has_next = has_next_r[i_rrdy.rd_idx];
-    end else if (chain_go) begin
+    pact = chain_go || pcand_go;
+    pact_idx = chain_go ? chain_idx_r : pcand_idx;
+    if (chain_go) begin
       pact_pull     = !zero_r[chain_idx_r];
       pact_front    = pfront_r[chain_idx_r];
       pact_has_next = has_next_r[chain_idx_r];
@@ -341,8 +335,8 @@ module bhm_dat
       pact_front    = pfront_r[pcand_idx];
       pact_has_next = has_next_r[pcand_idx];
     end
-    pact_slice = rrdy_bypass ? i_rrdy.slice : slice_r[pact_idx];
-    pact_trk   = rrdy_bypass ? i_rrdy.trk : trk_r[pact_idx];
+    pact_slice = slice_r[pact_idx];
+    pact_trk   = trk_r[pact_idx];
     pact_next  = next_r[pact_idx];
   end
 
@@ -359,16 +353,30 @@ module bhm_dat
       .o_idx  (pcand_idx)
   );
 
-  // pulled data
+  // pulled data. the answer is registered before the slot lookup, which keeps the crossbar
+  // output off the slot compare
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pdata_v_r <= 1'b0;
+    end else begin
+      pdata_v_r <= i_pdata_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_pdata_valid) pdata_r <= i_pdata;
+  end
+
   always_comb begin
-    pdata_idx     = i_pdata.rd_idx;
+    pdata_idx     = pdata_r.rd_idx;
     pdata_slot    = slot_of(pdata_idx);
-    pdata_refetch = i_pdata_valid && i_pdata.refetch;
-    pdata_data    = i_pdata_valid && !i_pdata.refetch;
+    pdata_refetch = pdata_v_r && pdata_r.refetch;
+    pdata_data    = pdata_v_r && !pdata_r.refetch;
   end
 
   // dispatch stage: one line per cycle into the output queue, in per-ID order. a line without
-  // data leaves only after its pull turn has passed, so the pull turn is never freed with it
+  // data leaves only after its pull turn has passed, so the pull turn is never freed with it.
+  // a failed line comes back as an answer like a data line
   always_comb begin
     pop      = o_deliver_valid && i_deliver_ready;
     out_room = !ram_push_r && (!skid_valid_r || pop);
@@ -414,29 +422,25 @@ module bhm_dat
     vec_t new_sel;
     vec_t tail_sel;
     vec_t free_sel;
-    vec_t rrdy_sel;
+    vec_t place_sel;
     vec_t pact_sel;
     vec_t pnext_sel;
     vec_t pdata_sel;
     vec_t disp_sel;
     vec_t dnext_sel;
-    vec_t ready_set;
-    vec_t failed_set;
     vec_t front_pass;
     vec_t pull_set;
 
     new_sel = alloc_fire ? line_select(new_idx) : '0;
     tail_sel = (alloc_fire && new_linked) ? line_select(new_tail) : '0;
     free_sel = free_fire ? line_select(free_idx) : '0;
-    rrdy_sel = i_rrdy_valid ? line_select(i_rrdy.rd_idx) : '0;
+    place_sel = i_place_valid ? line_select(i_place.rd_idx) : '0;
     pact_sel = pact ? line_select(pact_idx) : '0;
     pnext_sel = (pact && pact_front && pact_has_next) ? line_select(pact_next) : '0;
-    pdata_sel = i_pdata_valid ? line_select(pdata_idx) : '0;
+    pdata_sel = pdata_v_r ? line_select(pdata_idx) : '0;
     disp_sel = disp ? line_select(disp_idx) : '0;
     dnext_sel = (disp && disp_has_next) ? line_select(disp_next) : '0;
 
-    ready_set = (i_rrdy.resp == RESP_OKAY) ? rrdy_sel : '0;
-    failed_set = (i_rrdy.resp == RESP_OKAY) ? '0 : rrdy_sel;
     front_pass = pact_front ? pact_sel : '0;
     pull_set = pact_pull ? pact_sel : '0;
 
@@ -445,11 +449,11 @@ module bhm_dat
     pdone_nxt = (pdone_r | front_pass) & ~new_sel;
     dfront_nxt = (dfront_r & ~disp_sel & ~new_sel) | dnext_sel | (new_dfront ? new_sel : '0);
     ddone_nxt = (ddone_r | disp_sel) & ~new_sel;
-    rdy_nxt = (rdy_r | ready_set) & ~pull_set & ~new_sel;
-    zero_nxt = (zero_r & ~new_sel) | failed_set | (i_alloc.local_only ? new_sel : '0);
+    placed_nxt = (placed_r | place_sel) & ~new_sel;
+    zero_nxt = (zero_r & ~new_sel) | (i_alloc.local_only ? new_sel : '0);
     pulled_nxt = (pulled_r | pull_set) & ~pdata_sel & ~new_sel;
     have_nxt = (have_r | (ram_wr ? pdata_sel : '0)) & ~disp_sel & ~new_sel;
-    repull_nxt = (repull_r & ~failed_set & ~pull_set & ~new_sel) | (pdata_refetch ? pdata_sel : '0);
+    repull_nxt = (repull_r & ~pull_set & ~new_sel) | (pdata_refetch ? pdata_sel : '0);
     passed_nxt = ((passed_r | (valid_r & sweep_hit)) & ~new_sel) | (new_passed ? new_sel : '0);
     has_next_nxt = (has_next_r & ~new_sel) | tail_sel;
 
@@ -470,7 +474,7 @@ module bhm_dat
       pdone_r        <= '0;
       dfront_r       <= '0;
       ddone_r        <= '0;
-      rdy_r          <= '0;
+      placed_r       <= '0;
       zero_r         <= '0;
       pulled_r       <= '0;
       have_r         <= '0;
@@ -490,7 +494,7 @@ module bhm_dat
       pdone_r        <= pdone_nxt;
       dfront_r       <= dfront_nxt;
       ddone_r        <= ddone_nxt;
-      rdy_r          <= rdy_nxt;
+      placed_r       <= placed_nxt;
       zero_r         <= zero_nxt;
       pulled_r       <= pulled_nxt;
       have_r         <= have_nxt;
@@ -522,11 +526,11 @@ module bhm_dat
       id_tail_r[new_id] <= new_idx;
       if (new_linked) next_r[new_tail] <= new_idx;
     end
-    if (i_rrdy_valid) begin
-      slice_r[i_rrdy.rd_idx] <= i_rrdy.slice;
-      trk_r[i_rrdy.rd_idx]   <= i_rrdy.trk;
-      resp_r[i_rrdy.rd_idx]  <= i_rrdy.resp;
+    if (i_place_valid) begin
+      slice_r[i_place.rd_idx] <= i_place.slice;
+      trk_r[i_place.rd_idx]   <= i_place.trk;
     end
+    if (pdata_data) resp_r[pdata_idx] <= pdata_r.resp;
   end
 
   // ordering points: a quarter of the table is compared against the heads every cycle,
@@ -569,7 +573,7 @@ module bhm_dat
       .i_clk    (i_clk),
       .i_wr_en  (ram_wr),
       .i_wr_addr(pdata_slot),
-      .i_wr_data({i_pdata.poison, i_pdata.data}),
+      .i_wr_data({pdata_r.poison, pdata_r.data}),
       .i_rd_en  (disp_ram),
       .i_rd_addr(disp_slot),
       .o_rd_data(ram_rd_data)
@@ -593,9 +597,9 @@ module bhm_dat
     push_line.rd_idx = ram_push_r ? ram_idx_r : disp_idx;
     push_line.burst = burst_r[push_line.rd_idx];
     push_line.last = last_r[push_line.rd_idx];
-    push_line.resp = (ram_push_r || bypass_disp) ? RESP_OKAY : resp_r[push_line.rd_idx];
-    push_line.poison = ram_push_r ? ram_rd_data[DATA_W+:STRB_W] : bypass_disp ? i_pdata.poison : '0;
-    push_line.data = ram_push_r ? ram_rd_data[DATA_W-1:0] : bypass_disp ? i_pdata.data : '0;
+    push_line.resp = bypass_disp ? pdata_r.resp : resp_r[push_line.rd_idx];
+    push_line.poison = ram_push_r ? ram_rd_data[DATA_W+:STRB_W] : bypass_disp ? pdata_r.poison : '0;
+    push_line.data = ram_push_r ? ram_rd_data[DATA_W-1:0] : bypass_disp ? pdata_r.data : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -649,15 +653,22 @@ module bhm_dat
       valid_r
   ) + 32'(alloc_have_r) + RD_LINES - 32'(init_cnt_r) == RD_LINES)
   else $error("read line lost or duplicated");
-  a_rrdy_live :
+  a_offer_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rrdy_valid |-> i_rrdy.port == PORT_W'(PORT) && valid_r[i_rrdy.rd_idx] &&
-                     !rdy_r[i_rrdy.rd_idx] && !pulled_r[i_rrdy.rd_idx] && !have_r[i_rrdy.rd_idx] &&
-                     !zero_r[i_rrdy.rd_idx] && !ddone_r[i_rrdy.rd_idx])
-  else $error("ready notice for a line not waiting for data");
+    alloc_have_r && !alloc_fire |=> alloc_have_r && $stable(
+      alloc_idx_r
+  ))
+  else $error("offered table index withdrawn before it was taken");
+  a_place_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_place_valid |-> i_place.port == PORT_W'(PORT) && valid_r[i_place.rd_idx] &&
+                      !placed_r[i_place.rd_idx] && !pulled_r[i_place.rd_idx] &&
+                      !have_r[i_place.rd_idx] && !zero_r[i_place.rd_idx] &&
+                      !ddone_r[i_place.rd_idx])
+  else $error("placement report for a line not waiting for one");
   a_pdata_pulled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pdata_valid |-> i_pdata.port == PORT_W'(PORT) && pulled_r[i_pdata.rd_idx])
+    pdata_v_r |-> pdata_r.port == PORT_W'(PORT) && pulled_r[pdata_r.rd_idx])
   else $error("pulled data for a line not pulled");
   a_pull_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,6 +13,15 @@ module bhm_mem
     output logic     o_rd_rsp_valid,
     output mrd_rsp_t o_rd_rsp,
 
+    // speculative reads leave at the handshake of their snoop
+    input  logic  i_osnp_valid,
+    input  logic  i_osnp_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  osnp_t i_osnp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic  i_osnp_spec,
+    output logic  o_spec_room,
+
     // line writes
     input  logic     i_wr_valid,
     output logic     o_wr_ready,
@@ -76,6 +85,12 @@ module bhm_mem
   localparam int RERR_CNT_W = $clog2(RERR_DEPTH + 4);
   localparam int READ_CNT_W = $clog2(RERR_DEPTH + 1);
 
+  // speculative reads waiting for the address channel. the room signal reaches the snoop unit's
+  // registered ready two cycles late, and up to two snoops wait in its output stage
+  localparam int SPEC_DEPTH = 8;
+  localparam int SPEC_CNT_W = $clog2(SPEC_DEPTH + 1);
+  localparam int SPEC_MARGIN = 5;
+
   localparam int CPL_DEPTH = WCPL_DEPTH;
   localparam int CPL_CNT_W = $clog2(CPL_DEPTH + 4);
 
@@ -114,6 +129,21 @@ module bhm_mem
   mrd_req_t                      ar_skid_nxt;
   logic       [  READ_CNT_W-1:0] read_cnt_r;
   logic       [  READ_CNT_W-1:0] read_cnt_nxt;
+  logic                          ar_free;
+  logic                          ar_load;
+
+  // speculative reads
+  logic                          spec_hs;
+  mrd_req_t                      spec_in;
+  logic                          spec_push;
+  logic                          spec_pop;
+  logic                          spec_full;
+  logic                          spec_empty;
+  mrd_req_t                      spec_head;
+  logic       [  SPEC_CNT_W-1:0] spec_count;
+  logic                          spec_take;
+  logic                          spec_direct;
+  logic                          spec_room_r;
 
   // read data
   logic                          rready_r;
@@ -192,18 +222,34 @@ module bhm_mem
 
   // read requests
 
-  assign o_rd_ready = rd_ready_r;
-  assign rd_accept  = i_rd_valid && rd_ready_r;
+  assign o_rd_ready  = rd_ready_r;
+  assign rd_accept   = i_rd_valid && rd_ready_r;
+
+  // a speculative read is captured when its snoop's handshake is seen on the fabric channel
+  assign spec_hs     = i_osnp_valid && i_osnp_ready && i_osnp_spec;
+  assign spec_in     = '{trk: i_osnp.tag.trk, addr: i_osnp.addr};
+
+  // the skid entry goes first, then speculative reads, then the tracker's request
+  assign ar_free     = !ar_valid_r || i_m_arready;
+  assign spec_take   = ar_free && !ar_skid_valid_r && (!spec_empty || spec_hs);
+  assign spec_direct = spec_take && spec_empty;
+  assign spec_pop    = spec_take && !spec_empty;
+  assign spec_push   = spec_hs && !spec_direct;
 
   always_comb begin
     ar_valid_nxt      = ar_valid_r;
     ar_nxt            = ar_r;
     ar_skid_valid_nxt = ar_skid_valid_r;
     ar_skid_nxt       = ar_skid_r;
-    if (!ar_valid_r || i_m_arready) begin
+    if (ar_free) begin
       if (ar_skid_valid_r) begin
         ar_valid_nxt      = 1'b1;
         ar_nxt            = ar_skid_r;
+        ar_skid_valid_nxt = rd_accept;
+        ar_skid_nxt       = i_rd;
+      end else if (spec_take) begin
+        ar_valid_nxt      = 1'b1;
+        ar_nxt            = spec_empty ? spec_in : spec_head;
         ar_skid_valid_nxt = rd_accept;
         ar_skid_nxt       = i_rd;
       end else begin
@@ -216,23 +262,45 @@ module bhm_mem
     end
   end
 
+  assign ar_load = ar_free && ar_valid_nxt;
+
+  bhm_fifo #(
+      .WIDTH($bits(mrd_req_t)),
+      .DEPTH(SPEC_DEPTH)
+  ) u_spec_q (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (spec_push),
+      .i_data (spec_in),
+      .o_full (spec_full),
+      .i_pop  (spec_pop),
+      .o_data (spec_head),
+      .o_empty(spec_empty),
+      .o_count(spec_count)
+  );
+
   // reads counted from acceptance until their data returns clean or their error record leaves
-  assign read_cnt_nxt = read_cnt_r + READ_CNT_W'(rd_accept) - READ_CNT_W'(r_hs && !r_err)
-                        - READ_CNT_W'(rerr_pop);
+  assign read_cnt_nxt = read_cnt_r + READ_CNT_W'(rd_accept) + READ_CNT_W'(spec_hs)
+                        - READ_CNT_W'(r_hs && !r_err) - READ_CNT_W'(rerr_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_ready_r      <= 1'b0;
+      spec_room_r     <= 1'b0;
       ar_valid_r      <= 1'b0;
       ar_skid_valid_r <= 1'b0;
       read_cnt_r      <= '0;
     end else begin
-      rd_ready_r      <= !ar_skid_valid_nxt && (read_cnt_nxt < READ_CNT_W'(RERR_DEPTH));
-      ar_valid_r      <= ar_valid_nxt;
+      rd_ready_r <= !ar_skid_valid_nxt && (read_cnt_nxt < READ_CNT_W'(RERR_DEPTH - SPEC_MARGIN));
+      spec_room_r <= (spec_count + SPEC_CNT_W'(spec_push) <= SPEC_CNT_W'(SPEC_DEPTH - SPEC_MARGIN))
+                     && (read_cnt_nxt < READ_CNT_W'(RERR_DEPTH - SPEC_MARGIN));
+      ar_valid_r <= ar_valid_nxt;
       ar_skid_valid_r <= ar_skid_valid_nxt;
-      read_cnt_r      <= read_cnt_nxt;
+      read_cnt_r <= read_cnt_nxt;
     end
   end
+
+  assign o_spec_room = spec_room_r;
 
   always_ff @(posedge i_clk) begin
     ar_r      <= ar_nxt;
@@ -283,9 +351,9 @@ module bhm_mem
       .WIDTH(LINE_ADDR_W)
   ) u_rd_addr_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (rd_accept),
-      .i_wr_addr(i_rd.trk),
-      .i_wr_data(i_rd.addr),
+      .i_wr_en  (ar_load),
+      .i_wr_addr(ar_nxt.trk),
+      .i_wr_data(ar_nxt.addr),
       .i_rd_en  (r_hs && r_err),
       .i_rd_addr(i_m_rid),
       .o_rd_data(rd_addr_q)
@@ -507,7 +575,7 @@ module bhm_mem
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) idle_r <= 1'b0;
     else
-      idle_r <= (read_cnt_r == '0) && !ar_valid_r && !ar_skid_valid_r && !rsp_valid_r
+      idle_r <= (read_cnt_r == '0) && !ar_valid_r && !ar_skid_valid_r && spec_empty && !rsp_valid_r
                 && normal_empty && urgent_empty && !aw_valid_r && !w_valid_r && !wr_hs_valid_r
                 && (cpl_count == '0) && !wr_rsp_valid_r && err_empty;
   end
@@ -522,6 +590,7 @@ module bhm_mem
       read_out_r <= '0;
     end else begin
       if (rd_accept) read_out_r[i_rd.trk] <= 1'b1;
+      if (spec_hs) read_out_r[spec_in.trk] <= 1'b1;
       if (r_hs && (32'(i_m_rid) < NUM_TRK)) read_out_r[i_m_rid] <= 1'b0;
     end
   end
@@ -532,6 +601,14 @@ module bhm_mem
   a_rd_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_accept |-> !read_out_r[i_rd.trk])
   else $error("second read for a tracker with one outstanding");
+  a_spec_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    spec_hs |-> 32'(spec_in.trk) < NUM_RD_TRK && !read_out_r[spec_in.trk] &&
+                !(rd_accept && i_rd.trk == spec_in.trk))
+  else $error("speculative read for a tracker with a read outstanding");
+  a_spec_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spec_push |-> !spec_full)
+  else $error("speculative read queue overflow");
   a_r_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r_hs |-> 32'(i_m_rid) < NUM_TRK && read_out_r[i_m_rid] && i_m_rlast)

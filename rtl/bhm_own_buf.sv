@@ -173,7 +173,7 @@ module bhm_own_buf
       if (skid_push) skid_live_r[skid_wp_r[SKID_W-1:0]] <= 1'b1;
       skid_wp_r   <= skid_wp_r + (SKID_W + 1)'(skid_push);
       skid_rp_r   <= skid_rp_r + (SKID_W + 1)'(skid_pop);
-      o_rbuf_busy <= !skid_empty || skid_push || keep_now;
+      o_rbuf_busy <= !skid_empty || skid_push || keep_now || i_mrd_rsp_valid;
     end
   end
 
@@ -181,19 +181,32 @@ module bhm_own_buf
     if (skid_push) skid_r[skid_wp_r[SKID_W-1:0]] <= mrd_r;
   end
 
-  // pull answers: two slots, taken from a small command queue
+  // pull answers: two slots, taken from a small command queue or directly from the memory data.
+  // the tracker's credits keep at most two answers in flight, so both slots can fill in one cycle
   logic    pd_empty;
   logic    pd_take;
+  logic    pd_read;
+  // direct answers bypass the queue, so its direct flag is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
   pd_cmd_t pd_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic    p2_v_r;
   logic    [PORT_W-1:0]   p2_port_r;
   logic    [RD_IDX_W-1:0] p2_rd_idx_r;
   logic    p2_refetch_r;
+  axi_resp_e p2_resp_r;
+  logic    p2_read_r;
+  logic    dir_v;
+  pdata_t  dir_new;
   logic    po_sk_v_r;
   pdata_t  po_sk_r;
   pdata_t  po_new;
   logic    po_hs;
-  logic [1:0] po_used;
+  logic [2:0] po_used;
+  logic    out_v_nxt;
+  pdata_t  out_nxt;
+  logic    sk_v_nxt;
+  pdata_t  sk_nxt;
 
   bhm_fifo #(
       .WIDTH($bits(pd_cmd_t)),
@@ -201,7 +214,7 @@ module bhm_own_buf
   ) u_pd_q (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_pd_valid),
+      .i_push (i_pd_valid && !i_pd.direct),
       .i_data (i_pd),
       /* verilator lint_off PINCONNECTEMPTY */
       .o_full (),
@@ -214,16 +227,63 @@ module bhm_own_buf
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  assign dir_v   = i_pd_valid && i_pd.direct;
   assign po_hs   = o_pdata_valid && i_pdata_ready;
-  assign po_used = 2'(o_pdata_valid) + 2'(po_sk_v_r) + 2'(p2_v_r) - 2'(po_hs);
-  assign pd_take = !pd_empty && po_used < 2'd2;
+  assign po_used = 3'(o_pdata_valid) + 3'(po_sk_v_r) + 3'(p2_v_r) + 3'(dir_v) - 3'(po_hs);
+  assign pd_take = !pd_empty && po_used < 3'd2;
+  assign pd_read = !pd_head.refetch && pd_head.resp == RESP_OKAY;
 
   always_comb begin
     po_new.port    = p2_port_r;
     po_new.rd_idx  = p2_rd_idx_r;
     po_new.refetch = p2_refetch_r;
-    po_new.poison  = p2_refetch_r ? '0 : rb_rdata[ENTRY_W-1:DATA_W];
-    po_new.data    = p2_refetch_r ? '0 : rb_rdata[DATA_W-1:0];
+    po_new.resp    = p2_resp_r;
+    po_new.poison  = p2_read_r ? rb_rdata[ENTRY_W-1:DATA_W] : '0;
+    po_new.data    = p2_read_r ? rb_rdata[DATA_W-1:0] : '0;
+
+    dir_new.port    = i_pd.port;
+    dir_new.rd_idx  = i_pd.rd_idx;
+    dir_new.refetch = i_pd.refetch;
+    dir_new.resp    = i_pd.resp;
+    dir_new.poison  = (!i_pd.refetch && i_pd.resp == RESP_OKAY) ? mrd_r.poison : '0;
+    dir_new.data    = (!i_pd.refetch && i_pd.resp == RESP_OKAY) ? mrd_r.data : '0;
+  end
+
+  // the two slots in age order: what stays, then the read buffer answer, then the direct one
+  always_comb begin
+    out_v_nxt = 1'b0;
+    out_nxt   = o_pdata;
+    sk_v_nxt  = 1'b0;
+    sk_nxt    = po_sk_r;
+    if (o_pdata_valid && !po_hs) begin
+      out_v_nxt = 1'b1;
+    end
+    if (po_sk_v_r) begin
+      if (!out_v_nxt) begin
+        out_v_nxt = 1'b1;
+        out_nxt   = po_sk_r;
+      end else begin
+        sk_v_nxt = 1'b1;
+      end
+    end
+    if (p2_v_r) begin
+      if (!out_v_nxt) begin
+        out_v_nxt = 1'b1;
+        out_nxt   = po_new;
+      end else begin
+        sk_v_nxt = 1'b1;
+        sk_nxt   = po_new;
+      end
+    end
+    if (dir_v) begin
+      if (!out_v_nxt) begin
+        out_v_nxt = 1'b1;
+        out_nxt   = dir_new;
+      end else begin
+        sk_v_nxt = 1'b1;
+        sk_nxt   = dir_new;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -233,18 +293,10 @@ module bhm_own_buf
       o_pdata_valid <= 1'b0;
       o_pd_credit   <= 1'b0;
     end else begin
-      p2_v_r      <= pd_take;
-      o_pd_credit <= po_hs;
-      if (!o_pdata_valid || po_hs) begin
-        if (po_sk_v_r) begin
-          o_pdata_valid <= 1'b1;
-          po_sk_v_r     <= p2_v_r;
-        end else begin
-          o_pdata_valid <= p2_v_r;
-        end
-      end else if (p2_v_r) begin
-        po_sk_v_r <= 1'b1;
-      end
+      p2_v_r        <= pd_take;
+      o_pd_credit   <= po_hs;
+      o_pdata_valid <= out_v_nxt;
+      po_sk_v_r     <= sk_v_nxt;
     end
   end
 
@@ -252,16 +304,10 @@ module bhm_own_buf
     p2_port_r    <= pd_head.port;
     p2_rd_idx_r  <= pd_head.rd_idx;
     p2_refetch_r <= pd_head.refetch;
-    if (!o_pdata_valid || po_hs) begin
-      if (po_sk_v_r) begin
-        o_pdata <= po_sk_r;
-        if (p2_v_r) po_sk_r <= po_new;
-      end else begin
-        o_pdata <= po_new;
-      end
-    end else if (p2_v_r) begin
-      po_sk_r <= po_new;
-    end
+    p2_resp_r    <= pd_head.resp;
+    p2_read_r    <= pd_read;
+    o_pdata      <= out_nxt;
+    po_sk_r      <= sk_nxt;
   end
 
   // memory writes: two slots, the read buffer port goes to pull answers first
@@ -278,12 +324,12 @@ module bhm_own_buf
 
   assign mo_hs       = o_mwr_valid && i_mwr_ready;
   assign mo_used     = 2'(o_mwr_valid) + 2'(mo_sk_v_r) + 2'(m2_v_r) - 2'(mo_hs);
-  assign o_cmd_ready = mo_used < 2'd2 && !(i_cmd.src == MSRC_RBUF && pd_take && !pd_head.refetch);
+  assign o_cmd_ready = mo_used < 2'd2 && !(i_cmd.src == MSRC_RBUF && pd_take && pd_read);
   assign cmd_take    = i_cmd_valid && o_cmd_ready;
 
   always_comb begin
-    rb_re    = (pd_take && !pd_head.refetch) || (cmd_take && i_cmd.src == MSRC_RBUF);
-    rb_raddr = (pd_take && !pd_head.refetch) ? RD_AW'(pd_head.r) : RD_AW'(i_cmd.trk);
+    rb_re    = (pd_take && pd_read) || (cmd_take && i_cmd.src == MSRC_RBUF);
+    rb_raddr = (pd_take && pd_read) ? RD_AW'(pd_head.r) : RD_AW'(i_cmd.trk);
     wb_re    = cmd_take && i_cmd.src == MSRC_WBUF;
     wb_raddr = WR_AW'(i_cmd.trk - trk_idx_t'(RD_TRK));
     fb_re    = cmd_take && (i_cmd.src == MSRC_FBUF || (i_cmd.src == MSRC_WBUF && i_cmd.held));
@@ -388,8 +434,17 @@ module bhm_own_buf
   else $error("pull answer changed while stalled");
   a_pd_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pd_valid |-> !(u_pd_q.o_full && !pd_take))
+    i_pd_valid && !i_pd.direct |-> !(u_pd_q.o_full && !pd_take))
   else $error("pull answer queue overflow");
+  a_answer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_pdata_valid && !po_hs && po_sk_v_r && (p2_v_r || dir_v)) && !(p2_v_r && dir_v &&
+      ((o_pdata_valid && !po_hs) || po_sk_v_r)))
+  else $error("pull answer slots overflow");
+  a_direct_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dir_v |-> mrd_v_r && mrd_r.r == i_pd.r && keep_now)
+  else $error("direct pull answer without its memory data");
 `endif
 
 endmodule

@@ -242,13 +242,13 @@ package bhm_pkg;
     axi_resp_e         resp;
   } wcpl_t;
 
+  // the tracker of a read line, reported when the line is allocated in its slice
   typedef struct packed {
     logic [PORT_W-1:0]   port;
     logic [RD_IDX_W-1:0] rd_idx;
     logic [SLICE_W-1:0]  slice;
     trk_idx_t            trk;
-    axi_resp_e           resp;
-  } rrdy_t;
+  } place_t;
 
   typedef struct packed {
     logic [PORT_W-1:0]   port;
@@ -257,10 +257,12 @@ package bhm_pkg;
     trk_idx_t            trk;
   } pull_t;
 
+  // data and poison are zero on a refetch or an error code
   typedef struct packed {
     logic [PORT_W-1:0]   port;
     logic [RD_IDX_W-1:0] rd_idx;
     logic                refetch;
+    axi_resp_e           resp;
     line_mask_t          poison;
     line_data_t          data;
   } pdata_t;
@@ -326,11 +328,13 @@ package bhm_pkg;
   } rd_deliver_t;
 
   // slice-internal channels
+  // spec: a memory read of the line leaves at the snoop's handshake
   typedef struct packed {
     trk_idx_t   trk;
     snp_type_e  kind;
     line_addr_t addr;
     timeout_t   timeout;
+    logic       spec;
   } snp_req_t;
 
   typedef enum logic [2:0] {

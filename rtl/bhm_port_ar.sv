@@ -121,8 +121,12 @@ module bhm_port_ar
   rd_alloc_t                                    rda_r;
   rline_entry_t                                 side_r;
   logic                                         rda_hs;
+  logic                                         rda_sent_r;
   rline_entry_t                                 hs_entry;
   logic                                         hs_line;
+  rline_entry_t                                 issue_entry;
+  logic                                         issue_passed;
+  logic                                         fast;
 
   // line queue and send
   rline_entry_t                                 cand;
@@ -303,6 +307,28 @@ module bhm_port_ar
     o_state.beats     = beat_count_t'(r1_req_r.len) + 1'b1;
   end
 
+  // the line of the issue cycle, sent at once when nothing is queued ahead of it
+  always_comb begin
+    issue_entry                   = '0;
+    issue_entry.slice             = r1_win.slice_base ^ line_fold(r1_line_r);
+    issue_entry.ido               = (r1_req_r.mode == ORD_RO_IDO) && r1_req_r.user.ido;
+    issue_entry.class_id          = class_of(r1_req_r.user.req_id);
+    issue_entry.point             = r1_point_r;
+    issue_entry.line.port         = PORT_W'(PORT);
+    issue_entry.line.addr         = {r1_req_r.addr[ADDR_W-1:PAGE_OFFSET_W], r1_line_r};
+    issue_entry.line.rd_idx       = i_rd_alloc_idx;
+    issue_entry.line.snoop        = r1_snoop;
+    issue_entry.line.spec         = r1_spec_r;
+    issue_entry.line.stale        = 1'b0;
+    issue_entry.line.poison_fatal = r1_req_r.poison_fatal;
+    issue_entry.line.timeout      = r1_req_r.timeout;
+  end
+
+  // the index offered by the return unit stays offered until it is taken, so with no table
+  // handshake in this cycle it is the one the next cycle's handshake takes
+  assign fast = issue && !r1_fail && !rda_valid_r && i_rd_alloc_ready && queue_empty &&
+                (credit_r[issue_entry.slice] != '0);
+
   // read return allocation; the index is the one offered by the return unit in the
   // handshake cycle
   assign rda_hs = rda_valid_r && i_rd_alloc_ready;
@@ -318,29 +344,22 @@ module bhm_port_ar
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      rda_r.rd_idx             <= '0;
-      rda_r.id                 <= r1_req_r.id;
-      rda_r.burst              <= r1_tag;
-      rda_r.last               <= r1_last;
-      rda_r.point              <= r1_point_r;
-      rda_r.ido                <= (r1_req_r.mode == ORD_RO_IDO) && r1_req_r.user.ido;
-      rda_r.class_id           <= class_of(r1_req_r.user.req_id);
-      rda_r.local_only         <= r1_fail;
-      rda_r.resp               <= r1_fail ? error_resp(r1_err) : RESP_OKAY;
+    if (issue) rda_sent_r <= fast;
+  end
 
-      side_r.slice             <= r1_win.slice_base ^ line_fold(r1_line_r);
-      side_r.ido               <= (r1_req_r.mode == ORD_RO_IDO) && r1_req_r.user.ido;
-      side_r.class_id          <= class_of(r1_req_r.user.req_id);
-      side_r.point             <= r1_point_r;
-      side_r.line.port         <= PORT_W'(PORT);
-      side_r.line.addr         <= {r1_req_r.addr[ADDR_W-1:PAGE_OFFSET_W], r1_line_r};
-      side_r.line.rd_idx       <= '0;
-      side_r.line.snoop        <= r1_snoop;
-      side_r.line.spec         <= r1_spec_r;
-      side_r.line.stale        <= 1'b0;
-      side_r.line.poison_fatal <= r1_req_r.poison_fatal;
-      side_r.line.timeout      <= r1_req_r.timeout;
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      rda_r.rd_idx     <= '0;
+      rda_r.id         <= r1_req_r.id;
+      rda_r.burst      <= r1_tag;
+      rda_r.last       <= r1_last;
+      rda_r.point      <= r1_point_r;
+      rda_r.ido        <= (r1_req_r.mode == ORD_RO_IDO) && r1_req_r.user.ido;
+      rda_r.class_id   <= class_of(r1_req_r.user.req_id);
+      rda_r.local_only <= r1_fail;
+      rda_r.resp       <= r1_fail ? error_resp(r1_err) : RESP_OKAY;
+
+      side_r           <= issue_entry;
     end
   end
 
@@ -357,7 +376,7 @@ module bhm_port_ar
     hs_entry.line.rd_idx = i_rd_alloc_idx;
   end
 
-  assign hs_line    = rda_hs && !rda_r.local_only;
+  assign hs_line    = rda_hs && !rda_r.local_only && !rda_sent_r;
   assign cand       = queue_empty ? hs_entry : queue_head;
   assign cand_valid = queue_empty ? hs_line : 1'b1;
   assign send       = cand_valid && (credit_r[cand.slice] != '0);
@@ -385,6 +404,11 @@ module bhm_port_ar
   ) : !seq_before(
       i_heads.head, cand.point
   );
+  assign issue_passed = issue_entry.ido ? !seq_before(
+      i_heads.class_head[issue_entry.class_id], issue_entry.point
+  ) : !seq_before(
+      i_heads.head, issue_entry.point
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -395,14 +419,19 @@ module bhm_port_ar
     end else begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         credit_r[s] <= credit_r[s] + CREDIT_W'(i_rline_credit[s]) -
-                       CREDIT_W'(send && cand.slice == SLICE_W'(s));
+                       CREDIT_W'(send && cand.slice == SLICE_W'(s)) -
+                       CREDIT_W'(fast && issue_entry.slice == SLICE_W'(s));
       end
-      rline_valid_r <= send;
+      rline_valid_r <= send || fast;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (send) begin
+    if (fast) begin
+      rline_slice_r <= issue_entry.slice;
+      rline_r       <= issue_entry.line;
+      rline_r.stale <= !issue_entry.line.snoop && !issue_passed;
+    end else if (send) begin
       rline_slice_r <= cand.slice;
       rline_r       <= cand.line;
       rline_r.stale <= !cand.line.snoop && !passed;
@@ -448,6 +477,13 @@ module bhm_port_ar
   a_skid_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_hs |-> !skid_valid_r)
   else $error("ar accepted while the skid buffer is full");
+  a_fast_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fast |-> !send)
+  else $error("two read lines sent in one cycle");
+  a_fast_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fast |=> rda_hs && o_rd_alloc.rd_idx == rline_r.rd_idx)
+  else $error("read line sent with an index the return unit did not hand out");
   a_queue_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full)
   else $error("read line pushed into a full queue");

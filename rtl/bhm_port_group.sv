@@ -56,8 +56,8 @@ module bhm_port_group
     input  wcpl_t                   i_wcpl,
 
     // read data from the crossbar
-    input  logic   i_rrdy_valid,
-    input  rrdy_t  i_rrdy,
+    input  logic   i_place_valid,
+    input  place_t i_place,
     output logic   o_pull_valid,
     input  logic   i_pull_ready,
     output pull_t  o_pull,
@@ -200,8 +200,8 @@ module bhm_port_group
       .o_alloc_idx    (rd_alloc_idx),
       .i_alloc_valid  (rd_alloc_valid),
       .i_alloc        (rd_alloc),
-      .i_rrdy_valid   (i_rrdy_valid),
-      .i_rrdy         (i_rrdy),
+      .i_place_valid  (i_place_valid),
+      .i_place        (i_place),
       .o_pull_valid   (o_pull_valid),
       .i_pull_ready   (i_pull_ready),
       .o_pull         (o_pull),

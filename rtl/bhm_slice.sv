@@ -20,9 +20,9 @@ module bhm_slice
     output logic   o_wcpl_valid,
     input  logic   i_wcpl_ready,
     output wcpl_t  o_wcpl,
-    output logic   o_rrdy_valid,
-    input  logic   i_rrdy_ready,
-    output rrdy_t  o_rrdy,
+    output logic   o_place_valid,
+    input  logic   i_place_ready,
+    output place_t o_place,
     input  logic   i_pull_valid,
     output logic   o_pull_ready,
     input  pull_t  i_pull,
@@ -104,6 +104,8 @@ module bhm_slice
   snp_rsp_t                              snp_rsp;
   logic                                  snp_issued_valid;
   trk_idx_t                              snp_issued_trk;
+  logic                                  osnp_spec;
+  logic                                  spec_room;
   logic                                  mrd_valid;
   logic                                  mrd_ready;
   mrd_req_t                              mrd;
@@ -186,9 +188,9 @@ module bhm_slice
       .i_mrd_rsp         (mrd_rsp),
       .i_mwr_hs_valid    (mwr_hs_valid),
       .i_mwr_hs          (mwr_hs),
-      .o_rrdy_valid      (o_rrdy_valid),
-      .i_rrdy_ready      (i_rrdy_ready),
-      .o_rrdy            (o_rrdy),
+      .o_place_valid     (o_place_valid),
+      .i_place_ready     (i_place_ready),
+      .o_place           (o_place),
       .i_pull_valid      (i_pull_valid),
       .o_pull_ready      (o_pull_ready),
       .i_pull            (i_pull),
@@ -298,6 +300,8 @@ module bhm_slice
       .o_osnp_valid  (o_osnp_valid),
       .i_osnp_ready  (i_osnp_ready),
       .o_osnp        (o_osnp),
+      .o_osnp_spec   (osnp_spec),
+      .i_spec_room   (spec_room),
       .i_cresp_valid (i_cresp_valid),
       .i_cresp       (i_cresp),
       .i_sdata_valid (i_sdata_valid),
@@ -325,6 +329,11 @@ module bhm_slice
       .i_rd          (mrd),
       .o_rd_rsp_valid(mrd_rsp_valid),
       .o_rd_rsp      (mrd_rsp),
+      .i_osnp_valid  (o_osnp_valid),
+      .i_osnp_ready  (i_osnp_ready),
+      .i_osnp        (o_osnp),
+      .i_osnp_spec   (osnp_spec),
+      .o_spec_room   (spec_room),
       .i_wr_valid    (mwr_valid),
       .o_wr_ready    (mwr_ready),
       .i_wr          (mwr),

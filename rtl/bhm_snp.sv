@@ -15,6 +15,8 @@ module bhm_snp
     output logic   o_osnp_valid,
     input  logic   i_osnp_ready,
     output osnp_t  o_osnp,
+    output logic   o_osnp_spec,
+    input  logic   i_spec_room,
     input  logic   i_cresp_valid,
     input  cresp_t i_cresp,
     input  logic   i_sdata_valid,
@@ -106,6 +108,10 @@ module bhm_snp
   timeout_t                               skid_tmo_r;
   timeout_t                               out_tmo_nxt;
   timeout_t                               skid_tmo_nxt;
+  logic                                   out_spec_r;
+  logic                                   skid_spec_r;
+  logic                                   out_spec_nxt;
+  logic                                   skid_spec_nxt;
   logic                                   handshake;
   trk_idx_t                               hs_trk;
   logic       [   STAMP_W-1:0]            tmo_end;
@@ -248,26 +254,32 @@ module bhm_snp
     out_valid_nxt  = out_valid_r;
     out_nxt        = out_r;
     out_tmo_nxt    = out_tmo_r;
+    out_spec_nxt   = out_spec_r;
     skid_valid_nxt = skid_valid_r;
     skid_nxt       = skid_r;
     skid_tmo_nxt   = skid_tmo_r;
+    skid_spec_nxt  = skid_spec_r;
     if (!out_valid_r || i_osnp_ready) begin
       if (skid_valid_r) begin
         out_valid_nxt  = 1'b1;
         out_nxt        = skid_r;
         out_tmo_nxt    = skid_tmo_r;
+        out_spec_nxt   = skid_spec_r;
         skid_valid_nxt = accept;
         skid_nxt       = new_osnp;
         skid_tmo_nxt   = i_req.timeout;
+        skid_spec_nxt  = i_req.spec;
       end else begin
         out_valid_nxt = accept;
         out_nxt       = new_osnp;
         out_tmo_nxt   = i_req.timeout;
+        out_spec_nxt  = i_req.spec;
       end
     end else if (accept) begin
       skid_valid_nxt = 1'b1;
       skid_nxt       = new_osnp;
       skid_tmo_nxt   = i_req.timeout;
+      skid_spec_nxt  = i_req.spec;
     end
   end
 
@@ -285,7 +297,7 @@ module bhm_snp
       out_valid_r  <= 1'b0;
       skid_valid_r <= 1'b0;
     end else begin
-      req_ready_r  <= !skid_valid_nxt && issue_room;
+      req_ready_r  <= !skid_valid_nxt && issue_room && i_spec_room;
       credit_r     <= credit_used;
       out_valid_r  <= out_valid_nxt;
       skid_valid_r <= skid_valid_nxt;
@@ -293,10 +305,12 @@ module bhm_snp
   end
 
   always_ff @(posedge i_clk) begin
-    out_r      <= out_nxt;
-    out_tmo_r  <= out_tmo_nxt;
-    skid_r     <= skid_nxt;
-    skid_tmo_r <= skid_tmo_nxt;
+    out_r       <= out_nxt;
+    out_tmo_r   <= out_tmo_nxt;
+    out_spec_r  <= out_spec_nxt;
+    skid_r      <= skid_nxt;
+    skid_tmo_r  <= skid_tmo_nxt;
+    skid_spec_r <= skid_spec_nxt;
   end
 
   // response inputs
@@ -738,6 +752,7 @@ module bhm_snp
 
   assign o_osnp_valid   = out_valid_r;
   assign o_osnp         = out_r;
+  assign o_osnp_spec    = out_spec_r;
   assign o_perf_snoop   = perf_snoop_r;
   assign o_perf_cresp   = perf_cresp_r;
   assign o_perf_timeout = perf_timeout_r;

@@ -196,8 +196,8 @@ module bhm_top
   rd_deliver_t [    NUM_PORTS-1:0]                 rd_deliver;
 
   // read return to crossbar
-  logic        [    NUM_PORTS-1:0]                 port_rrdy_valid;
-  rrdy_t       [    NUM_PORTS-1:0]                 port_rrdy;
+  logic        [    NUM_PORTS-1:0]                 port_place_valid;
+  place_t      [    NUM_PORTS-1:0]                 port_place;
   logic        [    NUM_PORTS-1:0]                 port_pull_valid;
   logic        [    NUM_PORTS-1:0]                 port_pull_ready;
   pull_t       [    NUM_PORTS-1:0]                 port_pull;
@@ -224,9 +224,9 @@ module bhm_top
   logic        [   NUM_SLICES-1:0]                 slice_wcpl_valid;
   logic        [   NUM_SLICES-1:0]                 slice_wcpl_ready;
   wcpl_t       [   NUM_SLICES-1:0]                 slice_wcpl;
-  logic        [   NUM_SLICES-1:0]                 slice_rrdy_valid;
-  logic        [   NUM_SLICES-1:0]                 slice_rrdy_ready;
-  rrdy_t       [   NUM_SLICES-1:0]                 slice_rrdy;
+  logic        [   NUM_SLICES-1:0]                 slice_place_valid;
+  logic        [   NUM_SLICES-1:0]                 slice_place_ready;
+  place_t      [   NUM_SLICES-1:0]                 slice_place;
   logic        [   NUM_SLICES-1:0]                 slice_pull_valid;
   logic        [   NUM_SLICES-1:0]                 slice_pull_ready;
   pull_t       [   NUM_SLICES-1:0]                 slice_pull;
@@ -351,8 +351,8 @@ module bhm_top
         .o_alloc_idx    (rd_alloc_idx[p]),
         .i_alloc_valid  (rd_alloc_valid[p]),
         .i_alloc        (rd_alloc[p]),
-        .i_rrdy_valid   (port_rrdy_valid[p]),
-        .i_rrdy         (port_rrdy[p]),
+        .i_place_valid  (port_place_valid[p]),
+        .i_place        (port_place[p]),
         .o_pull_valid   (port_pull_valid[p]),
         .i_pull_ready   (port_pull_ready[p]),
         .o_pull         (port_pull[p]),
@@ -386,11 +386,11 @@ module bhm_top
       .i_slice_wcpl         (slice_wcpl),
       .o_port_wcpl_valid    (port_wcpl_valid),
       .o_port_wcpl          (port_wcpl),
-      .i_slice_rrdy_valid   (slice_rrdy_valid),
-      .o_slice_rrdy_ready   (slice_rrdy_ready),
-      .i_slice_rrdy         (slice_rrdy),
-      .o_port_rrdy_valid    (port_rrdy_valid),
-      .o_port_rrdy          (port_rrdy),
+      .i_slice_place_valid  (slice_place_valid),
+      .o_slice_place_ready  (slice_place_ready),
+      .i_slice_place        (slice_place),
+      .o_port_place_valid   (port_place_valid),
+      .o_port_place         (port_place),
       .i_port_pull_valid    (port_pull_valid),
       .o_port_pull_ready    (port_pull_ready),
       .i_port_pull          (port_pull),
@@ -454,9 +454,9 @@ module bhm_top
         .o_wcpl_valid   (slice_wcpl_valid[s]),
         .i_wcpl_ready   (slice_wcpl_ready[s]),
         .o_wcpl         (slice_wcpl[s]),
-        .o_rrdy_valid   (slice_rrdy_valid[s]),
-        .i_rrdy_ready   (slice_rrdy_ready[s]),
-        .o_rrdy         (slice_rrdy[s]),
+        .o_place_valid  (slice_place_valid[s]),
+        .i_place_ready  (slice_place_ready[s]),
+        .o_place        (slice_place[s]),
         .i_pull_valid   (slice_pull_valid[s]),
         .o_pull_ready   (slice_pull_ready[s]),
         .i_pull         (slice_pull[s]),

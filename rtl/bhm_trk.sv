@@ -40,12 +40,12 @@ module bhm_trk
     input  mwr_hs_t  i_mwr_hs,
 
     // read return
-    output logic  o_rrdy_valid,
-    input  logic  i_rrdy_ready,
-    output rrdy_t o_rrdy,
-    input  logic  i_pull_valid,
-    output logic  o_pull_ready,
-    input  pull_t i_pull,
+    output logic   o_place_valid,
+    input  logic   i_place_ready,
+    output place_t o_place,
+    input  logic   i_pull_valid,
+    output logic   o_pull_ready,
+    input  pull_t  i_pull,
 
     // line buffers and ownership
     output logic                     o_wa_valid,
@@ -194,6 +194,8 @@ module bhm_trk
   logic       [ PORT_W-1:0]               wr_free_port;
   logic       [ RD_TRK-1:0]               rrdy_pend;
   logic       [ RD_TRK-1:0]               ready;
+  logic       [ RD_TRK-1:0]               memwait;
+  logic       [ RD_TRK-1:0]               spec;
   logic       [ RD_TRK-1:0]               stale;
   logic       [ RD_TRK-1:0]               poisoned;
   logic       [ RD_TRK-1:0]               poison_fatal;
@@ -444,6 +446,8 @@ module bhm_trk
       .o_wr_free_port    (wr_free_port),
       .o_rrdy_pend       (rrdy_pend),
       .o_ready           (ready),
+      .o_memwait         (memwait),
+      .o_spec            (spec),
       .o_stale           (stale),
       .o_poisoned        (poisoned),
       .o_poison_fatal    (poison_fatal),
@@ -469,6 +473,7 @@ module bhm_trk
       .i_full        (full),
       .i_tmo         (tmo),
       .i_keys        (keys),
+      .i_spec        (spec),
       .i_p2_insnp    (p2_insnp),
       .i_snp_match   (snp_match),
       .i_s2_activate (s2_activate),
@@ -499,37 +504,41 @@ module bhm_trk
       .SLICE (SLICE),
       .RD_TRK(RD_TRK)
   ) u_rdret (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_rrdy_pend   (rrdy_pend),
-      .i_ready       (ready),
-      .i_stale       (stale),
-      .i_poisoned    (poisoned),
-      .i_poison_fatal(poison_fatal),
-      .i_resp        (resp),
-      .i_port        (rd_port),
-      .i_rd_idx      (rd_idx),
-      .i_key         (keys[RD_TRK-1:0]),
-      .o_rrdy_load   (rrdy_load),
-      .o_rrdy_pick   (rrdy_pick),
-      .o_rrdy_fail   (rrdy_fail),
-      .o_pull_take   (pull_take),
-      .o_pull_trk    (pull_trk),
-      .o_rrdy_valid  (o_rrdy_valid),
-      .i_rrdy_ready  (i_rrdy_ready),
-      .o_rrdy        (o_rrdy),
-      .i_pull_valid  (i_pull_valid),
-      .o_pull_ready  (o_pull_ready),
-      .i_pull        (i_pull),
-      .o_pd_valid    (o_pd_valid),
-      .o_pd          (o_pd),
-      .i_pd_credit   (i_pd_credit),
-      .i_rbuf_busy   (i_rbuf_busy),
-      .o_err_valid   (o_err_valid),
-      .i_err_ready   (i_err_ready),
-      .o_err         (o_err),
-      .o_perf_refetch(o_perf_refetch),
-      .o_busy        (rdret_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_free         (is_free[RD_TRK-1:0]),
+      .i_rrdy_pend    (rrdy_pend),
+      .i_ready        (ready),
+      .i_memwait      (memwait),
+      .i_stale        (stale),
+      .i_poisoned     (poisoned),
+      .i_poison_fatal (poison_fatal),
+      .i_resp         (resp),
+      .i_port         (rd_port),
+      .i_rd_idx       (rd_idx),
+      .i_key          (keys[RD_TRK-1:0]),
+      .i_mrd_rsp_valid(i_mrd_rsp_valid),
+      .i_mrd_rsp      (i_mrd_rsp),
+      .o_rrdy_load    (rrdy_load),
+      .o_rrdy_pick    (rrdy_pick),
+      .o_rrdy_fail    (rrdy_fail),
+      .o_pull_take    (pull_take),
+      .o_pull_trk     (pull_trk),
+      .o_place_valid  (o_place_valid),
+      .i_place_ready  (i_place_ready),
+      .o_place        (o_place),
+      .i_pull_valid   (i_pull_valid),
+      .o_pull_ready   (o_pull_ready),
+      .i_pull         (i_pull),
+      .o_pd_valid     (o_pd_valid),
+      .o_pd           (o_pd),
+      .i_pd_credit    (i_pd_credit),
+      .i_rbuf_busy    (i_rbuf_busy),
+      .o_err_valid    (o_err_valid),
+      .i_err_ready    (i_err_ready),
+      .o_err          (o_err),
+      .o_perf_refetch (o_perf_refetch),
+      .o_busy         (rdret_busy)
   );
 
   always_ff @(posedge i_clk) begin

@@ -23,6 +23,7 @@ module bhm_trk_iss
     input logic       [WR_TRK-1:0] i_full,
     input timeout_t   [    NT-1:0] i_tmo,
     input line_addr_t [    NT-1:0] i_keys,
+    input logic       [RD_TRK-1:0] i_spec,
 
     // inbound snoop answered in stage two of the search port
     input logic          i_p2_insnp,
@@ -170,6 +171,7 @@ module bhm_trk_iss
           i_full[WI_W'(snp_sel-IDX_W'(RD_TRK))] ? SNP_SI : SNP_SRI;
       o_snp.addr <= i_keys[snp_sel];
       o_snp.timeout <= i_tmo[snp_sel];
+      o_snp.spec <= (snp_sel < IDX_W'(RD_TRK)) && i_spec[RI_W'(snp_sel)];
     end
     if (mrd_go) begin
       o_mrd.trk  <= trk_idx_t'(mrd_sel);

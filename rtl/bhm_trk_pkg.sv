@@ -69,12 +69,14 @@ package bhm_trk_pkg;
     logic [WR_TRK_W-1:0] w;
   } ilk_rsp_t;
 
-  // pull answer command
+  // pull answer command; a direct answer takes its line from the memory data of its cycle
   typedef struct packed {
     logic [RD_TRK_W-1:0] r;
     logic [PORT_W-1:0]   port;
     logic [RD_IDX_W-1:0] rd_idx;
     logic                refetch;
+    axi_resp_e           resp;
+    logic                direct;
   } pd_cmd_t;
 
   // memory write command inside bhm_own

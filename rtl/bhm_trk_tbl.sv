@@ -138,6 +138,8 @@ module bhm_trk_tbl
     // read return fields
     output logic      [RD_TRK-1:0]               o_rrdy_pend,
     output logic      [RD_TRK-1:0]               o_ready,
+    output logic      [RD_TRK-1:0]               o_memwait,
+    output logic      [RD_TRK-1:0]               o_spec,
     output logic      [RD_TRK-1:0]               o_stale,
     output logic      [RD_TRK-1:0]               o_poisoned,
     output logic      [RD_TRK-1:0]               o_poison_fatal,
@@ -462,17 +464,9 @@ module bhm_trk_tbl
           end
         end
 
-        // speculative memory read once the snoop has been handed over
-        if (i_snp_issued_valid && i_snp_issued_trk == trk_idx_t'(i)) begin
-          if (spec_r[i] && state_r[i] == TS_SNOOP) begin
-            mrd_out_nxt[i] = 1'b1;
-            if (i_mrd_fast_ok) begin
-              o_mrd_fast     = 1'b1;
-              o_mrd_fast_idx = RI_W'(i);
-            end else begin
-              need_mrd_nxt[i] = 1'b1;
-            end
-          end
+        // the speculative memory read left with the snoop's handshake
+        if (i_snp_issued_valid && i_snp_issued_trk == trk_idx_t'(i) && spec_r[i]) begin
+          mrd_out_nxt[i] = 1'b1;
         end
 
         // snoop results
@@ -531,11 +525,12 @@ module bhm_trk_tbl
           end
         end
 
-        // quarantine ends
+        // quarantine ends; a failed read that has not been answered yet leaves the line and
+        // waits for its pull
         if (state_nxt[i] == TS_QUAR && qdone_nxt[i] && !mrd_out_nxt[i] && !rfr_nxt[i] &&
-            !rrdy_pend_nxt[i] && !handover) begin
+            !handover) begin
           handover = 1'b1;
-          ho_state = TS_DONE;
+          ho_state = rrdy_pend_nxt[i] ? TS_READY : TS_DONE;
         end
 
         if (handover && ho_state == TS_READY) rrdy_pend_nxt[i] = 1'b1;
@@ -551,6 +546,9 @@ module bhm_trk_tbl
               state_nxt[i] = TS_DONE;
             end
           end
+          // answered in the cycle it becomes ready: from its arriving data, or at the end of
+          // its quarantine
+          if (handover && ho_state == TS_READY) ho_state = TS_DONE;
         end
 
         // pull, atomic with the invalidation watch
@@ -838,6 +836,8 @@ module bhm_trk_tbl
     end
     for (int i = 0; i < RD_TRK; i++) begin
       o_ready[i]   = state_r[i] == TS_READY;
+      o_memwait[i] = state_r[i] == TS_MEMWAIT;
+      o_spec[i]    = spec_r[i];
       o_resp[i]    = resp_r[i];
       o_rd_port[i] = port_r[i];
       o_rd_idx[i]  = rd_idx_r[i];

@@ -30,11 +30,11 @@ module bhm_xbar
     output wcpl_t [ NUM_PORTS-1:0] o_port_wcpl,
 
     // read ready notifications
-    input  logic  [NUM_SLICES-1:0] i_slice_rrdy_valid,
-    output logic  [NUM_SLICES-1:0] o_slice_rrdy_ready,
-    input  rrdy_t [NUM_SLICES-1:0] i_slice_rrdy,
-    output logic  [ NUM_PORTS-1:0] o_port_rrdy_valid,
-    output rrdy_t [ NUM_PORTS-1:0] o_port_rrdy,
+    input  logic   [NUM_SLICES-1:0] i_slice_place_valid,
+    output logic   [NUM_SLICES-1:0] o_slice_place_ready,
+    input  place_t [NUM_SLICES-1:0] i_slice_place,
+    output logic   [ NUM_PORTS-1:0] o_port_place_valid,
+    output place_t [ NUM_PORTS-1:0] o_port_place,
 
     // pulls and pulled data
     input  logic   [ NUM_PORTS-1:0] i_port_pull_valid,
@@ -94,12 +94,9 @@ module bhm_xbar
 
   // response routing
   logic     [NUM_SLICES-1:0][    PORT_W-1:0] wcpl_dest;
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0] rrdy_dest;
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0] place_dest;
   logic     [NUM_SLICES-1:0][    PORT_W-1:0] pdata_dest;
   logic     [ NUM_PORTS-1:0][   SLICE_W-1:0] pull_dest;
-  logic     [NUM_SLICES-1:0]                 pdata_refetch;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] refetch_pending;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] rrdy_hold;
 
   // per (slice, port) request queues
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
@@ -168,23 +165,10 @@ module bhm_xbar
 
   // destinations of the slice items
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_dest
-    assign wcpl_dest[s] = i_slice_wcpl[s].port;
-    assign rrdy_dest[s] = i_slice_rrdy[s].port;
+    assign wcpl_dest[s]  = i_slice_wcpl[s].port;
+    assign place_dest[s] = i_slice_place[s].port;
     assign pdata_dest[s] = i_slice_pdata[s].port;
-    assign pdata_refetch[s] = i_slice_pdata[s].refetch;
   end
-
-  // a ready report never passes a refetch answer of its slice to its port
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        rrdy_hold[p][s] = refetch_pending[s][p];
-      end
-    end
-  end
-
-  // only the pulled data route orders another route, the other mark outputs stay open
-  /* verilator lint_off PINCONNECTEMPTY */
 
   // write completions to the ports
   bhm_xbar_route #(
@@ -192,38 +176,32 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(wcpl_t))
   ) u_wcpl (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_slice_wcpl_valid),
       .o_ready(o_slice_wcpl_ready),
-      .i_dest(wcpl_dest),
-      .i_mark('0),
-      .i_data(i_slice_wcpl),
+      .i_dest (wcpl_dest),
+      .i_data (i_slice_wcpl),
       .o_valid(o_port_wcpl_valid),
       .i_ready('1),
-      .o_data(o_port_wcpl),
-      .o_marked(),
-      .i_hold('0)
+      .o_data (o_port_wcpl)
   );
 
-  // read ready notifications to the ports
+  // read placement reports to the ports
   bhm_xbar_route #(
       .N_IN (NUM_SLICES),
       .N_OUT(NUM_PORTS),
-      .WIDTH($bits(rrdy_t))
-  ) u_rrdy (
-      .i_clk(i_clk),
+      .WIDTH($bits(place_t))
+  ) u_place (
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_slice_rrdy_valid),
-      .o_ready(o_slice_rrdy_ready),
-      .i_dest(rrdy_dest),
-      .i_mark('0),
-      .i_data(i_slice_rrdy),
-      .o_valid(o_port_rrdy_valid),
+      .i_valid(i_slice_place_valid),
+      .o_ready(o_slice_place_ready),
+      .i_dest (place_dest),
+      .i_data (i_slice_place),
+      .o_valid(o_port_place_valid),
       .i_ready('1),
-      .o_data(o_port_rrdy),
-      .o_marked(),
-      .i_hold(rrdy_hold)
+      .o_data (o_port_place)
   );
 
   // pulled data to the ports
@@ -232,18 +210,15 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(pdata_t))
   ) u_pdata (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_slice_pdata_valid),
       .o_ready(o_slice_pdata_ready),
-      .i_dest(pdata_dest),
-      .i_mark(pdata_refetch),
-      .i_data(i_slice_pdata),
+      .i_dest (pdata_dest),
+      .i_data (i_slice_pdata),
       .o_valid(o_port_pdata_valid),
       .i_ready('1),
-      .o_data(o_port_pdata),
-      .o_marked(refetch_pending),
-      .i_hold('0)
+      .o_data (o_port_pdata)
   );
 
   // pulls to the slices
@@ -256,20 +231,16 @@ module bhm_xbar
       .N_OUT(NUM_SLICES),
       .WIDTH($bits(pull_t))
   ) u_pull (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_port_pull_valid),
       .o_ready(o_port_pull_ready),
-      .i_dest(pull_dest),
-      .i_mark('0),
-      .i_data(i_port_pull),
+      .i_dest (pull_dest),
+      .i_data (i_port_pull),
       .o_valid(o_slice_pull_valid),
       .i_ready(i_slice_pull_ready),
-      .o_data(o_slice_pull),
-      .o_marked(),
-      .i_hold('0)
+      .o_data (o_slice_pull)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ordering sideband, one register stage in each direction
   always_ff @(posedge i_clk) begin

@@ -14,58 +14,45 @@ module bhm_xbar_route #(
     output logic [N_IN-1:0]             o_ready,
     input  logic [N_IN-1:0][DEST_W-1:0] i_dest,
     input  logic [N_IN-1:0][ WIDTH-1:0] i_data,
-    input  logic [N_IN-1:0]             i_mark,
 
     // destinations
     output logic [N_OUT-1:0]            o_valid,
     input  logic [N_OUT-1:0]            i_ready,
-    output logic [N_OUT-1:0][WIDTH-1:0] o_data,
-
-    // ordering against a second route
-    output logic [ N_IN-1:0][N_OUT-1:0] o_marked,
-    input  logic [N_OUT-1:0][ N_IN-1:0] i_hold
+    output logic [N_OUT-1:0][WIDTH-1:0] o_data
 );
 
-  localparam int ENTRY_W = DEST_W + 1 + WIDTH;
+  localparam int ENTRY_W = DEST_W + WIDTH;
   localparam int COUNT_W = $clog2(SKID_DEPTH + 1);
-  localparam int MARK_W = $clog2(SKID_DEPTH + 2);
 
   typedef struct packed {
     logic [DEST_W-1:0] dest;
-    logic              mark;
     logic [WIDTH-1:0]  data;
   } entry_t;
 
   // source side
-  logic   [ N_IN-1:0]                          src_full;
-  logic   [ N_IN-1:0]                          src_empty;
-  logic   [ N_IN-1:0]                          src_taken;
-  logic   [ N_IN-1:0]                          src_push;
-  logic   [ N_IN-1:0]                          src_pop;
-  entry_t [ N_IN-1:0]                          src_head;
-  entry_t [ N_IN-1:0]                          src_in;
-  logic   [ N_IN-1:0]                          cand_valid;
-  entry_t [ N_IN-1:0]                          cand;
-  logic   [ N_IN-1:0][COUNT_W-1:0]             src_count;
+  logic   [ N_IN-1:0]              src_full;
+  logic   [ N_IN-1:0]              src_empty;
+  logic   [ N_IN-1:0]              src_taken;
+  logic   [ N_IN-1:0]              src_push;
+  logic   [ N_IN-1:0]              src_pop;
+  entry_t [ N_IN-1:0]              src_head;
+  entry_t [ N_IN-1:0]              src_in;
+  logic   [ N_IN-1:0]              cand_valid;
+  entry_t [ N_IN-1:0]              cand;
+  logic   [ N_IN-1:0][COUNT_W-1:0] src_count;
 
   // destination side
-  logic   [N_OUT-1:0][   N_IN-1:0]             request;
-  logic   [N_OUT-1:0][   N_IN-1:0]             grant;
-  logic   [N_OUT-1:0][   IN_W-1:0]             grant_idx;
-  logic   [N_OUT-1:0]                          grant_valid;
-  logic   [N_OUT-1:0]                          load;
-  logic   [N_OUT-1:0]                          out_valid_r;
-  logic   [N_OUT-1:0][  WIDTH-1:0]             out_data_r;
-  logic   [N_OUT-1:0]                          out_mark_r;
-  logic   [N_OUT-1:0][   IN_W-1:0]             out_src_r;
-
-  // marked items per (source, destination), from acceptance until they leave the output register
-  logic   [ N_IN-1:0][  N_OUT-1:0][MARK_W-1:0] marked_r;
+  logic   [N_OUT-1:0][   N_IN-1:0] request;
+  logic   [N_OUT-1:0][   N_IN-1:0] grant;
+  logic   [N_OUT-1:0][   IN_W-1:0] grant_idx;
+  logic   [N_OUT-1:0]              grant_valid;
+  logic   [N_OUT-1:0]              load;
+  logic   [N_OUT-1:0]              out_valid_r;
+  logic   [N_OUT-1:0][  WIDTH-1:0] out_data_r;
 
   // source skid buffers; an arriving item skips an empty buffer when its destination takes it
   for (genvar s = 0; s < N_IN; s++) begin : g_src
     assign src_in[s].dest = i_dest[s];
-    assign src_in[s].mark = i_mark[s];
     assign src_in[s].data = i_data[s];
 
     assign cand_valid[s]  = !src_empty[s] || (i_valid[s] && o_ready[s]);
@@ -103,7 +90,7 @@ module bhm_xbar_route #(
   for (genvar d = 0; d < N_OUT; d++) begin : g_dst
     always_comb begin
       for (int s = 0; s < N_IN; s++) begin
-        request[d][s] = cand_valid[s] && (int'(cand[s].dest) == d) && !i_hold[d][s];
+        request[d][s] = cand_valid[s] && (int'(cand[s].dest) == d);
       end
     end
 
@@ -132,30 +119,7 @@ module bhm_xbar_route #(
     always_ff @(posedge i_clk) begin
       if (load[d] && grant_valid[d]) begin
         out_data_r[d] <= cand[grant_idx[d]].data;
-        out_mark_r[d] <= cand[grant_idx[d]].mark;
-        out_src_r[d]  <= grant_idx[d];
       end
-    end
-  end
-
-  // marked item tracking
-  for (genvar s = 0; s < N_IN; s++) begin : g_mark
-    for (genvar d = 0; d < N_OUT; d++) begin : g_dst
-      logic arrive;
-      logic leave;
-
-      assign arrive = i_valid[s] && o_ready[s] && i_mark[s] && (int'(i_dest[s]) == d);
-      assign leave  = out_valid_r[d] && i_ready[d] && out_mark_r[d] && (int'(out_src_r[d]) == s);
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          marked_r[s][d] <= '0;
-        end else begin
-          marked_r[s][d] <= marked_r[s][d] + MARK_W'(arrive) - MARK_W'(leave);
-        end
-      end
-
-      assign o_marked[s][d] = (marked_r[s][d] != '0) || arrive;
     end
   end
 
@@ -170,11 +134,6 @@ module bhm_xbar_route #(
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(src_count[s]) <= SKID_DEPTH)
     else $error("skid count out of range");
-    for (genvar d = 0; d < N_OUT; d++) begin : g_dst
-      a_mark_range :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(marked_r[s][d]) <= SKID_DEPTH + 1)
-      else $error("marked count out of range");
-    end
     a_taken_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) src_taken[s] |-> cand_valid[s])
     else $error("grant to a source with nothing to send");

@@ -16,8 +16,8 @@ module tb_dat;
   logic        [RD_IDX_W-1:0] alloc_idx;
   logic                       alloc_valid;
   rd_alloc_t                  alloc;
-  logic                       rrdy_valid;
-  rrdy_t                      rrdy;
+  logic                       place_valid;
+  place_t                     place;
   logic                       pull_valid;
   logic                       pull_ready;
   pull_t                      pull;
@@ -37,8 +37,8 @@ module tb_dat;
       .o_alloc_idx    (alloc_idx),
       .i_alloc_valid  (alloc_valid),
       .i_alloc        (alloc),
-      .i_rrdy_valid   (rrdy_valid),
-      .i_rrdy         (rrdy),
+      .i_place_valid  (place_valid),
+      .i_place        (place),
       .o_pull_valid   (pull_valid),
       .i_pull_ready   (pull_ready),
       .o_pull         (pull),
@@ -53,7 +53,7 @@ module tb_dat;
   int lines_total;
   int num_ids;
   int max_burst;
-  int rrdy_delay;
+  int fetch_delay;
   int pdata_min;
   int pdata_max;
   int fail_pct;
@@ -76,10 +76,12 @@ module tb_dat;
   int hist_class[MAX_CYCLES][NUM_CLASSES];
 
   // reference model of every line, by table index
+  // a line is placed shortly after allocation and may be pulled from then on; the slice answers
+  // a pull once the line's data is there
   typedef enum int {
     L_FREE,
     L_FETCH,
-    L_READY,
+    L_PLACED,
     L_PULLED,
     L_DATA,
     L_FAILED,
@@ -95,7 +97,9 @@ module tb_dat;
   int         l_class         [  RD_LINES];
   axi_resp_e  l_resp          [  RD_LINES];
   bit         l_pulled        [  RD_LINES];
-  int         l_rrdy_at       [  RD_LINES];
+  int         l_place_at      [  RD_LINES];
+  int         l_ready_at      [  RD_LINES];
+  bit         l_fetched       [  RD_LINES];
   int         l_pdata_at      [  RD_LINES];
   bit         l_refetch       [  RD_LINES];
   int         l_slice         [  RD_LINES];
@@ -131,7 +135,7 @@ module tb_dat;
   int         last_progress;
   int         pull_seen_at;
   int         deliver_seen_at;
-  int         rrdy_sent_at    [  RD_LINES];
+  int         place_sent_at   [  RD_LINES];
   int         pdata_sent_at   [  RD_LINES];
   bit         last_alloc;
   int         last_alloc_idx;
@@ -145,7 +149,7 @@ module tb_dat;
       if (l_state[i] == L_FREE) continue;
       $display("line %0d model %0d id %0d point %0d ido %0d | table %b", i, l_state[i], l_id[i],
                l_point[i], l_ido[i], {dut.valid_r[i], dut.pfront_r[i], dut.pdone_r[i],
-                                      dut.dfront_r[i], dut.ddone_r[i], dut.rdy_r[i], dut.zero_r[i],
+                                      dut.dfront_r[i], dut.ddone_r[i], dut.placed_r[i], dut.zero_r[i],
                                       dut.pulled_r[i], dut.have_r[i], dut.repull_r[i],
                                       dut.passed_r[i], dut.has_next_r[i]});
     end
@@ -246,8 +250,10 @@ module tb_dat;
       l_ido[s]     = ar_ido;
       l_class[s]   = ar_class;
       l_resp[s]    = ar_local ? ar_resp : RESP_OKAY;
-      l_pulled[s]  = 1'b0;
-      l_rrdy_at[s] = cycle + 2 + pick(rrdy_delay + 1);
+      l_pulled[s]   = 1'b0;
+      l_fetched[s]  = 1'b0;
+      l_place_at[s] = cycle + 2 + pick(3);
+      l_ready_at[s] = cycle + 2 + (idle ? fetch_delay : pick(fetch_delay + 1));
       l_order[s]   = order_count++;
       id_queue[ar_id].push_back(s);
       if (ar_local) local_lines++;
@@ -257,57 +263,60 @@ module tb_dat;
     end
   endtask
 
-  // slices: one ready notice and one pulled line per cycle toward this port
+  // slices: one placement report and one pull answer per cycle toward this port
   task automatic drive_slices();
     int best;
-    rrdy_valid  <= 1'b0;
+    place_valid <= 1'b0;
     pdata_valid <= 1'b0;
 
     best = -1;
     for (int s = 0; s < RD_LINES; s++) begin
-      if (l_state[s] != L_FETCH || l_rrdy_at[s] > cycle) continue;
-      if (best < 0 || l_rrdy_at[s] < l_rrdy_at[best]) best = s;
+      if (l_state[s] != L_FETCH || l_place_at[s] > cycle) continue;
+      if (best < 0 || l_place_at[s] < l_place_at[best]) best = s;
+    end
+    if (best >= 0) begin
+      l_slice[best] = pick(NUM_SLICES);
+      l_trk[best] = pick(NUM_RD_TRK);
+      place_valid   <= 1'b1;
+      place.port    <= PORT_W'(PORT);
+      place.rd_idx  <= RD_IDX_W'(best);
+      place.slice   <= SLICE_W'(l_slice[best]);
+      place.trk     <= trk_idx_t'(l_trk[best]);
+      place_sent_at[best] = cycle;
+      l_state[best] = L_PLACED;
+    end
+
+    // a waiting pull is answered once its data is there, with data, an error code or a refetch
+    best = -1;
+    for (int s = 0; s < RD_LINES; s++) begin
+      if (l_state[s] != L_PULLED || l_pdata_at[s] > cycle || l_ready_at[s] > cycle) continue;
+      if (best < 0 || l_pdata_at[s] < l_pdata_at[best]) best = s;
     end
     if (best >= 0) begin
       bit        failed;
       axi_resp_e code;
       code = chance(50) ? RESP_SLVERR : RESP_DECERR;
-      failed = !l_pulled[best] && chance(fail_pct) || l_pulled[best] && chance(fail_pct / 4);
-      l_slice[best] = pick(NUM_SLICES);
-      l_trk[best] = pick(NUM_RD_TRK);
-      rrdy_valid  <= 1'b1;
-      rrdy.port   <= PORT_W'(PORT);
-      rrdy.rd_idx <= RD_IDX_W'(best);
-      rrdy.slice  <= SLICE_W'(l_slice[best]);
-      rrdy.trk    <= trk_idx_t'(l_trk[best]);
-      rrdy.resp   <= failed ? code : RESP_OKAY;
-      rrdy_sent_at[best] = cycle;
-      if (failed) begin
-        l_state[best] = L_FAILED;
-        l_resp[best]  = code;
-        failed_lines++;
-      end else begin
-        l_state[best] = L_READY;
-      end
-    end
-
-    best = -1;
-    for (int s = 0; s < RD_LINES; s++) begin
-      if (l_state[s] != L_PULLED || l_pdata_at[s] > cycle) continue;
-      if (best < 0 || l_pdata_at[s] < l_pdata_at[best]) best = s;
-    end
-    if (best >= 0) begin
+      failed = !l_refetch[best] &&
+               (!l_fetched[best] && chance(fail_pct) || l_fetched[best] && chance(fail_pct / 4));
+      l_fetched[best] = 1'b1;
       pdata_valid   <= 1'b1;
       pdata.port    <= PORT_W'(PORT);
       pdata.rd_idx  <= RD_IDX_W'(best);
       pdata.refetch <= l_refetch[best];
+      pdata.resp    <= failed ? code : RESP_OKAY;
       pdata_sent_at[best] = cycle;
       if (l_refetch[best]) begin
         pdata.data   <= '0;
         pdata.poison <= '0;
-        l_state[best]   = L_FETCH;
-        l_rrdy_at[best] = cycle + 2 + pick(rrdy_delay + 1);
+        l_state[best]    = L_PLACED;
+        l_ready_at[best] = cycle + 2 + pick(fetch_delay + 1);
         refetches++;
+      end else if (failed) begin
+        pdata.data   <= '0;
+        pdata.poison <= '0;
+        l_state[best] = L_FAILED;
+        l_resp[best]  = code;
+        failed_lines++;
       end else begin
         line_data_t d;
         line_mask_t p;
@@ -327,8 +336,8 @@ module tb_dat;
     int s;
     s = int'(pull.rd_idx);
     if (pull.port != PORT_W'(PORT)) fail("pull for another port");
-    if (l_state[s] != L_READY)
-      fail($sformatf("pull of line %0d that has no ready notice (state %0d)", s, l_state[s]));
+    if (l_state[s] != L_PLACED)
+      fail($sformatf("pull of line %0d that has not been placed (state %0d)", s, l_state[s]));
     if (int'(pull.slice) != l_slice[s] || int'(pull.trk) != l_trk[s])
       fail("pull sent to the wrong tracker");
     if (!reached(s, pull_seen_at - 1))
@@ -387,7 +396,7 @@ module tb_dat;
     if (!$value$plusargs("lines=%d", lines_total)) lines_total = 20000;
     if (!$value$plusargs("ids=%d", num_ids)) num_ids = 8;
     if (!$value$plusargs("max_burst=%d", max_burst)) max_burst = 8;
-    if (!$value$plusargs("rrdy_delay=%d", rrdy_delay)) rrdy_delay = 30;
+    if (!$value$plusargs("fetch_delay=%d", fetch_delay)) fetch_delay = 30;
     if (!$value$plusargs("pdata_min=%d", pdata_min)) pdata_min = 3;
     if (!$value$plusargs("pdata_max=%d", pdata_max)) pdata_max = 12;
     if (!$value$plusargs("fail_pct=%d", fail_pct)) fail_pct = 0;
@@ -409,8 +418,8 @@ module tb_dat;
     heads           = '0;
     alloc_valid     = 1'b0;
     alloc           = '0;
-    rrdy_valid      = 1'b0;
-    rrdy            = '0;
+    place_valid     = 1'b0;
+    place           = '0;
     pdata_valid     = 1'b0;
     pdata           = '0;
     pull_ready      = 1'b0;
@@ -433,7 +442,7 @@ module tb_dat;
       if (cycle == reset_at) begin
         rst_n = 1'b0;
         alloc_valid   <= 1'b0;
-        rrdy_valid    <= 1'b0;
+        place_valid   <= 1'b0;
         pdata_valid   <= 1'b0;
         pull_ready    <= 1'b0;
         deliver_ready <= 1'b0;
@@ -470,15 +479,17 @@ module tb_dat;
       // handshakes of the edge just taken
       if (pull_valid && pull_seen_at < 0) pull_seen_at = cycle;
       if (deliver_valid && deliver_seen_at < 0) deliver_seen_at = cycle;
+      // idle: the pull leaves before the line's data has arrived, so the slice can answer it from
+      // the arriving data, and the answer passes the input register straight to the port
       if (idle && pull_valid && pull_seen_at == cycle) begin
-        if (rrdy_sent_at[pull.rd_idx] != cycle - 1)
-          fail("idle pull not sent in the cycle after its ready notice");
+        if (cycle > l_ready_at[pull.rd_idx] || pull_seen_at <= place_sent_at[pull.rd_idx])
+          fail("idle pull not sent between its placement and its data");
         bypass_checks++;
       end
       if (idle && deliver_valid && deliver_seen_at == cycle &&
           l_state[deliver.rd_idx] == L_DATA) begin
-        if (pdata_sent_at[deliver.rd_idx] != cycle - 1)
-          fail("idle line not delivered in the cycle after its data");
+        if (pdata_sent_at[deliver.rd_idx] != cycle - 2)
+          fail("idle line not delivered two cycles after its data");
         bypass_checks++;
       end
 

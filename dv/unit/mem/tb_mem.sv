@@ -15,6 +15,11 @@ module tb_mem;
   mrd_req_t              rd;
   logic                  rd_rsp_valid;
   mrd_rsp_t              rd_rsp;
+  logic                  osnp_valid;
+  logic                  osnp_ready;
+  osnp_t                 osnp;
+  logic                  osnp_spec;
+  logic                  spec_room;
   logic                  wr_valid;
   logic                  wr_ready;
   mwr_req_t              wr;
@@ -68,6 +73,11 @@ module tb_mem;
     .i_rd          (rd),
     .o_rd_rsp_valid(rd_rsp_valid),
     .o_rd_rsp      (rd_rsp),
+    .i_osnp_valid  (osnp_valid),
+    .i_osnp_ready  (osnp_ready),
+    .i_osnp        (osnp),
+    .i_osnp_spec   (osnp_spec),
+    .o_spec_room   (spec_room),
     .i_wr_valid    (wr_valid),
     .o_wr_ready    (wr_ready),
     .i_wr          (wr),
@@ -129,6 +139,8 @@ module tb_mem;
   int min_rate_pct;
   int reset_at;
   int reset_len;
+  int spec_pct;
+  int osnp_ready_pct;
 
   typedef struct {
     line_data_t data;
@@ -187,6 +199,15 @@ module tb_mem;
   int         serial;
   bit         hold_rd;
   bit         hold_wr;
+  bit         hold_snp;
+  trk_idx_t   snp_trk;
+  int         spec_hs_at [NUM_TRK];
+  bit         spec_of    [NUM_TRK];
+  bit         ar_prev_valid;
+  bit         ar_prev_hs;
+  int         spec_lat_max;
+  int         spec_reads;
+  int         spec_timed;
   bit         aw_prev_valid;
   bit         aw_prev_hs;
   int         ar_count;
@@ -276,6 +297,9 @@ module tb_mem;
     writes_done   = writes_issued;
     hold_rd       = 1'b0;
     hold_wr       = 1'b0;
+    hold_snp      = 1'b0;
+    ar_prev_valid = 1'b0;
+    ar_prev_hs    = 1'b0;
     aw_prev_valid = 1'b0;
     aw_prev_hs    = 1'b0;
     aw_total      = 0;
@@ -299,11 +323,18 @@ module tb_mem;
     if (!$value$plusargs("min_rate_pct=%d", min_rate_pct)) min_rate_pct = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 2;
+    if (!$value$plusargs("spec_pct=%d", spec_pct)) spec_pct = 0;
+    if (!$value$plusargs("osnp_ready_pct=%d", osnp_ready_pct)) osnp_ready_pct = 70;
+    if (!$value$plusargs("spec_lat_max=%d", spec_lat_max)) spec_lat_max = 0;
 
     for (int i = 0; i < LINES; i++) line_pool[i] = {$urandom, $urandom};
 
     rd_valid  = 1'b0;
     rd        = '0;
+    osnp_valid = 1'b0;
+    osnp_ready = 1'b0;
+    osnp       = '0;
+    osnp_spec  = 1'b0;
     wr_valid  = 1'b0;
     wr        = '0;
     awready   = 1'b0;
@@ -342,6 +373,7 @@ module tb_mem;
         if (cyc == reset_at + reset_len) rst_n <= 1'b1;
         rd_valid <= 1'b0;
         wr_valid <= 1'b0;
+        osnp_valid <= 1'b0;
         rvalid   <= 1'b0;
         bvalid   <= 1'b0;
         continue;
@@ -351,12 +383,34 @@ module tb_mem;
 
       // read requests and ar
       if (rd_valid && rd_ready) begin
+        spec_of[rd.trk] = 1'b0;
         rd_out[rd.trk]  = 1'b1;
         rd_addr[rd.trk] = rd.addr;
         ar_seen[rd.trk] = 1'b0;
         hold_rd         = 1'b0;
         reads_issued++;
       end
+      // a speculative read becomes outstanding at its snoop's handshake, never before
+      if (osnp_valid && osnp_ready) begin
+        if (osnp_spec) begin
+          rd_out[osnp.tag.trk]     = 1'b1;
+          rd_addr[osnp.tag.trk]    = osnp.addr;
+          ar_seen[osnp.tag.trk]    = 1'b0;
+          spec_hs_at[osnp.tag.trk] = cyc;
+          spec_of[osnp.tag.trk]    = 1'b1;
+          spec_reads++;
+          reads_issued++;
+        end
+        hold_snp = 1'b0;
+      end
+      // with the address channel free, a speculative read leaves right after its snoop
+      if (arvalid && (!ar_prev_valid || ar_prev_hs) && 32'(arid) < NUM_TRK && spec_of[arid] &&
+          spec_lat_max > 0 && cyc - spec_hs_at[arid] > spec_lat_max)
+        fail($sformatf("speculative ar %0d cycles after its snoop", cyc - spec_hs_at[arid]));
+      if (arvalid && (!ar_prev_valid || ar_prev_hs) && 32'(arid) < NUM_TRK && spec_of[arid])
+        spec_timed++;
+      ar_prev_valid = arvalid;
+      ar_prev_hs    = arvalid && arready;
       if (arvalid && arready) begin
         rbeat_t r;
         line_t  l;
@@ -496,7 +550,9 @@ module tb_mem;
       end
 
       // end of test
-      if (reads_done == num_reads && writes_done == num_writes && idle && !err_valid) break;
+      if (reads_issued >= num_reads && reads_done == reads_issued && writes_done == num_writes &&
+          idle && !err_valid && !hold_snp)
+        break;
 
       // rate window: both channels offered every cycle with an always-ready slave
       if (min_rate_pct != 0 && cyc == 2000) begin
@@ -511,12 +567,32 @@ module tb_mem;
         aw_count = 0;
       end
 
+      // next snoop, most of them with a speculative read, offered while the master has room
+      if (!hold_snp && reads_issued < num_reads && spec_room && chance(spec_pct)) begin
+        int t;
+        t = urand(NUM_RD_TRK);
+        for (int k = 0; k < NUM_RD_TRK; k++) begin
+          if (!rd_out[(t+k)%NUM_RD_TRK] && !(hold_rd && 32'(rd.trk) == (t + k) % NUM_RD_TRK)) begin
+            osnp.kind    <= SNP_SR;
+            osnp.addr    <= line_pool[urand(LINES)];
+            snp_trk = trk_idx_t'((t + k) % NUM_RD_TRK);
+            osnp.tag.trk <= snp_trk;
+            osnp.tag.gen <= GEN_W'($urandom);
+            osnp_spec    <= chance(80);
+            hold_snp = 1'b1;
+            break;
+          end
+        end
+      end
+      osnp_valid <= hold_snp;
+      osnp_ready <= chance(osnp_ready_pct);
+
       // next read request
       if (!hold_rd && reads_issued < num_reads && chance(rd_pct)) begin
         int t;
         t = urand(NUM_TRK);
         for (int k = 0; k < NUM_TRK; k++) begin
-          if (!rd_out[(t+k)%NUM_TRK]) begin
+          if (!rd_out[(t+k)%NUM_TRK] && !(hold_snp && snp_trk == trk_idx_t'((t + k) % NUM_TRK))) begin
             rd.trk  <= trk_idx_t'((t + k) % NUM_TRK);
             rd.addr <= line_pool[urand(LINES)];
             hold_rd = 1'b1;
@@ -568,7 +644,8 @@ module tb_mem;
         if (b_pending.size() != 0) bresp <= 2'(b_pending[0].resp);
         bid <= '0;
       end
-      err_ready <= (reads_done == num_reads && writes_done == num_writes) ? 1'b1 : chance(
+      err_ready <= (reads_issued >= num_reads && reads_done == reads_issued &&
+                    writes_done == num_writes) ? 1'b1 : chance(
         err_ready_pct
       );
     end
@@ -587,7 +664,9 @@ module tb_mem;
       int records;
       records = 0;
       foreach (exp_err[k]) records += exp_err[k];
-      $display("reads %0d writes %0d error records %0d", reads_done, writes_done, records);
+      $display("reads %0d (%0d speculative) writes %0d error records %0d", reads_done, spec_reads,
+               writes_done, records);
+      if (spec_pct > 0 && spec_timed == 0) fail("no speculative read was issued");
     end
     $display("TEST PASSED");
     $finish;

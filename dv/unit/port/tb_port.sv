@@ -1114,8 +1114,10 @@ module tb_port;
         tries++;
       end
     end
+    // once offered, an index stays offered until it is taken
     rd_alloc_idx   <= RD_IDX_W'(offer_idx);
-    rd_alloc_ready <= offer_valid && chance(rda_pct);
+    rd_alloc_ready <= offer_valid && ((rd_alloc_ready && !(rd_alloc_valid && rd_alloc_ready)) ||
+                                      chance(rda_pct));
 
     // address channels
     if (!awvalid || aw_hs) begin
@@ -1395,7 +1397,7 @@ module tb_port;
     end
     if (test_name == "latency") begin
       $display("AR to rline %0d cycles, deliver to R %0d cycles", max_rline_lat, max_r_lat);
-      if (max_rline_lat > 3) fail("AR to rline latency above 3 cycles");
+      if (max_rline_lat > 2) fail("AR to rline latency above 2 cycles");
       if (max_r_lat > 1) fail("deliver to R latency above 1 cycle");
     end
     $display(

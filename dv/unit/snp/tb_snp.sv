@@ -36,6 +36,8 @@ module tb_snp;
   logic [2:0]  perf_cresp;
   logic        perf_timeout;
   logic        idle;
+  logic        osnp_spec;
+  logic        spec_room;
 
   bhm_snp #(
     .SLICE(SLICE)
@@ -48,6 +50,8 @@ module tb_snp;
     .o_osnp_valid  (osnp_valid),
     .i_osnp_ready  (osnp_ready),
     .o_osnp        (osnp),
+    .o_osnp_spec   (osnp_spec),
+    .i_spec_room   (spec_room),
     .i_cresp_valid (cresp_valid),
     .i_cresp       (cresp),
     .i_sdata_valid (sdata_valid),
@@ -89,6 +93,7 @@ module tb_snp;
     timeout_t   timeout;
     trk_idx_t   trk;
     logic [7:0] gen;
+    logic       spec;
   } issued_t;
 
   typedef struct {
@@ -552,6 +557,7 @@ module tb_snp;
 
     req_valid   = 1'b0;
     req         = '0;
+    spec_room   = 1'b1;
     osnp_ready  = 1'b0;
     cresp_valid = 1'b0;
     cresp       = '0;
@@ -594,6 +600,7 @@ module tb_snp;
         a.addr    = req.addr;
         a.timeout = req.timeout;
         a.trk     = req.trk;
+        a.spec    = req.spec;
         a.gen     = gen_of[req.trk] + 1'b1;
         gen_of[req.trk] = a.gen;
         accepted_q.push_back(a);
@@ -605,7 +612,8 @@ module tb_snp;
         trk_idx_t t;
         if (accepted_q.size() == 0) fail("osnp without a request");
         a = accepted_q.pop_front();
-        if (osnp.kind != a.kind || osnp.addr != a.addr || osnp.tag.trk != a.trk || osnp.tag.gen != a.gen)
+        if (osnp.kind != a.kind || osnp.addr != a.addr || osnp.tag.trk != a.trk || osnp.tag.gen != a.gen
+            || osnp_spec != a.spec)
           fail("osnp does not match the oldest request");
         t = a.trk;
         handshakes++;
@@ -669,6 +677,7 @@ module tb_snp;
         req.kind <= snp_type_e'(urand(3));
         req.addr <= {$urandom, $urandom};
         req.timeout <= timeout_t'((tmo_fixed != 0) ? tmo_fixed : TIMEOUT_MIN + urand(TIMEOUT_MAX - TIMEOUT_MIN + 1));
+        req.spec <= chance(50);
         hold_req = 1'b1;
       end
       req_valid <= hold_req;
@@ -687,6 +696,7 @@ module tb_snp;
           poison: sdata_at[cyc+1].poison
         };
       osnp_ready <= chance(osnp_ready_pct);
+      spec_room  <= chance(90);
       // error channel: random, or stalled for three quarters of each period
       if (stop_faults && finished == issued) err_ready <= 1'b1;
       else if (err_period != 0) err_ready <= (cyc % err_period) >= (err_period * 3 / 4);

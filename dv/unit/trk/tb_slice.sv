@@ -21,9 +21,9 @@ module tb_slice;
   logic                        wcpl_valid;
   logic                        wcpl_ready;
   wcpl_t                       wcpl;
-  logic                        rrdy_valid;
-  logic                        rrdy_ready;
-  rrdy_t                       rrdy;
+  logic                        place_valid;
+  logic                        place_ready;
+  place_t                      place;
   logic                        pull_valid;
   logic                        pull_ready;
   pull_t                       pull;
@@ -104,9 +104,9 @@ module tb_slice;
     .o_wcpl_valid   (wcpl_valid),
     .i_wcpl_ready   (wcpl_ready),
     .o_wcpl         (wcpl),
-    .o_rrdy_valid   (rrdy_valid),
-    .i_rrdy_ready   (rrdy_ready),
-    .o_rrdy         (rrdy),
+    .o_place_valid  (place_valid),
+    .i_place_ready  (place_ready),
+    .o_place        (place),
     .i_pull_valid   (pull_valid),
     .o_pull_ready   (pull_ready),
     .i_pull         (pull),
@@ -294,12 +294,10 @@ module tb_slice;
     int         t_head;
     int         t_refetch;
     int         t_pull;
-    line_data_t pull_d;
-    line_mask_t pull_p;
   } rd_t;
 
   localparam int RD_ISSUED = 0;
-  localparam int RD_READY = 1;
+  localparam int RD_PLACED = 1;
   localparam int RD_PULLING = 2;
   localparam int RD_DONE = 3;
 
@@ -460,14 +458,13 @@ module tb_slice;
   int         last_w_cyc[line_addr_t];
   int         first_ar_cyc;
   int         first_r_cyc;
-  int         first_rrdy_cyc;
+  int         first_place_cyc;
   int         first_osnp_cyc;
   int         first_osnp_hs_cyc;
   int         first_snp_req_cyc;
   int         first_mrd_req_cyc;
 
   // read return model
-  bit         pull_busy;
   int         pull_port;
   int         pull_serial;
 
@@ -534,12 +531,11 @@ module tb_slice;
         end
       end
 
-      // a pulled read holds the line's value at its pull
+      // a pull may wait in the slice for its data, and its answer is decided at some point between
+      // the pull and the answer
       if (pull_valid && pull_ready) begin
         pull_valid <= 1'b0;
         rd[pull_port][pull_serial].t_pull = cyc;
-        rd[pull_port][pull_serial].pull_d = exp_d[rd[pull_port][pull_serial].addr];
-        rd[pull_port][pull_serial].pull_p = exp_p[rd[pull_port][pull_serial].addr];
       end
 
       // memory writes, ordered at the data handshake
@@ -797,7 +793,7 @@ module tb_slice;
       end
       wcpl_ready <= pct(wcpl_ready_pct);
 
-      // read ready reports and pulls
+      // read placement reports, pulls and answers
       if (trace && pdata_valid) $display("%0d pdata port %0d idx %0d refetch %0d data %h", cyc, pdata.port, pdata.rd_idx, pdata.refetch, pdata.data[63:0]);
       if (trace && dut.ilk_rsp_valid) $display("%0d ilk_rsp entry %0d res %s w %0d", cyc, dut.ilk_rsp.entry, dut.ilk_rsp.res.name(), dut.ilk_rsp.w);
       if (trace && dut.ilk_valid && dut.ilk_ready) $display("%0d ilk entry %0d", cyc, dut.ilk.entry);
@@ -817,70 +813,71 @@ module tb_slice;
       if (trace && pull_valid && pull_ready) $display("%0d pull port %0d idx %0d trk %0d", cyc, pull.port, pull.rd_idx, pull.trk);
       if (trace && iresp_valid) $display("%0d iresp tag %0d %s", cyc, iresp.tag, iresp.resp.name());
       if (trace && isnp_valid && isnp_ready) $display("%0d isnp tag %0d %s line %h", cyc, isnp.tag, isnp.kind.name(), isnp.addr);
-      if (trace && rrdy_valid) $display("%0d rrdy port %0d idx %0d trk %0d", cyc, rrdy.port, rrdy.rd_idx, rrdy.trk);
+      if (trace && place_valid) $display("%0d place port %0d idx %0d trk %0d", cyc, place.port, place.rd_idx, place.trk);
       if (trace && m_rvalid && m_rready) $display("%0d R id %0d data %h", cyc, m_rid, m_rdata[63:0]);
-      if (rrdy_valid && rrdy_ready) begin
+      if (place_valid && place_ready) begin
         int p;
         int s;
-        p = int'(rrdy.port);
-        s = int'(rrdy.rd_idx);
-        if (first_rrdy_cyc < 0) first_rrdy_cyc = cyc;
-        if (rd[p][s].st != RD_ISSUED) fail("ready report for a read not in flight");
-        if (rrdy.slice != SLICE_W'(SLICE)) fail("ready report with a wrong slice");
-        rd[p][s].trk = rrdy.trk;
-        if (rrdy.resp != RESP_OKAY) begin
-          if (!((late_pct > 0 && rrdy.resp == RESP_SLVERR) ||
-                (rerr_seen[rrdy.trk] && rrdy.resp == RESP_SLVERR))) begin
-            fail("read failed");
-          end
-          rerr_seen[rrdy.trk] = 1'b0;
-          rd_err_count++;
-          rd[p][s].st = RD_DONE;
-          rd_done_count++;
-        end else begin
-          rd[p][s].st = RD_READY;
-        end
+        p = int'(place.port);
+        s = int'(place.rd_idx);
+        if (first_place_cyc < 0) first_place_cyc = cyc;
+        if (rd[p][s].st != RD_ISSUED) fail("placement report for a read not in flight");
+        if (place.slice != SLICE_W'(SLICE)) fail("placement report with a wrong slice");
+        rd[p][s].trk = place.trk;
+        rd[p][s].st  = RD_PLACED;
       end
-      rrdy_ready <= 1'b1;
+      place_ready <= 1'b1;
       if (pdata_valid && pdata_ready) begin
         int p;
         int s;
         p = int'(pdata.port);
         s = int'(pdata.rd_idx);
-        if (!pull_busy || p != pull_port || s != pull_serial % RD_LINES) fail("answer without its pull");
-        pull_busy = 1'b0;
+        if (rd[p][s].st != RD_PULLING || rd[p][s].t_pull < 0) fail("answer without its pull");
         if (pdata.refetch) begin
-          rd[p][s].st = RD_ISSUED;
+          rd[p][s].st = RD_PLACED;
           rd[p][s].refetches++;
           rd[p][s].t_refetch = cyc;
           refetch_count++;
           if (rd[p][s].refetches > 1) fail("second refetch of one read");
+        end else if (pdata.resp != RESP_OKAY) begin
+          if (!((late_pct > 0 && pdata.resp == RESP_SLVERR) ||
+                (rerr_seen[rd[p][s].trk] && pdata.resp == RESP_SLVERR))) begin
+            fail("read failed");
+          end
+          if (pdata.data != '0 || pdata.poison != '0) fail("failed read answered with data");
+          rerr_seen[rd[p][s].trk] = 1'b0;
+          rd_err_count++;
+          rd[p][s].st = RD_DONE;
+          rd_done_count++;
         end else begin
           line_addr_t a;
           a = rd[p][s].addr;
-          // a first fetch is watched, so it must hold the current value; a second fetch may
-          // hold any value the line had since the refetch
-          if (rd[p][s].refetches == 0 ? pdata.data != rd[p][s].pull_d :
-              !held_between(a, rd[p][s].t_refetch, rd[p][s].t_pull, pdata.data, pdata.poison)) begin
+          // a first fetch is watched, so it holds a value the line had between its pull and its
+          // answer; a second fetch may hold any value the line had since the refetch
+          if (!held_between(a, (rd[p][s].refetches == 0) ? rd[p][s].t_pull : rd[p][s].t_refetch,
+                            cyc, pdata.data, pdata.poison)) begin
             $display("read port %0d idx %0d line %h trk %0d refetches %0d: got %h exp %h mem %h", p, s, a,
                      rd[p][s].trk, rd[p][s].refetches, pdata.data[63:0], exp_d[a][63:0],
                      mem_d[a][63:0]);
             fail("read data is not the line's value");
           end
-          if (rd[p][s].refetches == 0 && pdata.poison != rd[p][s].pull_p) fail("read poison mismatch");
           rd[p][s].st = RD_DONE;
           rd_done_count++;
         end
       end
       pdata_ready <= 1'b1;
-      if (!pull_busy) begin
-        for (int p = 0; p < NUM_PORTS && !pull_busy; p++) begin
-          for (int k = 0; k < RD_LINES && !pull_busy; k++) begin
-            if (rd[p][k].st == RD_READY && wr_head[p] >= rd[p][k].point) begin
-              pull_busy   = 1'b1;
-              pull_port   = p;
-              pull_serial = k;
-              rd[p][k].st = RD_PULLING;
+      // pulls leave one per cycle and may wait in the slice for their data
+      if (!pull_valid || pull_ready) begin
+        bit picked;
+        picked = 1'b0;
+        for (int p = 0; p < NUM_PORTS && !picked; p++) begin
+          for (int k = 0; k < RD_LINES && !picked; k++) begin
+            if (rd[p][k].st == RD_PLACED && wr_head[p] >= rd[p][k].point) begin
+              picked          = 1'b1;
+              pull_port       = p;
+              pull_serial     = k;
+              rd[p][k].st     = RD_PULLING;
+              rd[p][k].t_pull = -1;
               pull_valid  <= 1'b1;
               pull.port   <= PORT_W'(p);
               pull.rd_idx <= RD_IDX_W'(k);
@@ -1063,7 +1060,7 @@ module tb_slice;
     seed_dummy        = $urandom;
     first_ar_cyc      = -1;
     first_r_cyc       = -1;
-    first_rrdy_cyc    = -1;
+    first_place_cyc   = -1;
     first_osnp_cyc    = -1;
     first_osnp_hs_cyc = -1;
     first_snp_req_cyc = -1;

@@ -53,35 +53,35 @@ task automatic t_basic();
   drain(20000);
 endtask
 
-// idle read: cycles the slice spends from its queue head to the snoop and memory requests
+// idle read: cycles the slice spends from its queue head to the snoop and the memory read, and
+// from the memory data to the pull answer; the pull is taken before the data arrives
 task automatic t_rd_idle();
   int t_snp;
-  int t_issued;
-  int t_mrd;
   int t_r;
-  int t_rrdy;
+  int t_pull;
+  int t_pdata;
   line_addr_t a;
   a = line_of(3);
   put_read(0, a);
-  t_snp    = -1;
-  t_issued = -1;
-  t_mrd    = -1;
-  t_r      = -1;
-  t_rrdy   = -1;
+  t_snp   = -1;
+  t_r     = -1;
+  t_pull  = -1;
+  t_pdata = -1;
   while (rd_done_count == 0) begin
     @(posedge clk);
     if (t_snp < 0 && dut.snp_req_valid) t_snp = cyc;
-    if (t_issued < 0 && dut.snp_issued_valid) t_issued = cyc;
-    if (t_mrd < 0 && dut.mrd_valid) t_mrd = cyc;
     if (t_r < 0 && m_rvalid && m_rready) t_r = cyc;
-    if (t_rrdy < 0 && rrdy_valid) t_rrdy = cyc;
+    if (t_pull < 0 && pull_valid && pull_ready) t_pull = cyc;
+    if (t_pdata < 0 && pdata_valid) t_pdata = cyc;
     if (cyc > 2000) fail("idle read did not complete");
   end
-  $display("head %0d snoop request %0d osnp %0d issued %0d memory request %0d AR %0d R %0d rrdy %0d",
-           rd[0][0].t_head, t_snp, first_osnp_cyc, t_issued, t_mrd, first_ar_cyc, t_r, t_rrdy);
+  $display("head %0d snoop request %0d osnp %0d osnp handshake %0d AR %0d pull %0d R %0d answer %0d",
+           rd[0][0].t_head, t_snp, first_osnp_cyc, first_osnp_hs_cyc, first_ar_cyc, t_pull, t_r,
+           t_pdata);
   if (t_snp - rd[0][0].t_head > 4) fail("queue head to snoop request over 4 cycles");
-  if (t_mrd - t_issued > 1) fail("snoop issued report to memory request over 1 cycle");
-  if (t_rrdy - t_r > 3) fail("memory R to ready report over 3 cycles");
+  if (first_ar_cyc - first_osnp_hs_cyc != 1) fail("memory AR not in the cycle after the snoop handshake");
+  if (t_pull < 0 || t_pull >= t_r) fail("pull not taken before the memory data");
+  if (t_pdata - t_r > 3) fail("memory R to pull answer over 3 cycles");
   drain(2000);
 endtask
 

@@ -35,11 +35,11 @@ module tb_xbar;
   wcpl_t [NUM_SLICES-1:0] slice_wcpl;
   logic [NUM_PORTS-1:0] port_wcpl_valid;
   wcpl_t [NUM_PORTS-1:0] port_wcpl;
-  logic [NUM_SLICES-1:0] slice_rrdy_valid;
-  logic [NUM_SLICES-1:0] slice_rrdy_ready;
-  rrdy_t [NUM_SLICES-1:0] slice_rrdy;
-  logic [NUM_PORTS-1:0] port_rrdy_valid;
-  rrdy_t [NUM_PORTS-1:0] port_rrdy;
+  logic [NUM_SLICES-1:0] slice_place_valid;
+  logic [NUM_SLICES-1:0] slice_place_ready;
+  place_t [NUM_SLICES-1:0] slice_place;
+  logic [NUM_PORTS-1:0] port_place_valid;
+  place_t [NUM_PORTS-1:0] port_place;
   logic [NUM_SLICES-1:0] slice_pdata_valid;
   logic [NUM_SLICES-1:0] slice_pdata_ready;
   pdata_t [NUM_SLICES-1:0] slice_pdata;
@@ -96,11 +96,11 @@ module tb_xbar;
     .i_slice_wcpl         (slice_wcpl),
     .o_port_wcpl_valid    (port_wcpl_valid),
     .o_port_wcpl          (port_wcpl),
-    .i_slice_rrdy_valid   (slice_rrdy_valid),
-    .o_slice_rrdy_ready   (slice_rrdy_ready),
-    .i_slice_rrdy         (slice_rrdy),
-    .o_port_rrdy_valid    (port_rrdy_valid),
-    .o_port_rrdy          (port_rrdy),
+    .i_slice_place_valid   (slice_place_valid),
+    .o_slice_place_ready   (slice_place_ready),
+    .i_slice_place         (slice_place),
+    .o_port_place_valid    (port_place_valid),
+    .o_port_place          (port_place),
     .i_port_pull_valid    (port_pull_valid),
     .o_port_pull_ready    (port_pull_ready),
     .i_port_pull          (port_pull),
@@ -146,10 +146,8 @@ module tb_xbar;
   wline_t exp_wq[NUM_SLICES][NUM_PORTS][$];
   rline_t exp_rq[NUM_SLICES][NUM_PORTS][$];
   wcpl_t exp_wcpl[NUM_SLICES][NUM_PORTS][$];
-  rrdy_t exp_rrdy[NUM_SLICES][NUM_PORTS][$];
+  place_t exp_place[NUM_SLICES][NUM_PORTS][$];
   pdata_t exp_pdata[NUM_SLICES][NUM_PORTS][$];
-  int exp_rrdy_cycle[NUM_SLICES][NUM_PORTS][$];
-  int exp_pdata_cycle[NUM_SLICES][NUM_PORTS][$];
   pull_t exp_pull[NUM_PORTS][NUM_SLICES][$];
 
   // port credit state
@@ -233,13 +231,12 @@ module tb_xbar;
     return item;
   endfunction
 
-  function automatic rrdy_t new_rrdy(int slice, int port);
-    rrdy_t item;
+  function automatic place_t new_place(int slice, int port);
+    place_t item;
     item.port   = PORT_W'(port);
     item.rd_idx = RD_IDX_W'(item_count);
     item.slice  = SLICE_W'(slice);
     item.trk    = trk_idx_t'($urandom());
-    item.resp   = axi_resp_e'($urandom_range(3));
     return item;
   endfunction
 
@@ -247,8 +244,8 @@ module tb_xbar;
     pdata_t item;
     item.port      = PORT_W'(port);
     item.rd_idx    = RD_IDX_W'(item_count);
-    // a refetch answer holds back ready reports, so the latency run sends none
-    item.refetch   = (mode == MODE_STREAM) ? 1'b0 : 1'($urandom());
+    item.refetch   = 1'($urandom());
+    item.resp      = axi_resp_e'($urandom_range(3));
     item.poison    = {$urandom(), $urandom()};
     item.data      = random_line();
     item.data[1:0] = SLICE_W'(slice);
@@ -294,7 +291,7 @@ module tb_xbar;
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (exp_wq[s][p].size() != 0 || exp_rq[s][p].size() != 0) return 0;
-        if (exp_wcpl[s][p].size() != 0 || exp_rrdy[s][p].size() != 0) return 0;
+        if (exp_wcpl[s][p].size() != 0 || exp_place[s][p].size() != 0) return 0;
         if (exp_pdata[s][p].size() != 0 || exp_pull[p][s].size() != 0) return 0;
       end
     end
@@ -307,10 +304,8 @@ module tb_xbar;
         exp_wq[s][p].delete();
         exp_rq[s][p].delete();
         exp_wcpl[s][p].delete();
-        exp_rrdy[s][p].delete();
+        exp_place[s][p].delete();
         exp_pdata[s][p].delete();
-        exp_rrdy_cycle[s][p].delete();
-        exp_pdata_cycle[s][p].delete();
         exp_pull[p][s].delete();
         wcredit[p][s] = XQ_DEPTH;
         rcredit[p][s] = XQ_DEPTH;
@@ -323,7 +318,7 @@ module tb_xbar;
     wline_valid       <= '0;
     rline_valid       <= '0;
     slice_wcpl_valid  <= '0;
-    slice_rrdy_valid  <= '0;
+    slice_place_valid  <= '0;
     slice_pdata_valid <= '0;
     port_pull_valid   <= '0;
     slice_pull_ready  <= '0;
@@ -373,7 +368,7 @@ module tb_xbar;
       traffic_on = 1'b0;
       idle_inputs();
     end else if (cycle == 4 || (reset_at > 0 && cycle == reset_at + 3)) begin
-      if (wq_valid != '0 || rq_valid != '0 || port_wcpl_valid != '0 || port_rrdy_valid != '0 ||
+      if (wq_valid != '0 || rq_valid != '0 || port_wcpl_valid != '0 || port_place_valid != '0 ||
           port_pdata_valid != '0 || slice_pull_valid != '0 || ord_evt_valid != '0 ||
           ord_rel_valid != '0 || slice_rel_rsp_valid != '0 || slice_commit_valid != '0 ||
           wline_credit != '0 || rline_credit != '0) begin
@@ -422,13 +417,11 @@ module tb_xbar;
         if (slice_wcpl_valid[s] && slice_wcpl_ready[s]) begin
           exp_wcpl[s][slice_wcpl[s].port].push_back(slice_wcpl[s]);
         end
-        if (slice_rrdy_valid[s] && slice_rrdy_ready[s]) begin
-          exp_rrdy[s][slice_rrdy[s].port].push_back(slice_rrdy[s]);
-          exp_rrdy_cycle[s][slice_rrdy[s].port].push_back(cycle);
+        if (slice_place_valid[s] && slice_place_ready[s]) begin
+          exp_place[s][slice_place[s].port].push_back(slice_place[s]);
         end
         if (slice_pdata_valid[s] && slice_pdata_ready[s]) begin
           exp_pdata[s][slice_pdata[s].port].push_back(slice_pdata[s]);
-          exp_pdata_cycle[s][slice_pdata[s].port].push_back(cycle);
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -441,7 +434,7 @@ module tb_xbar;
       port_items += $countones(
           port_wcpl_valid
       ) + $countones(
-          port_rrdy_valid
+          port_place_valid
       ) + $countones(
           port_pdata_valid
       );
@@ -456,19 +449,13 @@ module tb_xbar;
           delivered++;
           delivered_from[s]++;
         end
-        if (port_rrdy_valid[p]) begin
+        if (port_place_valid[p]) begin
           int s;
-          s = int'(port_rrdy[p].slice);
-          if (port_rrdy[p].port != PORT_W'(p)) fail("ready delivered to the wrong port");
-          if (exp_rrdy[s][p].size() == 0) fail("ready delivered twice or never sent");
-          if (port_rrdy[p] !== exp_rrdy[s][p][0]) fail("ready out of order");
-          foreach (exp_pdata[s][p][j]) begin
-            if (exp_pdata[s][p][j].refetch && exp_pdata_cycle[s][p][j] < exp_rrdy_cycle[s][p][0]) begin
-              fail("ready report passed an earlier refetch answer");
-            end
-          end
-          void'(exp_rrdy[s][p].pop_front());
-          void'(exp_rrdy_cycle[s][p].pop_front());
+          s = int'(port_place[p].slice);
+          if (port_place[p].port != PORT_W'(p)) fail("placement delivered to the wrong port");
+          if (exp_place[s][p].size() == 0) fail("placement delivered twice or never sent");
+          if (port_place[p] !== exp_place[s][p][0]) fail("placement out of order");
+          void'(exp_place[s][p].pop_front());
           delivered++;
           delivered_from[s]++;
         end
@@ -479,7 +466,6 @@ module tb_xbar;
           if (exp_pdata[s][p].size() == 0) fail("pulled data delivered twice or never sent");
           if (port_pdata[p] !== exp_pdata[s][p][0]) fail("pulled data out of order");
           void'(exp_pdata[s][p].pop_front());
-          void'(exp_pdata_cycle[s][p].pop_front());
           delivered++;
           delivered_from[s]++;
         end
@@ -504,7 +490,7 @@ module tb_xbar;
       if (mode == MODE_STREAM) begin
         for (int s = 0; s < NUM_SLICES; s++) begin
           for (int p = 0; p < NUM_PORTS; p++) begin
-            if (exp_wcpl[s][p].size() > 1 || exp_rrdy[s][p].size() > 1 ||
+            if (exp_wcpl[s][p].size() > 1 || exp_place[s][p].size() > 1 ||
                 exp_pdata[s][p].size() > 1 || exp_pull[p][s].size() > 1) begin
               fail("route latency above one cycle");
             end
@@ -600,9 +586,9 @@ module tb_xbar;
           slice_wcpl[s] <= new_wcpl(s, pick_port(s));
           item_count++;
         end
-        if (!slice_rrdy_valid[s] || slice_rrdy_ready[s]) begin
-          slice_rrdy_valid[s] <= sending && chance(pct_send);
-          slice_rrdy[s] <= new_rrdy(s, pick_port(s));
+        if (!slice_place_valid[s] || slice_place_ready[s]) begin
+          slice_place_valid[s] <= sending && chance(pct_send);
+          slice_place[s] <= new_place(s, pick_port(s));
           item_count++;
         end
         if (!slice_pdata_valid[s] || slice_pdata_ready[s]) begin

@@ -81,11 +81,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 
 ## Known issues
 
-- `top_perf_read_latency`: an idle coherent miss returns its first R beat 184 cycles after AR,
-  against 176. The memory AR leaves 11 cycles after the device AR (budget 8), because the
-  speculative read waits for the snoop handshake, and the device R follows the memory R by 13 cycles
-  (budget 8). The bypass of the read buffer needs a pull that can wait in the slice before the data
-  arrives, which is not built.
 - `top_perf_write_rate`: each port sustains 0.49 to 0.50 lines per cycle against 0.76, with WREADY low
   about half the cycles. A slice alone takes one line per cycle (`slice_rate`), so the limit lies
   between the port, the crossbar credits and the slice queue heads; it has not been found yet.
@@ -99,9 +94,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `top_inbound_release`: the completion bound is exceeded for the same reason while eight agents
   contend for 16 lines.
 - `top_memory_errors`: the completion bound is exceeded for the same reason.
-- `M18`: the mutant of the dispatch response select in bhm_dat survives every dat test. It appears
-  equivalent on reachable states (a line is pulled only after an OKAY ready report), which eqy cannot
-  show, and both waivers are already used.
+- `port_random`: a read that waits for read table entries while its port allocates more than 256
+  writes loses its ordering point, because the 9-bit sequence compare wraps (assertion
+  a_rd_alloc_point). The write room test bounds the tail by the ordering head and the oldest
+  incomplete write, but not by the oldest waiting read. The design before the read latency change
+  fails the same way with seed 20.
+- `port_ido_nospec`: fails for the same reason as port_random.
 - `M06`: the mutant that never sets the quarantine-done flag of a write tracker survives
   slice_random_1, which times out no write snoop. A test that times out a write's snoop and checks
   that its tracker is freed after the quarantine is still to be written.
