@@ -30,7 +30,8 @@ switched off. A row whose covering test has not been written yet says so and nam
      - data corruption
      - MODIFIED data is kept for SI as for SRI. It is dropped at commit and written back on a
        release, yield, abort or failure (Line transactions, Writes).
-     - top_dr1_full_line_release (passes, make test); the WLAST abort variant is not yet covered
+     - top_dr1_full_line_release and, for the WLAST abort after MODIFIED, top_dr1_wlast_abort
+       (both pass, make test)
    * - DR-2
      - With a shared pool of 32 buffers for CPU lines, 32 partial writes behind a blocked commit
        head took every buffer, and the head could never issue its SRI.
@@ -65,20 +66,20 @@ switched off. A row whose covering test has not been written yet says so and nam
      - data corruption
      - The tag carries an 8-bit generation per tracker, responses are bounded to 1,024 cycles and
        the timeout is capped at 512 cycles (Tags and generations).
-     - not yet covered, planned top_dr6_duplicate_response_reuse
+     - top_dr6_duplicate_response_reuse (passes, make test)
    * - DR-7
      - A MODIFIED answer that arrived after the snoop timeout was dropped as stray, and the CPU's
        dirty line was lost.
      - data corruption
      - The request fails at once and the line stays in quarantine, where a late MODIFIED is
        written back as a refresh (Snoop timeout and quarantine).
-     - not yet covered, planned top_dr7_late_modified_quarantine
+     - top_dr7_late_modified_quarantine (passes, make test)
    * - DR-8
      - A refresh write after an SR returned SLVERR from memory after the read had already been
        answered OKAY, so the error had no request to go to.
      - requirement missed
      - An error on a refresh write is logged only (Errors).
-     - not yet covered, planned top_dr8_refresh_write_error
+     - top_dr8_refresh_write_error (passes, make test)
    * - DR-9
      - The commit head advanced two entries per cycle while commit messages went out one per cycle.
        After a long head stall the messages lagged, and inbound snoops to the backlog waited past
@@ -94,14 +95,14 @@ switched off. A row whose covering test has not been written yet says so and nam
      - requirement missed
      - No port holds more than 24 write trackers or 64 read trackers of one slice, and the timeout
        is capped at 512 cycles (Requests that meet).
-     - not yet covered, planned top_dr10_stalled_port_trackers
+     - top_dr10_stalled_port_trackers (passes, make test)
    * - R2-1
      - With a 64-cycle timeout the quarantine ended at 128 cycles, and a MODIFIED line that arrived
        at cycle 600, within the 1,024-cycle response bound, was dropped as stray.
      - data corruption
      - The quarantine lasts until the response bound has passed, whatever the timeout (Snoop
        timeout and quarantine).
-     - not yet covered, planned top_r2_quarantine_short_timeout
+     - top_r2_quarantine_short_timeout (passes, make test)
    * - R2-2
      - An inbound snoop to a line waited for the bridge's new SRI to that line while the fabric
        queued the SRI behind the inbound snoop, or an early MISS was overtaken by the SRI and left
@@ -109,16 +110,17 @@ switched off. A row whose covering test has not been written yet says so and nam
      - deadlock or data corruption
      - The fabric answers an outbound snoop while an inbound snoop to its line is unanswered, and
        observes a slice's answers and snoops in the order sent (Fabric rules, rules 6 and 7).
-     - message model, findings M2 and M3 (Protocol models), directed test not yet
-       covered, planned top_r2_crossing_snoops
+     - message model, findings M2 and M3 (Protocol models), and top_r2_crossing_snoops (passes,
+       make test)
    * - R2-3
      - An agent answered MODIFIED from a write-back in flight, and the home node accepted that
        write-back after the bridge had committed its write, so the device bytes were overwritten.
      - data corruption
      - A write-back answered as MODIFIED is cancelled, or accepted before the answer reaches the
        bridge (Fabric rules, rule 1).
-     - message model, finding M4 (Protocol models), directed test not yet covered,
-       planned top_r2_writeback_cancel
+     - message model, finding M4 (Protocol models), and top_r2_writeback_cancel (passes, make
+       test), whose fabric keeps rule 1 and so runs the write-back on both sides of the snoop
+       without producing the late acceptance itself
    * - R2-4
      - A non-snooped read was fetched before its ordering point and returned data older than an
        agent's memory write that the read was ordered after.
@@ -132,8 +134,8 @@ switched off. A row whose covering test has not been written yet says so and nam
      - data corruption
      - The speculative AR is presented after the SR's handshake, and the home node returns data no
        older than the line at the AR handshake (Fabric rules, rules 1 and 2).
-     - message model, finding M5 (Protocol models), directed test not yet covered,
-       planned top_r2_spec_read_after_snoop
+     - message model, finding M5 (Protocol models), and top_r2_spec_read_after_snoop (passes,
+       make test)
    * - R2-6
      - Two ports streaming ordered writes to one line always had a commit head waiting, which the
        election preferred, so a read of the line from a third port was never served.

@@ -1072,6 +1072,7 @@
       "fab_r2_writeback": t_fab_r2_writeback();
       "fab_r2_spec_read": t_fab_r2_spec_read();
       "fab_random": t_fab_random();
+      "fab_each": t_fab_each();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

@@ -424,3 +424,61 @@
     for (int i = 0; i < pool_lines; i++) u_fabric.agent_op(i % 8, coh_line(i), OP_LOAD);
     pass();
   endtask
+
+  // each fault kind once, each on a line of its own
+  task automatic t_fab_each();
+    bit [63:0] st[$];
+    longint x;
+    st.push_back(64'h0000_0000_ff00_ff00);
+    u_fabric.isnp_enforce = 1'b0;
+    // CLEAN to an SRI and to an SI
+    x = coh_line(9000);
+    u_fabric.inject(F_CLEAN_INV, x, 0, 2);
+    dev_strobed(0, mkreq(1, 1, x * 64, 0, 6, 1), st);
+    x = coh_line(9004);
+    u_fabric.inject(F_CLEAN_INV, x, 0, 4);
+    dev(1, mkreq(1, 1, x * 64, 0, 6, 1));
+    // no answer to an SR, an SRI and an SI
+    x = coh_line(9008);
+    u_fabric.inject(F_MISSING, x, 0, 1);
+    dev(2, mkreq(0, 1, x * 64, 0, 6, 1));
+    x = coh_line(9012);
+    u_fabric.inject(F_MISSING, x, 0, 2);
+    dev_strobed(3, mkreq(1, 2, x * 64, 0, 6, 1), st);
+    x = coh_line(9016);
+    u_fabric.inject(F_MISSING, x, 0, 4);
+    dev(0, mkreq(1, 2, x * 64, 0, 6, 1));
+    // MODIFIED without its data on an SR and an SI
+    x = coh_line(9020);
+    u_fabric.agent_op(1, x, OP_STORE);
+    u_fabric.inject(F_NO_DATA, x, 0, 1);
+    dev(1, mkreq(0, 2, x * 64, 0, 6, 1));
+    x = coh_line(9024);
+    u_fabric.agent_op(2, x, OP_STORE);
+    u_fabric.inject(F_NO_DATA, x, 0, 4);
+    dev(2, mkreq(1, 2, x * 64, 0, 6, 1));
+    // CPU lines delivered with poison marks to an SR and an SRI
+    x = coh_line(9028);
+    u_fabric.agent_op(3, x, OP_STORE);
+    u_fabric.inject(F_POISON, x, 0, 1);
+    dev(3, mkreq(0, 3, x * 64, 0, 6, 1));
+    x = coh_line(9032);
+    u_fabric.agent_op(4, x, OP_STORE);
+    u_fabric.inject(F_POISON, x, 0, 2);
+    dev_strobed(0, mkreq(1, 3, x * 64, 0, 6, 1), st);
+    wait_quiet();
+    // a stray response and a stray data beat on every slice, carried by reads of other lines
+    for (int s = 0; s < NSLICE; s++) begin
+      u_fabric.inject(F_STRAY, -1, 0, 7, s);
+      u_fabric.inject(F_STRAY_DATA, -1, 0, 7, s);
+    end
+    for (int s = 0; s < NSLICE; s++)
+      for (int k = 0; k < 2; k++) dev(s, mkreq(0, 4 + k, slice_line(coh_line(9100), s, k) * 64, 0, 6, 1));
+    wait_quiet();
+    fab_check();
+    for (int k = 0; k < 9; k++) u_fabric.agent_op(k % 8, coh_line(9000 + 4 * k), OP_LOAD);
+    for (int k = 0; k < 9; k++)
+      if (!m_mem_current(coh_line(9000 + 4 * k)))
+        fail($sformatf("line %h: memory differs from the line's value", coh_line(9000 + 4 * k)));
+    pass();
+  endtask

@@ -124,10 +124,22 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   block timing stands unit by unit. bhm_own fails setup on the write-back pick into the read buffer
   address and bhm_snp on the snoop data tag to the tracker entry (`syn/results.rst`).
 - Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
-- Not yet covered by a top-level test: design-review rows DR-6, DR-7, DR-8 and DR-10 (snoop response
-  faults and a stalled port), the yield of a non-head owner to another port's commit head, the
-  fatal poison policy, traffic during a drain, agent write-backs racing a snoop, and read starvation
-  behind continuous writes (design review row R2-6).
+- Not yet covered by a top-level test: the yield of a non-head owner to another port's commit head,
+  the fatal poison policy, traffic during a drain, and read starvation behind continuous writes
+  (design review row R2-6).
+- `top_fabric_random_faults`: random traffic with about one fabric fault per 100 snoops exceeds the
+  completion bound (5,204 cycles with the bound lifted), and the same traffic without faults exceeds
+  it too (2,652 cycles at the watchdog), for the reason given for `top_random_calm`. With the bound
+  lifted every response, value and record matched the model.
+- The fabric model puts a fault that fails a request (CLEAN on SRI or SI, a missing, late or
+  data-less answer) only on a snoop whose line has a single outstanding request of that snoop's
+  kind in the model, so random runs never fail a request on a contended line.
+- The fabric model sends no answer between T and T + 256 cycles after a snoop, where the slice may
+  take it or treat it as late, and the model does not predict the RPOISON record of poisoned snoop
+  data returned to a read.
+- The agent write-back test (`top_r2_writeback_cancel`) runs write-backs on both sides of the
+  bridge's snoop, but its fabric keeps fabric rule 1, so the failing case of design review row R2-3 (a write-back accepted
+  after its MODIFIED answer) is never produced.
 - Coverage and formal proofs are not built yet.
 - The message model's second program takes about 190 seconds, close to the five-minute limit.
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
