@@ -46,7 +46,7 @@ model:
 
 define SIM_RULE
 sim-$(1): $(BUILD)/sim/$(1)/sim
-$(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $(wildcard dv/tb/build.mk dv/unit/*/build.mk)
+$(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/tb/build.mk dv/unit/*/build.mk)
 	mkdir -p $(BUILD)/sim/$(1)
 	$(VERILATOR) $(SIM_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/sim/$(1) -o sim \
 	  $$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CSRCS) > $(BUILD)/sim/$(1)/build.log 2>&1 \

@@ -1275,6 +1275,7 @@
       "p4_inbound_behind_alloc": t_p4_inbound_behind_alloc();
       "read_fetched_then_written": t_read_fetched_then_written();
       "p5_refetch_rejoins_idle_line": t_p5_refetch_rejoins_idle_line();
+      "fab_each": t_fab_each();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

@@ -4,6 +4,7 @@ tb_BENCH := dv/tb/bhm_tb_pkg.sv dv/tb/bhm_tb_axi_master.sv dv/tb/bhm_tb_mem.sv \
 BUILDS     += tb
 tb_TOP     := bhm_tb
 tb_SRCS    := $(RTL_SRCS) $(tb_BENCH)
+tb_DEPS    := $(wildcard dv/tb/*.svh)
 tb_CSRCS   := dv/model/bhm_model.c
 tb_VFLAGS  := -Idv/tb
 
