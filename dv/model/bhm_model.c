@@ -105,6 +105,7 @@ typedef struct {
   int exp_resp;
   int port_err;
   int wlast_fault;
+  int check_fail;
   int alt_resp;
   uint64_t t_last_w;
   int snoop;
@@ -173,6 +174,7 @@ static int nearly[NUM_PORTS];
 
 static void w_beat(int port, const uint8_t *bytes, uint64_t strb, int last);
 static void drain_early(int port);
+static void expect_record(int code, int fatal, int src, int unit, int id, uint64_t addr);
 
 static int ord_mode[NUM_PORTS];
 static int poison_fatal;
@@ -181,6 +183,8 @@ static int errors;
 static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
 
 static uint64_t longest_request;
+/* memory errors injected on reads, write-backs and refreshes */
+static uint64_t count_mem_err[3];
 static uint64_t count_mem_writes, count_lands, count_refresh, count_reads_checked,
     count_agent_obs, count_osnp[3], count_cresp[3], count_isnp;
 
@@ -377,6 +381,25 @@ static burst_t *new_burst(int port, int id, int write, uint64_t addr, int len, i
     b->exp_resp = RESP_SLVERR;
   b->port_err = b->exp_resp != RESP_OKAY;
   if (!b->port_err && write && poison) b->exp_resp = RESP_SLVERR;
+  b->check_fail = b->port_err || (write && poison && poison_fatal);
+
+  /* one record for the first check that fails, or for a poisoned write */
+  {
+    int code = 0;
+    if (illegal)
+      code = BHM_ERR_ILLEGAL;
+    else if (kind == BURST_INCR && (addr >> 12) != (last_byte >> 12))
+      code = BHM_ERR_CROSS_4K;
+    else if (win == WIN_NONE || win == WIN_BLOCKED)
+      code = BHM_ERR_DECODE;
+    else if (win == WIN_COHERENT && (kind == BURST_FIXED || lock))
+      code = BHM_ERR_FIXED_EXCL;
+    else if (write && poison)
+      code = BHM_ERR_WPOISON;
+    if (code)
+      expect_record(code, code == BHM_ERR_WPOISON && poison_fatal, 0, port, id,
+                    addr & 0xffffffffffffull);
+  }
   b->snoop = win == WIN_COHERENT && !(ns_honour && ns);
   for (int i = 0; i < b->nbeats; i++) {
     uint64_t a = beat_addr(addr, size, len, kind, i);
@@ -535,7 +558,8 @@ void m_gen_beat(long long addr, int size, svBitVecVal *data) {
 void m_wlast_fault(int h) {
   burst_t *b = bursts[h];
   b->wlast_fault = 1;
-  if (b->port_err) return;
+  if (b->check_fail) return;
+  expect_record(BHM_ERR_WLAST, 0, 0, b->port, b->id, b->addr & 0xffffffffffffull);
   b->exp_resp = RESP_SLVERR;
   for (int s = 0; s < b->nslots; s++) wl[b->first_wl + s].lands = 0;
 }
@@ -761,13 +785,26 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
 /* the home node answered an error: a device write-back fails its burst, a read may fail its line */
 void m_mem_error(long long line_in, int code, int is_write) {
   line_t *l = get_line((uint64_t)line_in);
+  int mem_code = code == RESP_DECERR ? BHM_ERR_MEM_DECERR : BHM_ERR_MEM_SLVERR;
+  uint64_t addr = (uint64_t)line_in * LINE_BYTES;
   if (is_write) {
+    /* a write that carried no device write is a refresh, logged only */
+    expect_record(l->last_write >= 0 ? mem_code : BHM_ERR_REFRESH, 0, 1,
+                  slice_of((uint64_t)line_in), 0, addr);
+    count_mem_err[l->last_write >= 0 ? 1 : 2]++;
     if (l->last_write >= 0) bursts[wl[l->last_write].burst]->alt_resp |= 1 << code;
   } else {
+    expect_record(mem_code, 0, 1, slice_of((uint64_t)line_in), 0, addr);
+    count_mem_err[0]++;
     l->rd_err_t[l->nrd_err % 8] = now;
     l->rd_err_code[l->nrd_err % 8] = code;
     l->nrd_err++;
   }
+}
+
+int m_last_writer(long long line) {
+  line_t *l = get_line((uint64_t)line);
+  return l->last_write >= 0 ? wl[l->last_write].port : -1;
 }
 
 long long m_line_writes(long long line) { return (long long)get_line((uint64_t)line)->mem_writes; }
@@ -922,16 +959,22 @@ static void check_group(burst_t *b) {
     if (end < c.t_lo && i != first) break;
     if (v->landed < c.need) break;
     int ok = 1;
+    /* under the fatal policy a poisoned line fails whole, with zero data */
+    int failed = poison_fatal && v->poison != 0;
     for (int x = 0; x < LINE_BYTES && ok; x++)
-      if (b->group_mask >> x & 1) ok = b->group_data[x] == v->data[x];
+      if (b->group_mask >> x & 1) ok = b->group_data[x] == (failed ? 0 : v->data[x]);
     if (!ok) continue;
     for (int j = 0; j < b->group_n && ok; j++) {
       int p = (v->poison & b->group_lanes[j]) != 0;
-      int er = p && poison_fatal ? RESP_SLVERR : RESP_OKAY;
-      if (b->group_resp[j] != er || b->group_ruser[j] != (p && !poison_fatal)) ok = 0;
+      if (b->group_resp[j] != (failed ? RESP_SLVERR : RESP_OKAY) ||
+          b->group_ruser[j] != (p && !failed))
+        ok = 0;
     }
     if (ok) found = i;
   }
+  /* one RPOISON record for the fetch that returned the poisoned line */
+  if (found >= 0 && l->ver[found % NUM_VERSIONS].poison != 0)
+    expect_record(BHM_ERR_RPOISON, poison_fatal, 1, slice_of(line), 0, line * LINE_BYTES);
   if (found < 0) {
     version_t *v = &l->ver[(l->nver - 1) % NUM_VERSIONS];
     int x;
@@ -1211,6 +1254,112 @@ void m_final(void) {
          (unsigned long long)longest_request);
   fflush(stdout);
 }
+
+/* error records: every fault predicts one, and the records read back over APB must match them */
+
+typedef struct {
+  int code;
+  int fatal;
+  int src;
+  int unit;
+  int id;
+  uint64_t addr;
+  uint64_t t;
+  int matched;
+} record_t;
+
+static record_t *recs;
+static int nrecs, caprecs, rec_seen;
+
+static void expect_record(int code, int fatal, int src, int unit, int id, uint64_t addr) {
+  if (nrecs == caprecs) {
+    caprecs = caprecs ? caprecs * 2 : 256;
+    recs = (record_t *)realloc(recs, sizeof(record_t) * caprecs);
+  }
+  record_t *r = &recs[nrecs++];
+  r->code = code;
+  r->fatal = fatal;
+  r->src = src;
+  r->unit = unit;
+  r->id = src ? 0 : id;
+  r->addr = addr;
+  r->t = now;
+  r->matched = 0;
+}
+
+/* for the fabric faults, which the testbench injects */
+void m_expect_record(int code, int fatal, int src, int unit, int id, long long addr) {
+  expect_record(code, fatal, src, unit, id, (uint64_t)addr);
+}
+
+static int record_fits(const record_t *r, uint32_t info, uint64_t addr) {
+  return r->code == (int)(info & BHM_ERR_CODE_MASK) && r->fatal == !!(info & BHM_ERR_FATAL) &&
+         r->src == !!(info & BHM_ERR_SRC_SLICE) &&
+         r->unit == (int)((info & BHM_ERR_UNIT_MASK) >> BHM_ERR_UNIT_SHIFT) &&
+         r->id == (int)((info & BHM_ERR_ID_MASK) >> BHM_ERR_ID_SHIFT) && r->addr == addr;
+}
+
+/* a record read from the queue head takes the oldest unmatched prediction it fits */
+void m_record(int info_in, long long addr_in) {
+  uint32_t info = (uint32_t)info_in;
+  uint64_t addr = (uint64_t)addr_in & 0xffffffffffffull;
+  rec_seen++;
+  for (int i = 0; i < nrecs; i++)
+    if (!recs[i].matched && record_fits(&recs[i], info, addr)) {
+      recs[i].matched = 1;
+      return;
+    }
+  fail("error record %08x address 0x%llx (code %u, %s %u, id %u, fatal %u) was not predicted "
+       "or is a second record of one fault",
+       info, (unsigned long long)addr, info & BHM_ERR_CODE_MASK,
+       info & BHM_ERR_SRC_SLICE ? "slice" : "port", (info & BHM_ERR_UNIT_MASK) >> BHM_ERR_UNIT_SHIFT,
+       (info & BHM_ERR_ID_MASK) >> BHM_ERR_ID_SHIFT, !!(info & BHM_ERR_FATAL));
+}
+
+/* the first-error registers hold one of the predicted events */
+void m_first_record(int info_in, long long addr_in) {
+  uint32_t info = (uint32_t)info_in;
+  uint64_t addr = (uint64_t)addr_in & 0xffffffffffffull;
+  for (int i = 0; i < nrecs; i++)
+    if (record_fits(&recs[i], info, addr)) return;
+  fail("first-error registers hold %08x address 0x%llx, which no fault predicted", info,
+       (unsigned long long)addr);
+}
+
+/* code -1 counts every record and 16 the fatal ones */
+int m_records_expected(int code) {
+  int n = 0;
+  for (int i = 0; i < nrecs; i++)
+    if (code < 0 ? 1 : code == 16 ? recs[i].fatal : recs[i].code == code) n++;
+  return n;
+}
+
+/* after the queue has been read empty: every prediction matched, except those lost to overflow */
+void m_records_final(int overflow) {
+  int missing = 0;
+  for (int i = 0; i < nrecs; i++)
+    if (!recs[i].matched) missing++;
+  printf("model: %d error records predicted, %d read back, %d lost to overflow\n", nrecs, rec_seen,
+         overflow);
+  printf("model: memory errors injected on reads %llu, write-backs %llu, refreshes %llu\n",
+         (unsigned long long)count_mem_err[0], (unsigned long long)count_mem_err[1],
+         (unsigned long long)count_mem_err[2]);
+  if (missing != overflow) {
+    int shown = 0;
+    for (int i = 0; i < nrecs && shown < 8; i++)
+      if (!recs[i].matched) {
+        printf("model: unmatched prediction code %d %s %d id %d address 0x%llx fatal %d (cycle "
+               "%llu)\n",
+               recs[i].code, recs[i].src ? "slice" : "port", recs[i].unit, recs[i].id,
+               (unsigned long long)recs[i].addr, recs[i].fatal, (unsigned long long)recs[i].t);
+        shown++;
+      }
+    fail("%d predicted error records were not read back, but the overflow count is %d", missing,
+         overflow);
+  }
+}
+
+long long m_longest(void) { return (long long)longest_request; }
 
 int m_mem_current(long long line) {
   line_t *l = get_line((uint64_t)line);

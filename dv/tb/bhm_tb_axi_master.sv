@@ -104,7 +104,7 @@ module bhm_tb_axi_master
           if (m == 0) m = lanes & ~(lanes - 1);
           b.strb = m;
         end
-        b.last = r.bad_last ? (r.len > 0 ? i == 0 : 1'b0) : i == r.len;
+        b.last = r.bad_last == 2 ? 1'b0 : r.bad_last == 1 ? (r.len > 0 ? i == 0 : 1'b0) : i == r.len;
         w_q.push_back(b);
       end
       beats_q.push_back(r.len + 1);
@@ -159,7 +159,7 @@ module bhm_tb_axi_master
       if (o_awvalid && i_awready) begin
         automatic req_t r = aw_q.pop_front();
         automatic int h = m_aw(PORT, r.id, r.addr, r.len, r.size, r.burst, int'(r.lock), r.user);
-        if (r.bad_last) m_wlast_fault(h);
+        if (r.bad_last != 0) m_wlast_fault(h);
         if (trace) $display("%0d port %0d AW id %0d addr %h len %0d size %0d burst %0d user %h", i_cycle, PORT, r.id, r.addr, r.len, r.size, r.burst, r.user);
         w_allowed += beats_q.pop_front();
         aw_count++;

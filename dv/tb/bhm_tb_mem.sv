@@ -67,6 +67,9 @@ module bhm_tb_mem
   int     rd_err_every = 0;
   int     wr_err_every = 0;
   int     err_code = 2;
+  // every n-th refresh write (one that carries no device write) answers with the code
+  int     refresh_err_every = 0;
+  longint refreshes;
 
   mrsp_t  aw_q[$];
   mrsp_t  b_q[$];
@@ -113,6 +116,10 @@ module bhm_tb_mem
         if (trace) $display("%0d slice %0d memory write line %h strobes %h", i_cycle, SLICE, m.line, i_wstrb);
         m.due = i_cycle + b_latency;
         m.resp = (wr_err_every > 0 && writes % wr_err_every == 0) ? err_code : 0;
+        if (m_last_writer(m.line) < 0) begin
+          refreshes++;
+          if (refresh_err_every > 0 && refreshes % refresh_err_every == 0) m.resp = err_code;
+        end
         if (m.resp != 0) m_mem_error(m.line, m.resp, 1);
         b_q.push_back(m);
       end

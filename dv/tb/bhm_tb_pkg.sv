@@ -40,6 +40,14 @@ package bhm_tb_pkg;
   import "DPI-C" function void m_final();
   import "DPI-C" function void m_fail(input string msg);
   import "DPI-C" function int m_reg(input string name, input int n);
+  import "DPI-C" function void m_expect_record(input int code, input int fatal, input int src,
+                                               input int unit, input int id, input longint addr);
+  import "DPI-C" function void m_record(input int info, input longint addr);
+  import "DPI-C" function void m_first_record(input int info, input longint addr);
+  import "DPI-C" function int m_records_expected(input int code);
+  import "DPI-C" function void m_records_final(input int overflow);
+  import "DPI-C" function int m_last_writer(input longint line);
+  import "DPI-C" function longint m_longest();
 
   localparam int NPORT = 4;
   localparam int NSLICE = 4;
@@ -72,7 +80,8 @@ package bhm_tb_pkg;
     bit          lock;
     int          user;
     bit          partial;
-    bit          bad_last;
+    // 1: WLAST on the first beat (or on none for one beat), 2: WLAST on no beat
+    bit [1:0]    bad_last;
   } req_t;
 
   typedef struct {

@@ -1020,6 +1020,8 @@
     pass();
   endtask
 
+  `include "bhm_tb_tests_accept.svh"
+
   initial begin
     int seed = 1;
     longint v;
@@ -1061,6 +1063,11 @@
       "dr3": t_dr3();
       "dr4": t_dr4();
       "dr9": t_dr9();
+      "uc4": t_uc4();
+      "yield": t_yield();
+      "fatal_poison": t_fatal_poison();
+      "drain": t_drain();
+      "irq": t_irq();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

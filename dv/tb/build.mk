@@ -13,3 +13,6 @@ tb_loop_TOP  := bhm_tb
 tb_loop_SRCS := rtl/bhm_pkg.sv dv/tb/bhm_tb_pkg.sv dv/tb/bhm_tb_loopback.sv $(filter-out dv/tb/bhm_tb_pkg.sv,$(tb_BENCH))
 tb_loop_CSRCS := dv/model/bhm_model.c
 tb_loop_VFLAGS := -Idv/tb +define+BHM_TB_DUT=bhm_tb_loopback
+
+# the test bodies are included, not listed as sources
+$(BUILD)/sim/tb/sim $(BUILD)/sim/tb_loop/sim: $(wildcard dv/tb/*.svh)
