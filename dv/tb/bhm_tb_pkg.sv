@@ -40,14 +40,11 @@ package bhm_tb_pkg;
   import "DPI-C" function void m_final();
   import "DPI-C" function void m_fail(input string msg);
   import "DPI-C" function int m_reg(input string name, input int n);
-  import "DPI-C" function void m_expect_record(input int code, input int fatal, input int src,
-                                               input int unit, input int id, input longint addr);
   import "DPI-C" function void m_record(input int info, input longint addr);
   import "DPI-C" function void m_first_record(input int info, input longint addr);
   import "DPI-C" function int m_records_expected(input int code);
   import "DPI-C" function void m_records_final(input int overflow);
   import "DPI-C" function int m_last_writer(input longint line);
-  import "DPI-C" function longint m_longest();
 
   localparam int NPORT = 4;
   localparam int NSLICE = 4;
@@ -62,6 +59,18 @@ package bhm_tb_pkg;
   localparam int OP_LOAD = 0;
   localparam int OP_STORE = 1;
   localparam int OP_EVICT = 2;
+
+  // fabric faults, at most one per outbound snoop
+  localparam int F_NONE = 0;
+  localparam int F_CLEAN_INV = 1;
+  localparam int F_DUPLICATE = 2;
+  localparam int F_MISSING = 3;
+  localparam int F_LATE = 4;
+  localparam int F_STRAY = 5;
+  localparam int F_STRAY_DATA = 6;
+  localparam int F_NO_DATA = 7;
+  localparam int F_POISON = 8;
+  localparam int F_KINDS = 9;
 
   // address map used by the tests
   localparam longint COH_BASE = 64'h1000_0000;

@@ -98,7 +98,9 @@
 
   // use case 4: random traffic with about one fault per 100 requests
 
-  localparam int UC4_KINDS = 8;
+  // port faults, then fabric faults
+  localparam int UC4_PORT_KINDS = 8;
+  localparam int UC4_KINDS = 13;
   localparam int UC4_POISON_LINES = 32;
   int uc4_count[UC4_KINDS];
   int uc4_pool = 1024;
@@ -112,7 +114,12 @@
       4: return "WLAST late";
       5: return "blocked window";
       6: return "no window";
-      default: return "poisoned write";
+      7: return "poisoned write";
+      8: return "CLEAN on SRI or SI";
+      9: return "duplicate snoop response";
+      10: return "missing snoop response";
+      11: return "late snoop response";
+      default: return "stray snoop response";
     endcase
   endfunction
 
@@ -120,6 +127,16 @@
   // that every poisoned fetch is a predicted one
   function automatic longint poison_line(int k);
     return coh_line(4096 + k);
+  endfunction
+
+  function automatic int uc4_fabric_kind(int kind);
+    case (kind)
+      8: return F_CLEAN_INV;
+      9: return F_DUPLICATE;
+      10: return F_MISSING;
+      11: return F_LATE;
+      default: return F_STRAY;
+    endcase
   endfunction
 
   function automatic req_t uc4_fault(int kind);
@@ -164,11 +181,12 @@
     int per_port = 500;
     int mode_sel = 0;
     int timeout = 512;
-    int fault_every = 160;
+    int fault_every = 130;
     int requests = 0;
     int faults = 0;
     int next_kind = 0;
     longint mem_faults;
+    longint longest = 0;
     bit fatal = $test$plusargs("fatal");
     void'($value$plusargs("requests=%d", per_port));
     void'($value$plusargs("modes=%d", mode_sel));
@@ -191,14 +209,15 @@
     u_fabric.sdata_delay_max = 3;
     u_fabric.osnp_stall = 10;
     u_fabric.isnp_enforce = 1'b0;
-    for (int s = 0; s < NSLICE; s++) begin
-      case (s)
-        0: begin g_slice[0].u_mem.rd_err_every = 331; g_slice[0].u_mem.wr_err_every = 307; g_slice[0].u_mem.refresh_err_every = 23; end
-        1: begin g_slice[1].u_mem.rd_err_every = 313; g_slice[1].u_mem.wr_err_every = 337; g_slice[1].u_mem.refresh_err_every = 29; g_slice[1].u_mem.err_code = 3; end
-        2: begin g_slice[2].u_mem.rd_err_every = 347; g_slice[2].u_mem.wr_err_every = 317; g_slice[2].u_mem.refresh_err_every = 31; end
-        default: begin g_slice[3].u_mem.rd_err_every = 311; g_slice[3].u_mem.wr_err_every = 349; g_slice[3].u_mem.refresh_err_every = 37; g_slice[3].u_mem.err_code = 3; end
-      endcase
-    end
+    u_fabric.timeout_cycles = timeout;
+    // memory errors on two slices, SLVERR on one and DECERR on the other
+    g_slice[0].u_mem.rd_err_every = 331;
+    g_slice[0].u_mem.wr_err_every = 307;
+    g_slice[0].u_mem.refresh_err_every = 23;
+    g_slice[1].u_mem.rd_err_every = 313;
+    g_slice[1].u_mem.wr_err_every = 337;
+    g_slice[1].u_mem.refresh_err_every = 29;
+    g_slice[1].u_mem.err_code = 3;
     for (int i = 0; i < uc4_pool; i++) u_fabric.pool.push_back(coh_line(i));
     u_fabric.agent_think = 40;
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
@@ -214,7 +233,13 @@
     for (int n = 0; n < per_port; n++) begin
       for (int p = 0; p < NPORT; p++) begin
         requests++;
-        if ($urandom % fault_every == 0) begin
+        if (requests % fault_every == fault_every / 2 && next_kind >= UC4_PORT_KINDS) begin
+          // the first snoop of the slice that the fault fits takes it
+          u_fabric.inject(uc4_fabric_kind(next_kind), -1, 0, next_kind == 8 ? 6 : 7, $urandom % NSLICE);
+          next_kind = (next_kind + 1) % UC4_KINDS;
+          faults++;
+          dev(p, rand_req(p, uc4_pool, 32'h7_ffff));
+        end else if (requests % fault_every == fault_every / 2) begin
           dev(p, uc4_fault(next_kind));
           uc4_count[next_kind]++;
           next_kind = (next_kind + 1) % UC4_KINDS;
@@ -244,22 +269,24 @@
     log_final();
     expect_irq_status(m_records_expected(-1) > m_records_expected(16), m_records_expected(16) > 0);
 
+    for (int p = 0; p < NPORT; p++) if (u_fabric.longest(p) > longest) longest = u_fabric.longest(p);
     mem_faults = m_records_expected(CODE_MEM_SLVERR) + m_records_expected(CODE_MEM_DECERR) +
                  m_records_expected(CODE_REFRESH);
-    $display("use case 4: %0d requests, %0d port faults and %0d memory errors injected (one per %0d requests)",
+    $display("use case 4: %0d requests, %0d port and fabric faults and %0d memory errors injected (one per %0d requests)",
              requests, faults, mem_faults, requests / (faults + mem_faults > 0 ? faults + mem_faults : 1));
+    for (int k = UC4_PORT_KINDS; k < UC4_KINDS; k++) uc4_count[k] = u_fabric.fault_count[uc4_fabric_kind(k)];
     for (int k = 0; k < UC4_KINDS; k++) $display("  %s: %0d", uc4_name(k), uc4_count[k]);
     for (int c = 1; c <= 13; c++)
       if (m_records_expected(c) > 0) $display("  records with code %2d: %0d", c, m_records_expected(c));
     $display("  records read back %0d, longest request %0d cycles (bound %0d)", log_read,
-             m_longest(), req_limit);
+             longest, req_limit);
     for (int k = 0; k < UC4_KINDS; k++)
       if (uc4_count[k] == 0) fail($sformatf("no fault of kind '%s' was injected", uc4_name(k)));
     if (m_records_expected(CODE_MEM_SLVERR) == 0 || m_records_expected(CODE_MEM_DECERR) == 0 ||
         m_records_expected(CODE_REFRESH) == 0)
       fail("memory errors of every kind were not all injected");
-    if (m_longest() > req_limit)
-      fail($sformatf("a request took %0d cycles, beyond the timeout plus 2,000", m_longest()));
+    if (longest > req_limit)
+      fail($sformatf("a request took %0d cycles, beyond the timeout plus 2,000", longest));
     pass();
   endtask
 
