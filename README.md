@@ -127,16 +127,17 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - Not yet covered by a top-level test: design-review rows DR-6, DR-7, DR-8 and DR-10 (snoop response
   faults and a stalled port), agent write-backs racing a snoop, and read starvation
   behind continuous writes (design review row R2-6).
-- `top_uc4_strict`: the use case 4 acceptance test has not passed yet. An earlier version (256
-  shared lines, port and memory faults only, before the tracker split) stopped at cycle 2,816 with
-  requests accepted near cycle 300 still unanswered against the bound of 2,512 cycles. The committed
-  version (1,024 lines, fabric faults added) has not been run to completion on the current design.
-- `top_uc4_ro`: as `top_uc4_strict`, not yet run to completion on the current design.
-- `top_uc4_ro_ido`: as `top_uc4_strict`, not yet run to completion on the current design.
-- `top_uc4_fatal`: as `top_uc4_strict`, not yet run to completion on the current design.
-- `top_drain_traffic`: an earlier version with agents on 64 shared lines exceeded the completion
-  bound (2,631 cycles against 2,512) before the drain was requested. The committed version streams
-  every port to lines of its own and has not been run on the current design.
+- `top_uc4_strict`: the use case 4 acceptance test stops at the request watchdog. At cycle 2,816
+  reads and writes accepted near cycle 300 are still unanswered against the bound of 2,512 cycles
+  (timeout 512 plus 2,000), with 1,029 bursts accepted. The record matching, data checks and fault
+  counts are therefore not reached. Whether these requests are slow or stuck has not been found.
+- `top_uc4_ro`: stops the same way at cycle 3,072.
+- `top_uc4_ro_ido`: stops the same way at cycle 2,816 (bound 2,256 at a timeout of 256).
+- `top_uc4_fatal`: stops the same way at cycle 2,816.
+- `top_drain_traffic`: every port streams ordered writes and reads to lines of its own, with no
+  agents and no faults, and writes accepted near cycle 220 have no B at cycle 2,816, on all four
+  ports alike, so the drain handshake is never reached. Whether the drain request, which is made
+  about 300 cycles after the traffic starts, holds them up has not been found.
 - Coverage and formal proofs are not built yet.
 - The message model's second program takes about 190 seconds, close to the five-minute limit.
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
