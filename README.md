@@ -136,8 +136,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `top_uc4_fatal`: stops the same way at cycle 2,816.
 - `top_drain_traffic`: every port streams ordered writes and reads to lines of its own, with no
   agents and no faults, and writes accepted near cycle 220 have no B at cycle 2,816, on all four
-  ports alike, so the drain handshake is never reached. Whether the drain request, which is made
-  about 300 cycles after the traffic starts, holds them up has not been found.
+  ports alike, so the drain handshake is never reached. B responses keep arriving (94 bursts by
+  cycle 2,792), so the block is slow under this load rather than stuck. Whether the drain request,
+  made about 300 cycles after the traffic starts, adds to the wait has not been found.
 - Coverage and formal proofs are not built yet.
 - The message model's second program takes about 190 seconds, close to the five-minute limit.
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
