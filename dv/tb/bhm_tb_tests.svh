@@ -1218,6 +1218,7 @@
 
   `include "bhm_tb_tests_faults.svh"
   `include "bhm_tb_tests_sameline.svh"
+  `include "bhm_tb_tests_accept.svh"
 
   initial begin
     int seed = 1;
@@ -1276,6 +1277,11 @@
       "read_fetched_then_written": t_read_fetched_then_written();
       "p5_refetch_rejoins_idle_line": t_p5_refetch_rejoins_idle_line();
       "fab_each": t_fab_each();
+      "uc4": t_uc4();
+      "yield": t_yield();
+      "fatal_poison": t_fatal_poison();
+      "drain": t_drain();
+      "irq": t_irq();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

@@ -137,9 +137,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   block timing stands unit by unit. bhm_own fails setup on the write-back pick into the read buffer
   address and bhm_snp on the snoop data tag to the tracker entry (`syn/results.rst`).
 - Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
-- Not yet covered by a top-level test: the yield of a non-head owner to another port's commit head,
-  the fatal poison policy, traffic during a drain, and read starvation behind continuous writes
-  (design review row R2-6).
+- Not yet covered by a top-level test: read starvation behind continuous writes (design review row
+  R2-6).
 - `top_fabric_random_faults`: random traffic with about one fabric fault per 100 snoops exceeds the
   completion bound (5,204 cycles with the bound lifted), and the same traffic without faults exceeds
   it too (2,652 cycles at the watchdog), for the reason given for `top_random_calm`. With the bound
@@ -153,6 +152,18 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The agent write-back test (`top_r2_writeback_cancel`) runs write-backs on both sides of the
   bridge's snoop, but its fabric keeps fabric rule 1, so the failing case of design review row R2-3 (a write-back accepted
   after its MODIFIED answer) is never produced.
+- `top_uc4_strict`: the use case 4 acceptance test stops at the request watchdog. At cycle 2,816
+  reads and writes accepted near cycle 300 are still unanswered against the bound of 2,512 cycles
+  (timeout 512 plus 2,000), with 1,029 bursts accepted. The record matching, data checks and fault
+  counts are therefore not reached. Whether these requests are slow or stuck has not been found.
+- `top_uc4_ro`: stops the same way at cycle 3,072.
+- `top_uc4_ro_ido`: stops the same way at cycle 2,816 (bound 2,256 at a timeout of 256).
+- `top_uc4_fatal`: stops the same way at cycle 2,816.
+- `top_drain_traffic`: every port streams ordered writes and reads to lines of its own, with no
+  agents and no faults, and writes accepted near cycle 220 have no B at cycle 2,816, on all four
+  ports alike, so the drain handshake is never reached. B responses keep arriving (94 bursts by
+  cycle 2,792), so the block is slow under this load rather than stuck. Whether the drain request,
+  made about 300 cycles after the traffic starts, adds to the wait has not been found.
 - Coverage and formal proofs are not built yet.
 - `top_read_fetched_then_written`: a read whose ordering point has passed still holds its line
   until its memory data returns, so another port's write to the line waits for the read instead of
