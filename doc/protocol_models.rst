@@ -220,19 +220,21 @@ million states after 356 seconds without finishing, so that run is cut down (see
      - Time (s)
    * - ``bhm_msg_v0``
      - 436,919
-     - 48
+     - 39
    * - ``bhm_msg_v1``
      - 957,308
-     - 176
+     - 82
    * - ``bhm_msg_v2``
      - 1,403,195
-     - 240
+     - 118
    * - ``bhm_msg_v3``
      - 1,490,835
-     - 207
+     - 125
    * - ``bhm_pipe``
      - 123,685
-     - 151
+     - 90
+
+Under a heavier load the same runs took up to 240 seconds (``bhm_msg_v2``).
 
 No run of the rules above found a counterexample to the read leaving its line at MISS or CLEAN or to
 the marking of only the reads whose ordering point has not passed. In particular, in ``bhm_msg_v1``

@@ -135,8 +135,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   until its memory data returns, so another port's write to the line waits for the read instead of
   completing during its 600-cycle memory fetch. The tracker does not yet release the line at MISS
   or CLEAN as Line transactions, Reads, step 3 of the interface specification requires.
-- The message model's three longer runs take 176 to 240 seconds on a loaded machine, close to the five-minute
-  limit. The read-behind-write run (`bhm_msg_v1`) did not finish within it after reads began to
+- The message model's longer runs take 82 to 125 seconds, and up to 240 seconds under a heavier load,
+  so they stay close to the five-minute limit. The read-behind-write run (`bhm_msg_v1`) did not finish within it after reads began to
   leave their line at MISS or CLEAN, so its agents request only its shared line.
 - The tests `top_p1_refusal_after_free`, `top_p3_cam_holder_leaves`, `top_p4_inbound_behind_alloc`,
   `top_p5_refetch_rejoins_idle_line` and `top_r2_read_election_starvation` pass on a tracker that
