@@ -174,6 +174,32 @@ Inbound snoops and same-line service
      - 2
      - A non-snooped read ordered after a stalled write returns data fetched after its ordering
        point, although an agent writes the line meanwhile.
+   * - top_p1_refusal_after_free
+     - 3
+     - An inbound snoop waits on the SRI of a write that is its port's commit head, so the release
+       request meets the commit, and new writes to the slice take the tracker as soon as it is
+       freed.
+   * - top_p3_cam_holder_leaves
+     - 2
+     - A second request reaches the CAM in the cycles in which the line's active read leaves it,
+       first at a MISS and then at the refresh handshake after a MODIFIED.
+   * - top_p4_inbound_behind_alloc
+     - 3
+     - An inbound snoop to a line that the fabric still records as owned by the bridge meets a new
+       write to that line in the CAM.
+   * - top_p5_refetch_rejoins_idle_line
+     - 2
+     - A read that has left its line is marked by an inbound INVALIDATE and rejoins the line, idle
+       or with a waiter, when it is fetched again.
+   * - top_r2_read_election_starvation
+     - 2
+     - Two ports stream ordered partial writes to one line while a third port reads it. Every read
+       returns within the completion bound.
+   * - top_read_fetched_then_written
+     - 2
+     - A read whose ordering point has passed is fetched and a write of another port takes the line
+       and completes before the read returns, then the same with the ordering point still ahead
+       behind a stalled write, and with IDO where that write is of another class.
 
 Design review cases
 -------------------
@@ -212,6 +238,51 @@ The rows of the design review are covered as listed there. These tests build the
      - 3
      - A commit head stalled for 210 cycles behind 120 owned lines, whose backlog eight agents
        snoop. Every answer within 64 cycles.
+
+Fabric faults
+-------------
+
+These tests inject faults through the fabric model, which tells the reference model what each
+fault must cause. The request watchdog follows the completion bound of the programmed timeout
+(the timeout plus 2,000 cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 6 60
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_dr1_wlast_abort
+     - 4
+     - A full-line write answered MODIFIED and then aborted by a WLAST missing from its last
+       beat.
+   * - top_dr6_duplicate_response_reuse
+     - 4
+     - Duplicate MISS answers at delays from 2 to 900 cycles while trackers are reused for
+       CPU-dirty lines.
+   * - top_dr7_late_modified_quarantine
+     - 4
+     - Late MODIFIED answers to SR, SRI and SI after the 512-cycle timeout, inside the quarantine,
+       fail the request and refresh the CPU line once. A second request waits for the quarantine.
+   * - top_r2_quarantine_short_timeout
+     - 4
+     - The same at the 64-cycle timeout.
+   * - top_dr8_refresh_write_error
+     - 4
+     - An error on a refresh write is logged once and never reaches the read.
+   * - top_dr10_stalled_port_trackers
+     - 4
+     - One port's commit head waits on a missing response while the other ports stream.
+   * - top_r2_crossing_snoops
+     - 3
+     - Inbound snoops from agents cross the bridge's own snoops to the same line.
+   * - top_r2_writeback_cancel
+     - 2, 3
+     - An agent writes a dirty line back around the bridge's snoop of it.
+   * - top_r2_spec_read_after_snoop
+     - 2
+     - A speculative read and an agent write-back around the SR, with the SR handshake held back.
 
 Random traffic
 --------------
@@ -610,16 +681,23 @@ Measured targets
 Raised limits
 =============
 
-A test may keep a request watchdog above 2,512 cycles only where this table lists it, and only when
-it holds a device's R or B channel, or a memory channel, low for long stretches. Such a test prints
-its longest request. No acceptance test (use cases 3 and 4), no random test without backpressure
-and no design-review test raises the watchdog. The inbound answer check is turned off only where the
-test delays memory writes or snoop answers on purpose, because an answer that waits for a write-back
-then waits for the held channel.
+A test may raise the request watchdog above 2,512 cycles only when it holds a device's R or B
+channel, or a memory channel, low for long stretches, and only where this section lists it with its
+figure and reason. Such a test prints its longest request. No acceptance test (use cases 3 and 4),
+no random test without backpressure and no design-review test raises the watchdog.
+
+The raises in the table below do not meet that rule yet. The random and reset tests stall their
+channels cycle by cycle, which is not a long stretch, and the two design-review tests may not raise
+the watchdog at all. Each of them is to run at 2,512 cycles, and a test that then fails is to be
+listed in the README's known issues with its longest request.
+
+The inbound answer check is turned off where the test delays memory writes or snoop answers on
+purpose, applies backpressure to every channel, or resets the block in mid-traffic, because an
+answer that waits for a write-back or an outbound snoop then waits for the stalled channel.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 20 54
+   :widths: 30 24 46
 
    * - Test
      - Limit
@@ -629,7 +707,7 @@ then waits for the held channel.
      - Port, memory and fabric backpressure on every channel.
    * - top_reset_traffic
      - request watchdog 20,000 cycles, inbound answer check off
-     - Port backpressure on every channel.
+     - Port backpressure on every channel and a reset in mid-traffic.
    * - top_dr2_dirty_trackers
      - inbound answer check off
      - The commit head's snoop answer is held for 400 cycles.
@@ -639,3 +717,11 @@ then waits for the held channel.
    * - top_dr4_nonsnooped_flag
      - request watchdog 20,000 cycles, inbound answer check off
      - The data line's memory write is held for 400 cycles.
+   * - top_dr7_late_modified_quarantine, top_r2_quarantine_short_timeout
+     - inbound answer check off
+     - An inbound snoop to a line in quarantine is answered only after the quarantine ends, about
+       1,028 cycles after the snoop handshake, as the interface specification states.
+   * - top_r2_spec_read_after_snoop
+     - inbound answer check off
+     - The outbound snoop handshake is stalled in 70% of the cycles, and an inbound answer waits
+       for the outbound snoop's answer.
