@@ -115,24 +115,32 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   longest requests take 8,711 (strict), 7,750 (RO) and 6,914 (RO and IDO) cycles against 2,512,
   for the same reason as above.
 - `M18`: the mutant of the dispatch response select in bhm_dat survives every dat test. It appears
-  equivalent on reachable states (a line is pulled only after an OKAY ready report), which eqy cannot
-  show, and both waivers are already used.
+  equivalent on reachable states (a line is pulled only after an OKAY ready report), which is a
+  sequential invariant. An eqy run of the row did not finish within 50 minutes, and both waivers are
+  already used.
 - `M06`: the mutant that never sets the quarantine-done flag of a write tracker survives
-  slice_random_1, which times out no write snoop. A test that times out a write's snoop and checks
-  that its tracker is freed after the quarantine is still to be written.
-- `M07`: the mutant that keeps a write's release request pending survives slice_races. A test that
-  checks the number of release requests per inbound snoop is still to be written.
+  slice_random_1. Its second test slice_fail_free ended with "requests did not complete" when the
+  fault was switched into a copy of the design before the tracker split. The row has not been run
+  again with `make mutants`.
+- `M07`: the mutant that keeps a write's release request pending survives slice_races. Its second
+  test slice_release_count failed with "release request for a write not owned" on the design before
+  the tracker split. The row has not been run again with `make mutants`.
 - `M08`: the mutant that inverts the failed-state test of the write tracker free survives
-  slice_random_3, which fails no write. A test with failed writes (CLEAN on SRI or SI, timeouts)
-  that checks every tracker is freed is still to be written.
+  slice_random_3. Its second test slice_fail_free ended with "requests did not complete" on the
+  design before the tracker split. The row has not been run again with `make mutants`.
 - `M12`: the mutant that inverts the wait-state test of a tracker handover survives slice_same_line.
-  A same-line test that checks which tracker holds the line after each handover is still to be
-  written.
+  Its second test slice_stale_own failed with "ready report for a read not in flight" on the design
+  before the tracker split. The row has not been run again with `make mutants`.
 - `M13`: the mutant that drops the mark of fetched reads when a write takes their line survives
-  slice_random_1, whose reads are not checked against their ordering point. A slice test of a read
-  fetched before a same-port write takes the line is still to be written.
+  slice_random_1. The mutated line acts only for a write that is owned without a snoop, so the first
+  two cases of slice_stale_own did not catch it. Its third case, a write that skips its snoop on a
+  coherent line, has not been run yet.
 - `M30`: the mutant that clears the one-hot select of the inbound search's second stage survives
-  slice_insnp; no slice test yet shows its effect.
+  slice_insnp. In slice_random_bp it changes the winner of the election after a release, and
+  slice_elect_age, written for that case, has not been run yet.
+- The third case of slice_stale_own and the test slice_elect_age were added without a run against
+  the design. slice_fail_free, slice_release_count and the first two cases of slice_stale_own passed
+  on the design before the tracker split and have not been run since.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint`.
 - The full block did not finish synthesis (stopped after 30 minutes in coarse optimization), so
