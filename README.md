@@ -120,27 +120,26 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   already used.
 - `M06`: the mutant that never sets the quarantine-done flag of a write tracker survives
   slice_random_1. Its second test slice_fail_free ended with "requests did not complete" when the
-  fault was switched into a copy of the design before the tracker split. The row has not been run
-  again with `make mutants`.
+  fault was switched into a copy of the split tracker design. The row has not been run again with
+  `make mutants`.
 - `M07`: the mutant that keeps a write's release request pending survives slice_races. Its second
-  test slice_release_count failed with "release request for a write not owned" on the design before
-  the tracker split. The row has not been run again with `make mutants`.
+  test slice_release_count failed with "release request for a write not owned" on a copy of the split
+  tracker design with the fault switched in. The row has not been run again with `make mutants`.
 - `M08`: the mutant that inverts the failed-state test of the write tracker free survives
-  slice_random_3. Its second test slice_fail_free ended with "requests did not complete" on the
-  design before the tracker split. The row has not been run again with `make mutants`.
+  slice_random_3. Its second test slice_fail_free ended with "requests did not complete" on a copy
+  of the split tracker design with the fault switched in. The row has not been run again with `make mutants`.
 - `M12`: the mutant that inverts the wait-state test of a tracker handover survives slice_same_line.
-  Its second test slice_stale_own failed with "ready report for a read not in flight" on the design
-  before the tracker split. The row has not been run again with `make mutants`.
+  Its second test slice_stale_own failed with "ready report for a read not in flight" on a copy of the
+  split tracker design with the fault switched in. The row has not been run again with `make mutants`.
 - `M13`: the mutant that drops the mark of fetched reads when a write takes their line survives
   slice_random_1. The mutated line acts only for a write that is owned without a snoop, so the first
   two cases of slice_stale_own did not catch it. Its third case, a write that skips its snoop on a
-  coherent line, has not been run yet.
+  coherent line, passes without the fault and has not been run with it.
 - `M30`: the mutant that clears the one-hot select of the inbound search's second stage survives
   slice_insnp. In slice_random_bp it changes the winner of the election after a release, and
-  slice_elect_age, written for that case, has not been run yet.
-- The third case of slice_stale_own and the test slice_elect_age were added without a run against
-  the design. slice_fail_free, slice_release_count and the first two cases of slice_stale_own passed
-  on the design before the tracker split and have not been run since.
+  slice_elect_age, written for that case, passes without the fault and has not been run with it.
+- slice_fail_free, slice_release_count, slice_stale_own and slice_elect_age passed on the design as
+  it stood when they were committed, and have not been run against the later merges.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint`.
 - The full block did not finish synthesis (stopped after 30 minutes in coarse optimization), so
