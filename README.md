@@ -127,16 +127,19 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   tracker design with the fault switched in. The row has not been run again with `make mutants`.
 - `M08`: the mutant that inverts the failed-state test of the write tracker free survives
   slice_random_3. Its second test slice_fail_free ended with "requests did not complete" on a copy
-  of the split tracker design with the fault switched in. The row has not been run again with `make mutants`.
+  of the split tracker design with the fault switched in. The row has not been run again with
+  `make mutants`.
 - `M12`: the mutant that inverts the wait-state test of a tracker handover survives slice_same_line.
   Its second test slice_stale_own failed with "ready report for a read not in flight" on a copy of the
-  split tracker design with the fault switched in. The row has not been run again with `make mutants`.
+  split tracker design with the fault switched in. The row has not been run again with
+  `make mutants`.
 - `M13`: the mutant that drops the mark of fetched reads when a write takes their line survives
   slice_random_1. The mutated line acts only for a write that is owned without a snoop, so the first
   two cases of slice_stale_own did not catch it. Its third case, a write that skips its snoop on a
   coherent line, passes without the fault and has not been run with it.
 - `M30`: the mutant that clears the one-hot select of the inbound search's second stage survives
-  slice_insnp. In slice_random_bp it changes the winner of the election after a release, and
+  slice_insnp. Before the tracker split it changed the winner of the election after a release in
+  slice_random_bp, and
   slice_elect_age, written for that case, passes without the fault and has not been run with it.
 - slice_fail_free, slice_release_count, slice_stale_own and slice_elect_age passed on the design as
   it stood when they were committed, and have not been run against the later merges.
