@@ -116,21 +116,30 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   fails the same way with seed 20.
 - `port_ido_nospec`: fails for the same reason as port_random.
 - `M06`: the mutant that never sets the quarantine-done flag of a write tracker survives
-  slice_random_1, which times out no write snoop. A test that times out a write's snoop and checks
-  that its tracker is freed after the quarantine is still to be written.
-- `M07`: the mutant that keeps a write's release request pending survives slice_races. A test that
-  checks the number of release requests per inbound snoop is still to be written.
+  slice_random_1. Its second test slice_fail_free ended with "requests did not complete" when the
+  fault was switched into a copy of the split tracker design. The row has not been run again with
+  `make mutants`.
+- `M07`: the mutant that keeps a write's release request pending survives slice_races. Its second
+  test slice_release_count failed with "release request for a write not owned" on a copy of the split
+  tracker design with the fault switched in. The row has not been run again with `make mutants`.
 - `M08`: the mutant that inverts the failed-state test of the write tracker free survives
-  slice_random_3, which fails no write. A test with failed writes (CLEAN on SRI or SI, timeouts)
-  that checks every tracker is freed is still to be written.
+  slice_random_3. Its second test slice_fail_free ended with "requests did not complete" on a copy
+  of the split tracker design with the fault switched in. The row has not been run again with
+  `make mutants`.
 - `M12`: the mutant that inverts the wait-state test of a tracker handover survives slice_same_line.
-  A same-line test that checks which tracker holds the line after each handover is still to be
-  written.
+  Its second test slice_stale_own failed with "ready report for a read not in flight" on a copy of the
+  split tracker design with the fault switched in. The row has not been run again with
+  `make mutants`.
 - `M13`: the mutant that drops the mark of fetched reads when a write takes their line survives
-  slice_random_1, whose reads are not checked against their ordering point. A slice test of a read
-  fetched before a same-port write takes the line is still to be written.
+  slice_random_1. The mutated line acts only for a write that is owned without a snoop, so the first
+  two cases of slice_stale_own did not catch it. Its third case, a write that skips its snoop on a
+  coherent line, passes without the fault and has not been run with it.
 - `M30`: the mutant that clears the one-hot select of the inbound search's second stage survives
-  slice_insnp; no slice test yet shows its effect.
+  slice_insnp. Before the tracker split it changed the winner of the election after a release in
+  slice_random_bp, and
+  slice_elect_age, written for that case, passes without the fault and has not been run with it.
+- slice_fail_free, slice_release_count, slice_stale_own and slice_elect_age passed on the design as
+  it stood when they were committed, and have not been run against the later merges.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint`.
 - The full block did not finish synthesis (stopped after 30 minutes in coarse optimization), so
