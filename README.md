@@ -119,10 +119,18 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `M30`: the mutant that clears the one-hot select of the inbound search's second stage survives
   slice_insnp; no slice test yet shows its effect.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
-  not finish within 15 minutes. The full-size design is read by `make lint`.
-- The full block did not finish synthesis (stopped after 30 minutes in coarse optimization), so
-  block timing stands unit by unit. bhm_own fails setup on the write-back pick into the read buffer
-  address and bhm_snp on the snoop data tag to the tracker entry (`syn/results.rst`).
+  not finish within 15 minutes. The full-size design is read by `make lint` and by the first step
+  of `make synth`, which reads and elaborates the whole block at full size in 25 minutes.
+- The full block did not finish synthesis (killed after 33 minutes in coarse optimization at 7.5
+  GB), and the full slice with its tracker (`make synth-slice_full`) was stopped after 40 minutes
+  before technology mapping, so block timing stands unit by unit and the tracker, memory and port
+  group units have no figure on the current RTL (`syn/results.rst`).
+- With the clock insertion delay in the minimum input delay, inputs meet hold at the fast corner
+  after clock tree synthesis of bhm_err, but 988 inputs miss hold at the slow corner by up to 55 ps,
+  because one minimum input delay cannot follow the insertion delay from corner to corner.
+- The crossbar (290,334 cells) and the port group (329,126) are still above the flow's 40,000-cell
+  size for layout. Most crossbar cells hold the 16 write queues' lines, and most port group cells are
+  the indexed reads, range masks and compares of the 256-entry tables of bhm_ord and bhm_dat.
 - Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
 - Not yet covered by a top-level test: design-review rows DR-6, DR-7, DR-8 and DR-10 (snoop response
   faults and a stalled port), the yield of a non-head owner to another port's commit head, the
