@@ -123,8 +123,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   of `make synth`, which reads and elaborates the whole block at full size in 25 minutes.
 - The full block did not finish synthesis (killed after 33 minutes in coarse optimization at 7.5
   GB), and the full slice with its tracker (`make synth-slice_full`) was stopped after 40 minutes
-  before technology mapping, so block timing stands unit by unit and the tracker, memory and port
-  group units have no figure on the current RTL (`syn/results.rst`).
+  before technology mapping, so block timing stands unit by unit and the tracker and port group
+  units have no figure on the current RTL (`syn/results.rst`).
 - With the clock insertion delay in the minimum input delay, inputs meet hold at the fast corner
   after clock tree synthesis of bhm_err, but 988 inputs miss hold at the slow corner by up to 55 ps,
   because one minimum input delay cannot follow the insertion delay from corner to corner.
