@@ -169,9 +169,7 @@ ready, and the receiver takes them in the cycle they are valid.
 
 The sideband between the slices and the ordering units has a fixed latency of one register in
 each direction. A release answer and a commit leave bhm_ord with the same latency, so a slice sees
-a COMMIT no later than the refusal of a release for that write. An owned report passes one more
-register at the input of bhm_ord before it counts for a commit, while a release request does not,
-so the release round trip is four registers.
+a COMMIT no later than the refusal of a release for that write.
 
 Root port
 =========
@@ -232,15 +230,9 @@ groups of 16 entries starting at the head (bhm_ord_pick). One COMMIT or ABORT le
 head first. A committed snooped write counts at once. A non-snooped write counts when its DONE
 arrives, and a failed one when its FAILED arrives.
 
-Arriving OWNED, DONE and FAILED reports are decoded into entry vectors and registered at the unit
-input, so a report takes part in the commit decisions of the cycle after it arrives. The owner
-(slice and tracker) is written in the cycle of arrival, a cycle before a commit can read it.
-Release requests are not registered and are answered in the cycle they arrive. A release counts
-its write as owned when the entry is owned, when its report waits in the input register, or when
-its report arrives in the same cycle, and is granted when the entry is also not sent and not
-committed in that cycle. A grant clears the owned bit and the registered report. The commit of the
-cycle is matched against a release by its offset from the head, so the release test does not wait
-for the head index addition. The class heads are found by a two-stage search
+In one cycle bhm_ord applies the arriving owned reports first, then picks at most one commit, then
+answers the release requests. A release request is granted when its entry is owned, not sent and not
+firing in that cycle, and the grant clears owned. The class heads are found by a two-stage search
 from the head, first within each group, then over the groups, so they lag the state by two cycles. A
 stale head only delays a decision.
 
@@ -266,14 +258,10 @@ Crossbar
 
 bhm_xbar holds a write queue and a read queue of four entries for every (slice, port) pair, 32
 queues in all. A port holds a credit per queue and sends only with one. The credit returns one
-cycle after the slice pops the entry. Ready reports and pulled data run from the slices to the
-ports, and pulls from the ports to the slices, each through a route with a two-entry skid buffer
-per source, a round-robin arbiter per destination and an output register. Write completions take
-a route of the same kind per port, with a two-entry queue for every slice, so a completion for a
-busy port never holds back the completions of its slice for the other ports. With one queue per
-slice the completions of a full write stream, close to one per slice and cycle, would block
-behind each other and be served at about two thirds of that rate. An item that finds its queue
-empty and its destination free passes in one cycle. A
+cycle after the slice pops the entry. Write completions, ready reports and pulled data run from
+the slices to the ports, and pulls from the ports to the slices, each through a route with a
+two-entry skid buffer per source, a round-robin arbiter per destination and an output register.
+An item that finds its skid buffer empty and its destination free passes in one cycle. A
 ready report is held while a refetch answer from its slice to its port is still in the pulled-data
 route, so it never overtakes that answer. The sideband runs through one register in each
 direction.
@@ -404,11 +392,8 @@ a register that is high after reset, and R data is registered and passed on with
 error is queued with its line address (a 192-entry line RAM by tracker) in a 256-entry RAM queue
 (bhm_mem_ramq) and becomes a record.
 
-Writes wait in a normal queue of four and an urgent queue of two, the urgent queue first. A write
-is issued when the AW register is free, and its data goes straight into the W register or waits
-behind it in a two-entry queue, so W data follows AW order and AW can run ahead of W. AWID is 0.
-AW and W are not loaded together because a home node may raise WREADY only for an address it
-already holds, and it would then take one write every second cycle. The data handshake is
+Writes wait in a normal queue of four and an urgent queue of two, the urgent queue first. AW and W
+of a write are loaded together, so W data follows AW order, and AWID is 0. The data handshake is
 reported as mwr_hs in the cycle after both AW and W have passed, because a home node that takes W
 first cannot order the write before it has the address. Every issued write enters a 256-entry
 completion queue in issue order, and B is taken only when a completion is at its head and the error
@@ -611,104 +596,3 @@ An inbound snoop must be answered within 64 cycles. Without a commit backlog the
 release of an owned line with a held CPU line: queue and CAM lookup, the release round trip through
 the sideband (four registers), an urgent refresh write and its data handshake, and the answer
 register. The design review estimated it at about 55 cycles.
-
-Write rate budget
-=================
-
-Each port must take at least 0.76 lines per cycle of strictly ordered 256-byte bursts, which is a
-burst of four lines every 5.3 cycles. The lines of a port spread evenly over the slices, so each
-slice takes a quarter of every port's lines, 0.76 lines per cycle in all. A table sustains its rate
-only while the mean time an entry is held stays below the entry count divided by that rate.
-
-.. list-table:: Hold budget at 0.76 lines per cycle on every port
-   :header-rows: 1
-   :widths: 30 16 22 32
-
-   * - Resource
-     - Entries
-     - Rate through it
-     - Longest mean hold
-   * - write burst table (bhm_port)
-     - 64 per port
-     - 0.19 bursts per cycle
-     - 337 cycles, AW handshake to B
-   * - ordering window (bhm_ord)
-     - 256 lines per port
-     - 0.76 lines per cycle
-     - 337 cycles, AW handshake to the B of the line's burst
-   * - write trackers (bhm_trk)
-     - 64 per slice
-     - 0.76 lines per cycle
-     - 84 cycles, allocation to free
-   * - write trackers of one port
-     - 24 per slice
-     - 0.19 lines per cycle
-     - 126 cycles, allocation to free
-
-A window line is reused only after its burst has answered, because the room test keeps the tail
-within 256 of the oldest burst in the B unit. The 84 cycles of a write tracker have to hold the
-40-cycle snoop round trip, the wait for the older writes of its port, and the commit and write-back
-up to the memory W handshake, where the tracker is freed.
-
-``make test TESTS=top_perf_write_rate`` prints the mean and the longest time of every step, for
-each port and each slice, taken at the ports of the block and of its units. The table gives port 0
-and slice 0 of one run (seed 1, eight agents loading flags and their data from the write streams).
-The other slices agree within a cycle. The other ports differ mainly in the wait for commit, which
-grows with the number of releases (93 on port 0, 196 on port 3).
-
-.. list-table:: Measured steps of a write line, in cycles (top_perf_write_rate)
-   :header-rows: 1
-   :widths: 52 16 16 16
-
-   * - Step
-     - Port 0 mean
-     - Slice 0 mean
-     - Longest
-   * - AW handshake to line sent to the crossbar
-     - 36.3
-     - 36.8
-     - 154
-   * - line sent to tracker allocation
-     - 16.3
-     - 16.4
-     - 114
-   * - allocation to snoop issue
-     - 3.0
-     - 3.0
-     - 6
-   * - snoop issue to OWNED (with any release and reacquire)
-     - 47.5
-     - 47.9
-     - 310
-   * - OWNED to COMMIT
-     - 19.5
-     - 23.1
-     - 261
-   * - COMMIT to memory W handshake
-     - 7.5
-     - 7.5
-     - 15
-   * - memory W handshake to memory B
-     - 20.0
-     - 20.0
-     - 20
-   * - memory B to device B
-     - 9.9
-     - 10.3
-     - 116
-   * - write tracker, allocation to free
-     -
-     - 83.5
-     - 329
-   * - burst entry and window line, AW handshake to B
-     - 160.0
-     -
-     - 317
-
-The burst table and the ordering window are held for about half their budget. The write trackers
-are held for 83.5 cycles, at their budget, so the slices limit the rate, and each port reaches 0.71
-to 0.74 lines per cycle. Of the tracker hold, the snoop step takes 8 cycles beyond the 40-cycle
-round trip (input registers, result queue and owned report), and the wait for commit takes about
-20. That wait comes from releases of owned lines to the agents' loads, each of which stops the
-port's commits until the line is acquired again, and from the drain of the backlog behind such a
-stall at one commit per cycle while new lines keep arriving.

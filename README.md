@@ -86,17 +86,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   speculative read waits for the snoop handshake, and the device R follows the memory R by 13 cycles
   (budget 8). The bypass of the read buffer needs a pull that can wait in the slice before the data
   arrives, which is not built.
-- `top_perf_write_rate`: each port sustains 0.71 to 0.74 lines per cycle against 0.76. The write
-  trackers are held 83.5 cycles on average against a budget of 84, so the slices limit the rate.
-  About 20 of those cycles are the wait for commit, caused by releases of owned lines to the
-  agents' loads (93 to 196 per port in the window) and by the backlog behind each such stall,
-  which drains at one commit per cycle.
-- `top_random_ro`: fails at cycle 17,864 with the model error "device write lands on line 0x400025
-  while agent 5 holds a shared copy", raised at the refresh write of a read whose SR was answered
-  MODIFIED, which the model matches to a pending device write of that line. It fails since the
-  memory AW runs ahead of W, the write completions have a queue per slice and port and the
-  ordering unit registers its events; whether the fault lies in one of these changes or is only
-  uncovered by their timing has not been found.
+- `top_perf_write_rate`: each port sustains 0.49 to 0.50 lines per cycle against 0.76, with WREADY low
+  about half the cycles. A slice alone takes one line per cycle (`slice_rate`), so the limit lies
+  between the port, the crossbar credits and the slice queue heads; it has not been found yet.
 - `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request waits
   longer than the completion bound of the snoop timeout plus 2,000 cycles (5,198 cycles with the
   bound lifted). A read stays its line's active tracker through its 160-cycle memory fetch, a read
