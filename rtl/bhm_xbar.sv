@@ -94,7 +94,6 @@ module bhm_xbar
 
   // response routing
   logic     [NUM_SLICES-1:0][    PORT_W-1:0] wcpl_dest;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] wcpl_ready;
   logic     [NUM_SLICES-1:0][    PORT_W-1:0] rrdy_dest;
   logic     [NUM_SLICES-1:0][    PORT_W-1:0] pdata_dest;
   logic     [ NUM_PORTS-1:0][   SLICE_W-1:0] pull_dest;
@@ -187,41 +186,25 @@ module bhm_xbar
   // only the pulled data route orders another route, the other mark outputs stay open
   /* verilator lint_off PINCONNECTEMPTY */
 
-  // write completions to the ports, through a queue per (slice, port) pair. a shared queue per
-  // slice would stall behind a completion for a busy port, and every slice carries close to one
-  // completion per cycle under a full write stream
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wcpl
-    logic [NUM_SLICES-1:0] valid;
-    logic [NUM_SLICES-1:0] ready;
-
-    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_src
-      assign valid[s] = i_slice_wcpl_valid[s] && (wcpl_dest[s] == PORT_W'(p));
-      assign wcpl_ready[p][s] = ready[s];
-    end
-
-    bhm_xbar_route #(
-        .N_IN (NUM_SLICES),
-        .N_OUT(1),
-        .WIDTH($bits(wcpl_t))
-    ) u_wcpl (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(valid),
-        .o_ready(ready),
-        .i_dest('0),
-        .i_mark('0),
-        .i_data(i_slice_wcpl),
-        .o_valid(o_port_wcpl_valid[p]),
-        .i_ready(1'b1),
-        .o_data(o_port_wcpl[p]),
-        .o_marked(),
-        .i_hold('0)
-    );
-  end
-
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_wcpl_ready
-    assign o_slice_wcpl_ready[s] = wcpl_ready[wcpl_dest[s]][s];
-  end
+  // write completions to the ports
+  bhm_xbar_route #(
+      .N_IN (NUM_SLICES),
+      .N_OUT(NUM_PORTS),
+      .WIDTH($bits(wcpl_t))
+  ) u_wcpl (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_slice_wcpl_valid),
+      .o_ready(o_slice_wcpl_ready),
+      .i_dest(wcpl_dest),
+      .i_mark('0),
+      .i_data(i_slice_wcpl),
+      .o_valid(o_port_wcpl_valid),
+      .i_ready('1),
+      .o_data(o_port_wcpl),
+      .o_marked(),
+      .i_hold('0)
+  );
 
   // read ready notifications to the ports
   bhm_xbar_route #(
