@@ -69,8 +69,6 @@ module bhm_mem
   localparam int NORMAL_CNT_W = $clog2(NORMAL_DEPTH + 1);
   localparam int URGENT_DEPTH = 2;
   localparam int URGENT_CNT_W = $clog2(URGENT_DEPTH + 1);
-  localparam int WDATA_DEPTH = 2;
-  localparam int LEAD_W = $clog2(WDATA_DEPTH + 3);
 
   // a read error needs a queue slot, so reads in flight plus queued read errors stay below
   // the read error queue depth
@@ -163,20 +161,7 @@ module bhm_mem
   wbeat_t                        w_r;
   logic                          aw_hs;
   logic                          w_hs;
-  wbeat_t                        issue_beat;
-  logic                          w_load;
-  logic                          w_bypass;
-  logic                          wdata_push;
-  logic                          wdata_pop;
-  logic                          wdata_full;
-  logic                          wdata_empty;
-  wbeat_t                        wdata_head;
-  logic       [      LEAD_W-1:0] aw_lead_r;
-  logic                          w_early_r;
-  mwr_hs_t                       w_early_hs_r;
-  logic                          w_own_aw;
   logic                          handed_over;
-  mwr_hs_t                       handed_hs;
   logic                          wr_hs_valid_r;
   mwr_hs_t                       wr_hs_r;
 
@@ -375,91 +360,47 @@ module bhm_mem
       .o_count(urgent_count)
   );
 
-  // write issue. aw goes out as soon as its register is free and the data waits in a short queue
-  // for the w register, so aw can run ahead of w. a home node that raises wready only for an
-  // address it already holds then still takes one write per cycle
+  // write issue, aw and w loaded together so w data follows aw order
 
   assign aw_hs = aw_valid_r && i_m_awready;
   assign w_hs = w_valid_r && i_m_wready;
-  assign issue = !(urgent_empty && normal_empty) && (!aw_valid_r || i_m_awready) && !wdata_full
-                 && !cpl_full;
+  assign issue = !(urgent_empty && normal_empty) && (!aw_valid_r || i_m_awready)
+                 && (!w_valid_r || i_m_wready) && !cpl_full;
   assign urgent_pop = issue && !urgent_empty;
   assign normal_pop = issue && urgent_empty;
   assign issue_req = urgent_empty ? normal_head : urgent_head;
 
-  assign issue_beat = '{
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r    <= 1'b0;
+      w_valid_r     <= 1'b0;
+      wr_hs_valid_r <= 1'b0;
+    end else begin
+      if (issue) aw_valid_r <= 1'b1;
+      else if (aw_hs) aw_valid_r <= 1'b0;
+      if (issue) w_valid_r <= 1'b1;
+      else if (w_hs) w_valid_r <= 1'b0;
+      wr_hs_valid_r <= handed_over;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      aw_addr_r <= issue_req.addr;
+      w_r <= '{
           trk: issue_req.trk,
           kind: issue_req.kind,
           strb: issue_req.strb,
           poison: issue_req.poison,
           data: issue_req.data
       };
-
-  // w data in aw order, straight into the w register when nothing waits ahead of it
-  assign w_load = !w_valid_r || w_hs;
-  assign wdata_pop = w_load && !wdata_empty;
-  assign w_bypass = issue && w_load && wdata_empty;
-  assign wdata_push = issue && !w_bypass;
-
-  bhm_fifo #(
-      .WIDTH($bits(wbeat_t)),
-      .DEPTH(WDATA_DEPTH)
-  ) u_wdata_q (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (wdata_push),
-      .i_data (issue_beat),
-      .o_full (wdata_full),
-      .i_pop  (wdata_pop),
-      .o_data (wdata_head),
-      .o_empty(wdata_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_valid_r <= 1'b0;
-      w_valid_r  <= 1'b0;
-    end else begin
-      if (issue) aw_valid_r <= 1'b1;
-      else if (aw_hs) aw_valid_r <= 1'b0;
-      if (w_load) w_valid_r <= wdata_pop || w_bypass;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) aw_addr_r <= issue_req.addr;
-    if (wdata_pop) w_r <= wdata_head;
-    else if (w_bypass) w_r <= issue_beat;
+    if (handed_over) wr_hs_r <= '{trk: w_r.trk, kind: w_r.kind};
   end
 
   // the data handshake is reported once aw has passed too, because a home node that takes w
-  // first cannot order the write before it has the address. w enters its register only after its
-  // aw is in the aw register, so a w beat without an aw ahead of it belongs to the aw in the
-  // register, and at most one w can pass before its aw
-  assign w_own_aw = (aw_lead_r != '0) || aw_hs;
-  assign handed_over = (w_hs && w_own_aw) || (aw_hs && w_early_r);
-  assign handed_hs = w_early_r ? w_early_hs_r : '{trk: w_r.trk, kind: w_r.kind};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_lead_r     <= '0;
-      w_early_r     <= 1'b0;
-      wr_hs_valid_r <= 1'b0;
-    end else begin
-      aw_lead_r <= aw_lead_r + LEAD_W'(aw_hs && !w_early_r) - LEAD_W'(w_hs && w_own_aw);
-      if (w_hs && !w_own_aw) w_early_r <= 1'b1;
-      else if (aw_hs) w_early_r <= 1'b0;
-      wr_hs_valid_r <= handed_over;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (w_hs && !w_own_aw) w_early_hs_r <= '{trk: w_r.trk, kind: w_r.kind};
-    if (handed_over) wr_hs_r <= handed_hs;
-  end
+  // first cannot order the write before it has the address
+  assign handed_over   = (aw_hs || w_hs) && (aw_hs || !aw_valid_r) && (w_hs || !w_valid_r);
 
   assign o_m_awvalid   = aw_valid_r;
   assign o_m_awid      = WRITE_ID;
@@ -567,8 +508,7 @@ module bhm_mem
     if (!i_rst_n) idle_r <= 1'b0;
     else
       idle_r <= (read_cnt_r == '0) && !ar_valid_r && !ar_skid_valid_r && !rsp_valid_r
-                && normal_empty && urgent_empty && !aw_valid_r && !w_valid_r && wdata_empty
-                && (aw_lead_r == '0) && !w_early_r && !wr_hs_valid_r
+                && normal_empty && urgent_empty && !aw_valid_r && !w_valid_r && !wr_hs_valid_r
                 && (cpl_count == '0) && !wr_rsp_valid_r && err_empty;
   end
 
@@ -649,13 +589,6 @@ module bhm_mem
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> issue_req.urgent == !urgent_empty)
   else $error("normal write issued ahead of a queued urgent one");
-  a_w_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(w_early_r && (aw_lead_r != '0)) && !(w_hs && !w_own_aw && w_early_r))
-  else $error("w data out of step with aw");
-  a_wdata_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wdata_push |-> !wdata_full)
-  else $error("w data pushed into a full queue");
   a_refresh_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_accept && i_wr.kind == MWR_REFRESH |-> i_wr.strb == '1)
