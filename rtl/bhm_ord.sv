@@ -49,9 +49,6 @@ module bhm_ord
   vec_t                             owned_now;
   vec_t                             owned_arrive;
   vec_t                             count_arrive;
-  vec_t                             owned_arrive_nxt;
-  vec_t                             owned_arrive_r;
-  vec_t                             count_arrive_r;
   vec_t         [   NUM_SLICES-1:0] evt_sel;
   vec_t                             grant_sel;
   vec_t                             fire_sel;
@@ -69,10 +66,10 @@ module bhm_ord
   // entry attributes and owner
   vec_t                             snoop_r;
   vec_t                             gen_r;
-  wait_e                            wait_r           [ORD_DEPTH];
-  logic         [      CLASS_W-1:0] class_r          [ORD_DEPTH];
-  logic         [      SLICE_W-1:0] slice_r          [ORD_DEPTH];
-  trk_idx_t                         trk_r            [ORD_DEPTH];
+  wait_e                            wait_r          [ORD_DEPTH];
+  logic         [      CLASS_W-1:0] class_r         [ORD_DEPTH];
+  logic         [      SLICE_W-1:0] slice_r         [ORD_DEPTH];
+  trk_idx_t                         trk_r           [ORD_DEPTH];
 
   seq_t                             head_r;
   seq_t                             tail_r;
@@ -117,9 +114,6 @@ module bhm_ord
 
   // releases
   logic         [   NUM_SLICES-1:0] rel_grant;
-  logic         [   NUM_SLICES-1:0] rel_owned;
-  logic         [   NUM_SLICES-1:0] rel_firing;
-  idx_t         [   NUM_SLICES-1:0] rel_off;
 
   // class heads
   vec_t                             pending;
@@ -191,9 +185,8 @@ module bhm_ord
     end
   end
 
-  // arriving events are decoded into entry vectors and registered, and the commit decisions see
-  // them one cycle later. a release that arrives with the owned report of its write is tested
-  // against the lanes directly, and a grant clears the registered report as well
+  // an owned report takes part in the decisions of the cycle it arrives in, so the commit and the
+  // release test of that cycle agree with the slice
   always_comb begin
     owned_arrive = '0;
     count_arrive = '0;
@@ -202,7 +195,7 @@ module bhm_ord
       if (i_evt[s].kind == OEVT_OWNED) owned_arrive |= evt_sel[s];
       if (i_evt[s].kind inside {OEVT_DONE, OEVT_FAILED}) count_arrive |= evt_sel[s];
     end
-    owned_now = owned_r | owned_arrive_r;
+    owned_now = owned_r | owned_arrive;
   end
 
   // head engine: the two aligned groups at the head give the next LOOK entries in one read
@@ -272,22 +265,12 @@ module bhm_ord
     fire_counts = head_fire ? head_counts : (cand_fire && (snoop_r[cand_idx] || abort_r[cand_idx]));
   end
 
-  // release test-and-clear, refused for a write that commits in this cycle. the head commit is
-  // matched by its offset from the head, so the compare does not wait for the head index add
+  // release test-and-clear, refused for a write that commits in this cycle
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
-      rel_owned[s] = owned_now[i_rel[s].seq[ORD_IDX_W-1:0]];
-      for (int l = 0; l < NUM_SLICES; l++) begin
-        if (i_evt_valid[l] && i_evt[l].kind == OEVT_OWNED &&
-            i_evt[l].seq[ORD_IDX_W-1:0] == i_rel[s].seq[ORD_IDX_W-1:0]) begin
-          rel_owned[s] = 1'b1;
-        end
-      end
-      rel_off[s] = i_rel[s].seq[ORD_IDX_W-1:0] - head_r[ORD_IDX_W-1:0];
-      rel_firing[s] = (head_fire && rel_off[s] == idx_t'(lead)) ||
-                      (cand_fire && cand_idx == i_rel[s].seq[ORD_IDX_W-1:0]);
-      rel_grant[s] = i_rel_valid[s] && rel_owned[s] && !sent_r[i_rel[s].seq[ORD_IDX_W-1:0]] &&
-                     !rel_firing[s];
+      rel_grant[s] = i_rel_valid[s] && owned_now[i_rel[s].seq[ORD_IDX_W-1:0]] &&
+                     !sent_r[i_rel[s].seq[ORD_IDX_W-1:0]] &&
+                     !(fire && fire_idx == i_rel[s].seq[ORD_IDX_W-1:0]);
     end
   end
 
@@ -302,22 +285,19 @@ module bhm_ord
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (rel_grant[s]) grant_sel |= entry_select(i_rel[s].seq[ORD_IDX_W-1:0]);
     end
-    fire_sel         = fire ? entry_select(fire_idx) : '0;
+    fire_sel    = fire ? entry_select(fire_idx) : '0;
 
-    owned_nxt        = ((owned_r & ~alloc_range) | owned_arrive_r) & ~grant_sel;
-    owned_arrive_nxt = owned_arrive & ~grant_sel;
-    valid_nxt        = (valid_r & ~alloc_range) | (i_bval.ok ? bval_range : '0);
-    abort_nxt        = (abort_r & ~alloc_range) | (i_bval.ok ? '0 : bval_range);
-    sent_nxt         = (sent_r & ~alloc_range) | fire_sel;
-    counted_nxt      = (counted_r & ~alloc_range) | count_arrive_r | (fire_counts ? fire_sel : '0);
+    owned_nxt   = ((owned_r & ~alloc_range) | owned_arrive) & ~grant_sel;
+    valid_nxt   = (valid_r & ~alloc_range) | (i_bval.ok ? bval_range : '0);
+    abort_nxt   = (abort_r & ~alloc_range) | (i_bval.ok ? '0 : bval_range);
+    sent_nxt    = (sent_r & ~alloc_range) | fire_sel;
+    counted_nxt = (counted_r & ~alloc_range) | count_arrive | (fire_counts ? fire_sel : '0);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_r   <= '0;
       owned_r   <= '0;
-      owned_arrive_r <= '0;
-      count_arrive_r <= '0;
       valid_r   <= '0;
       abort_r   <= '0;
       sent_r    <= '0;
@@ -329,8 +309,6 @@ module bhm_ord
     end else begin
       alloc_r   <= alloc_nxt;
       owned_r   <= owned_nxt;
-      owned_arrive_r <= owned_arrive_nxt;
-      count_arrive_r <= count_arrive;
       valid_r   <= valid_nxt;
       abort_r   <= abort_nxt;
       sent_r    <= sent_nxt;
@@ -448,6 +426,13 @@ module bhm_ord
     o_commit.slice <= slice_r[fire_idx];
     o_commit.trk   <= trk_r[fire_idx];
     for (int s = 0; s < NUM_SLICES; s++) begin
+      if (i_evt_valid[s] && i_evt[s].kind == OEVT_OWNED &&
+          i_evt[s].seq[ORD_IDX_W-1:0] == fire_idx) begin
+        o_commit.slice <= i_evt[s].slice;
+        o_commit.trk   <= i_evt[s].trk;
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
       o_rel_rsp[s].trk     <= i_rel[s].trk;
       o_rel_rsp[s].granted <= rel_grant[s];
     end
@@ -522,12 +507,8 @@ module bhm_ord
     a_rel_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rel_valid[s] && alloc_r[i_rel[s].seq[ORD_IDX_W-1:0]] |->
-        rel_owned[s] || sent_r[i_rel[s].seq[ORD_IDX_W-1:0]])
+        owned_now[i_rel[s].seq[ORD_IDX_W-1:0]] || sent_r[i_rel[s].seq[ORD_IDX_W-1:0]])
     else $error("release request for a write that is neither owned nor committed");
-    a_rel_firing :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_valid[s] |-> rel_firing[s] == (fire && fire_idx == i_rel[s].seq[ORD_IDX_W-1:0]))
-    else $error("release test disagrees with the commit of the cycle");
     a_rel_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rel_valid[s] |-> i_rel[s].port == PORT_W'(PORT))
