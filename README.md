@@ -86,9 +86,14 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   speculative read waits for the snoop handshake, and the device R follows the memory R by 13 cycles
   (budget 8). The bypass of the read buffer needs a pull that can wait in the slice before the data
   arrives, which is not built.
-- `top_perf_write_rate`: each port sustains 0.49 to 0.50 lines per cycle against 0.76, with WREADY low
-  about half the cycles. A slice alone takes one line per cycle (`slice_rate`), so the limit lies
-  between the port, the crossbar credits and the slice queue heads; it has not been found yet.
+- `top_perf_write_rate`: each port sustains 0.49 to 0.50 lines per cycle against 0.76. The test's
+  hold times show write trackers held 124 cycles against a budget of 84 (64 trackers at 0.76 lines
+  per cycle). bhm_mem loads AW and W of a write together, and a home node that raises WREADY only
+  for an address it already holds (the testbench memory) then takes one write every second cycle.
+  Letting AW run ahead of W, and giving write completions a queue per slice and port (one queue
+  per slice serves about two thirds of a full stream), raised the rate to 0.71 to 0.74 with the
+  trackers then held 83.5 cycles, but `top_random_ro` then failed with a model error, so both
+  changes are not in the design.
 - `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request waits
   longer than the completion bound of the snoop timeout plus 2,000 cycles (5,198 cycles with the
   bound lifted). A read stays its line's active tracker through its 160-cycle memory fetch, a read
