@@ -629,7 +629,6 @@
     $display("random traffic: %0d requests per port over %0d lines, modes %0d", per_port,
              pool_lines, mode_sel);
     if (pressure) begin
-      req_limit = 20000;
       port_pressure(20, 15, 20, 25, 25);
       mem_pressure(15, 15, 15, 40);
       u_fabric.snp_jitter = 30;
@@ -707,7 +706,6 @@
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
     port_pressure(10, 10, 10, 10, 10);
     u_fabric.isnp_enforce = 1'b0;
-    req_limit = 20000;
     for (int n = 0; n < 60; n++)
       for (int p = 0; p < NPORT; p++) dev(p, rand_req(p, 32, 32'hf_ffff));
     repeat (700) @(posedge clk);
@@ -1098,7 +1096,6 @@
     longint x = coh_line(600);
     int s = m_slice_of(x);
     u_fabric.isnp_enforce = 1'b0;
-    req_limit = 20000;
     u_fabric.agent_op(0, x, OP_STORE);
     mem_hold(s, 1'b1, x);
     dev(0, mkreq(0, 1, x * 64, 0, 6, 1));
@@ -1124,7 +1121,6 @@
     int s = m_slice_of(d);
     bit done = 1'b0;
     u_fabric.isnp_enforce = 1'b0;
-    req_limit = 20000;
     mem_hold(s, 1'b1, d);
     for (int i = 0; i < 3; i++) begin
       dev(0, mkreq(1, 1, d * 64, 0, 6, 1));
