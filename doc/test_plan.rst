@@ -686,10 +686,9 @@ channel, or a memory channel, low for long stretches, and only where this sectio
 figure and reason. Such a test prints its longest request. No acceptance test (use cases 3 and 4),
 no random test without backpressure and no design-review test raises the watchdog.
 
-The raises in the table below do not meet that rule yet. The random and reset tests stall their
-channels cycle by cycle, which is not a long stretch, and the two design-review tests may not raise
-the watchdog at all. Each of them is to run at 2,512 cycles, and a test that then fails is to be
-listed in the README's known issues with its longest request.
+No test raises the request watchdog. The random and reset tests stall their channels cycle by
+cycle, which is not a long stretch, and the design-review tests may not raise it, so every test runs
+at the bound. A test that fails it is listed in the README's known issues with its longest request.
 
 The inbound answer check is turned off where the test delays memory writes or snoop answers on
 purpose, applies backpressure to every channel, or resets the block in mid-traffic, because an
@@ -703,19 +702,19 @@ answer that waits for a write-back or an outbound snoop then waits for the stall
      - Limit
      - Reason
    * - top_random_strict, top_random_ro, top_random_ro_ido
-     - request watchdog 20,000 cycles, inbound answer check off
+     - inbound answer check off
      - Port, memory and fabric backpressure on every channel.
    * - top_reset_traffic
-     - request watchdog 20,000 cycles, inbound answer check off
+     - inbound answer check off
      - Port backpressure on every channel and a reset in mid-traffic.
    * - top_dr2_dirty_trackers
      - inbound answer check off
      - The commit head's snoop answer is held for 400 cycles.
    * - top_dr3_refresh_window
-     - request watchdog 20,000 cycles, inbound answer check off
+     - inbound answer check off
      - The refresh write is held by the home node for 300 cycles.
    * - top_dr4_nonsnooped_flag
-     - request watchdog 20,000 cycles, inbound answer check off
+     - inbound answer check off
      - The data line's memory write is held for 400 cycles.
    * - top_dr7_late_modified_quarantine, top_r2_quarantine_short_timeout
      - inbound answer check off
