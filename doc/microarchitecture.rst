@@ -185,14 +185,16 @@ Root port
 
 bhm_port splits into an AW side, a W gatherer, a B unit, an AR side and an R unit.
 
-The AW side takes the handshake into a skid register and decides in the next stage. That stage
-holds the window lookup result of bhm_win (registered in the handshake cycle), the burst shape,
-the checks in their fixed order and the room test of the ordering window. The room test keeps the
-tail within 256 of both the ordering head and the oldest write line whose completion has not
-arrived. A good burst sends ord_alloc and a context to the W gatherer. Every burst, good or failed,
-takes an entry of the B unit. AWREADY is a register, low while the skid register is full or a
-drain is requested, and gated by i_rst_n. Every valid output of the port is gated by i_rst_n as
-well, so it is low from the first cycle of a reset.
+The AW side takes the handshake into a skid register and decides in the next stage. That stage holds
+the window lookup result of bhm_win (registered in the handshake cycle), the burst shape, the checks
+in their fixed order and the room test of the ordering window. The room test keeps the tail within
+256 of both the ordering head and the oldest write line whose completion has not arrived, and within
+255 of the ordering point of the oldest read held in the AR side (registered there), so that the
+point of a read waiting for read table entries still compares correctly. A good burst sends
+ord_alloc and a context to the W gatherer. Every burst, good or failed, takes an entry of the B
+unit. AWREADY is a register, low while the skid register is full or a drain is requested, and gated
+by i_rst_n. Every valid output of the port is gated by i_rst_n as well, so it is low from the first
+cycle of a reset.
 
 The W gatherer takes beats into a two-entry buffer with a registered ready, so W beats can arrive
 before their AW. Burst contexts wait in AW order. Each beat is masked by its active lanes and

@@ -113,6 +113,8 @@ module bhm_port
   logic        [  COUNT_W-1:0] aw_hs_count;
   logic        [  COUNT_W-1:0] alloc_count;
   seq_t                        tail;
+  logic                        rd_wait;
+  seq_t                        rd_point;
 
   // read side
   logic                        state_valid;
@@ -189,6 +191,8 @@ module bhm_port
       .o_hs_count       (aw_hs_count),
       .o_alloc_count    (alloc_count),
       .o_tail           (tail),
+      .i_rd_wait        (rd_wait),
+      .i_rd_point       (rd_point),
       .o_err_valid      (src_valid[0]),
       .i_err_ready      (src_ready[0]),
       .o_err            (src_err[0]),
@@ -279,6 +283,8 @@ module bhm_port
       .i_alloc_count   (alloc_count),
       .i_tail          (tail),
       .i_heads         (heads_r),
+      .o_rd_wait       (rd_wait),
+      .o_rd_point      (rd_point),
       .i_rd_alloc_ready(i_rd_alloc_ready),
       .i_rd_alloc_idx  (i_rd_alloc_idx),
       .o_rd_alloc_valid(o_rd_alloc_valid),

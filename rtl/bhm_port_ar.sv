@@ -33,6 +33,10 @@ module bhm_port_ar
     input seq_t                     i_tail,
     input ord_heads_t               i_heads,
 
+    // oldest read holding an ordering point
+    output logic o_rd_wait,
+    output seq_t o_rd_point,
+
     // read return unit
     input  logic                     i_rd_alloc_ready,
     input  logic      [RD_IDX_W-1:0] i_rd_alloc_idx,
@@ -143,6 +147,12 @@ module bhm_port_ar
   logic                                         rline_valid_r;
   logic         [    SLICE_W-1:0]               rline_slice_r;
   rline_t                                       rline_r;
+
+  // oldest held ordering point
+  logic                                         rd_wait_nxt;
+  seq_t                                         rd_point_nxt;
+  logic                                         rd_wait_r;
+  seq_t                                         rd_point_r;
 
   logic                                         err_valid_r;
   err_evt_t                                     err_r;
@@ -439,6 +449,37 @@ module bhm_port_ar
     end
   end
 
+  // oldest held ordering point for the aw room test. points grow in ar order, so it is the
+  // first held one of line queue, table allocation, issue stage and skid. a new point is the
+  // tail of its cycle, so the register lag lets the tail pass it by two bursts at most.
+  always_comb begin
+    rd_wait_nxt  = 1'b1;
+    rd_point_nxt = '0;
+    if (!queue_empty) begin
+      rd_point_nxt = queue_head.point;
+    end else if (rda_valid_r) begin
+      rd_point_nxt = rda_r.point;
+    end else if (r1_valid_r && r1_point_valid_r) begin
+      rd_point_nxt = r1_point_r;
+    end else if (skid_valid_r && skid_point_valid_r) begin
+      rd_point_nxt = skid_point_r;
+    end else begin
+      rd_wait_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_wait_r <= 1'b0;
+    end else begin
+      rd_wait_r <= rd_wait_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_point_r <= rd_point_nxt;
+  end
+
   // error event
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -466,6 +507,8 @@ module bhm_port_ar
   assign o_rline = rline_r;
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
+  assign o_rd_wait = rd_wait_r;
+  assign o_rd_point = rd_point_r;
   assign o_idle        = !skid_valid_r && !r1_valid_r && !rda_valid_r && queue_empty &&
                          (free_count_r == FREE_CNT_W'(MAX_BURSTS));
 
@@ -511,6 +554,11 @@ module bhm_port_ar
       err_r
   ))
   else $error("error event changed while waiting");
+  a_rd_point_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_wait_r |-> !seq_before(
+      i_tail, rd_point_r
+  ))
+  else $error("held read ordering point fell out of the write window");
 `endif
 
 endmodule

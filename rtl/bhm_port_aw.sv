@@ -50,6 +50,8 @@ module bhm_port_aw
     output logic [COUNT_W-1:0] o_hs_count,
     output logic [COUNT_W-1:0] o_alloc_count,
     output seq_t               o_tail,
+    input  logic               i_rd_wait,
+    input  seq_t               i_rd_point,
 
     // error event
     output logic     o_err_valid,
@@ -83,6 +85,7 @@ module bhm_port_aw
   line_count_t               a1_lines;
   logic        [ ROOM_W-1:0] used_head;
   logic        [ ROOM_W-1:0] used_cpl;
+  logic        [ ROOM_W-1:0] used_rd;
   logic                      room_ok;
   logic                      fire;
 
@@ -182,11 +185,15 @@ module bhm_port_aw
   assign a1_snoop = (a1_win.kind == WIN_COHERENT) && !(a1_win.ns_honour && a1_req_r.user.ns);
   assign a1_lines = a1_fail ? '0 : a1_shape_r.lines;
 
-  // ordering window room, against the ordering head and the oldest uncompleted line
+  // ordering window room, against the ordering head, the oldest uncompleted line and the
+  // oldest held read point; the read term is strict because seq_before reads a distance of
+  // exactly ORD_DEPTH as ahead
   assign used_head = ROOM_W'(seq_t'(tail_r - i_head));
   assign used_cpl = i_cpl_busy ? ROOM_W'(seq_t'(tail_r - i_cpl_free)) : '0;
+  assign used_rd = i_rd_wait ? ROOM_W'(seq_t'(tail_r - i_rd_point)) : '0;
   assign room_ok   = (used_head + ROOM_W'(a1_lines) <= ROOM_W'(ORD_DEPTH)) &&
-                     (used_cpl + ROOM_W'(a1_lines) <= ROOM_W'(ORD_DEPTH));
+                     (used_cpl + ROOM_W'(a1_lines) <= ROOM_W'(ORD_DEPTH)) &&
+                     (used_rd + ROOM_W'(a1_lines) < ROOM_W'(ORD_DEPTH));
 
   assign fire = a1_valid_r && !i_table_full && i_ctx_ready && room_ok &&
                 (a1_err == ERR_NONE || !err_valid_r);

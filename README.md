@@ -109,12 +109,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The random tests with pressure pass only under their raised request limit of 20,000 cycles. Their
   longest requests take 8,711 (strict), 7,750 (RO) and 6,914 (RO and IDO) cycles against 2,512,
   for the same reason as above.
-- `port_random`: a read that waits for read table entries while its port allocates more than 256
-  writes loses its ordering point, because the 9-bit sequence compare wraps (assertion
-  a_rd_alloc_point). The write room test bounds the tail by the ordering head and the oldest
-  incomplete write, but not by the oldest waiting read. The design before the read latency change
-  fails the same way with seed 20.
-- `port_ido_nospec`: fails for the same reason as port_random.
 - `M06`: the mutant that never sets the quarantine-done flag of a write tracker survives
   slice_random_1. Its second test slice_fail_free ended with "requests did not complete" when the
   fault was switched into a copy of the split tracker design. The row has not been run again with
