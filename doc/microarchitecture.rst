@@ -700,8 +700,8 @@ up to the memory W handshake, where the tracker is freed.
 ``make test TESTS=top_perf_write_rate`` prints the mean and the longest time of every step, for
 each port and each slice, taken at the ports of the block and of its units. The table gives port 0
 and slice 0 of one run (seed 1, eight agents loading flags and their data from the write streams).
-The other slices agree within a cycle. The other ports differ mainly in the wait for commit, which
-grows with the number of releases (93 on port 0, 196 on port 3).
+The other slices agree within a few cycles. The other ports differ mainly in the wait for commit,
+which grows with the number of releases (201 granted on port 0, 30 on port 2).
 
 .. list-table:: Measured steps of a write line, in cycles (top_perf_write_rate)
    :header-rows: 1
@@ -712,50 +712,50 @@ grows with the number of releases (93 on port 0, 196 on port 3).
      - Slice 0 mean
      - Longest
    * - AW handshake to line sent to the crossbar
-     - 36.3
-     - 36.8
-     - 154
+     - 36.4
+     - 35.2
+     - 134
    * - line sent to tracker allocation
      - 16.3
-     - 16.4
-     - 114
+     - 15.9
+     - 117
    * - allocation to snoop issue
      - 3.0
      - 3.0
-     - 6
+     - 5
    * - snoop issue to OWNED (with any release and reacquire)
-     - 47.5
-     - 47.9
-     - 310
+     - 48.3
+     - 47.6
+     - 239
    * - OWNED to COMMIT
-     - 19.5
-     - 23.1
-     - 261
+     - 27.5
+     - 18.8
+     - 185
    * - COMMIT to memory W handshake
-     - 7.5
-     - 7.5
+     - 8.6
+     - 8.6
      - 15
    * - memory W handshake to memory B
      - 20.0
      - 20.0
      - 20
    * - memory B to device B
+     - 10.1
      - 9.9
-     - 10.3
-     - 116
+     - 71
    * - write tracker, allocation to free
      -
-     - 83.5
-     - 329
+     - 79.9
+     - 256
    * - burst entry and window line, AW handshake to B
-     - 160.0
+     - 170.1
      -
-     - 317
+     - 340
 
 The burst table and the ordering window are held for about half their budget. The write trackers
-are held for 83.5 cycles, at their budget, so the slices limit the rate, and each port reaches 0.71
-to 0.74 lines per cycle. Of the tracker hold, the snoop step takes 8 cycles beyond the 40-cycle
-round trip (input registers, result queue and owned report), and the wait for commit takes about
-20. That wait comes from releases of owned lines to the agents' loads, each of which stops the
-port's commits until the line is acquired again, and from the drain of the backlog behind such a
-stall at one commit per cycle while new lines keep arriving.
+are held for about 80 cycles, close to their budget of 84, so the slices limit the rate, and the
+ports reach 0.740 to 0.779 lines per cycle. Of the tracker hold, the snoop step takes about 8 cycles
+beyond the 40-cycle round trip (input registers, result queue and owned report), and the wait for
+commit takes 19 to 28. That wait comes from releases of owned lines to the agents' loads, each of
+which stops the port's commits until the line is acquired again, and from the drain of the backlog
+behind such a stall at one commit per cycle while new lines keep arriving.

@@ -262,6 +262,9 @@
   task automatic reset_pulse(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
+    // the fabric takes the inbound answers of the last edge before the reset at this negedge, so
+    // the model is cleared only at the first edge in reset
+    @(posedge clk);
     m_reset();
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;

@@ -71,27 +71,40 @@ targets, with the elaboration beside the others.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.49 to 0.50 (missed) | `make test TESTS=top_perf_write_rate` |
-| idle coherent read miss, AR to first R beat | at most 176 cycles | 184 (missed) | `make test TESTS=top_perf_read_latency` |
-| inbound snoop answer under the write streams | at most 64 cycles | longest 62 of 2,983 | `make test TESTS=top_perf_write_rate` |
+| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.740, 0.772, 0.779 and 0.756 (missed on ports 0 and 3) | `make test TESTS=top_perf_write_rate` |
+| idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
+| inbound snoop answer under the write streams | at most 64 cycles | longest 61 of 2,937 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only | no negative slack | slice (16/8 trackers) -442 ps, bhm_own -343 ps, bhm_xbar +746 ps, bhm_err +1,001 ps, bhm_csr +626 ps | `make synth-<block>` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | bhm_own +1 ps, bhm_snp +116 ps, bhm_mem +1,013 ps, bhm_xbar +746 ps, bhm_err +1,001 ps, bhm_csr +626 ps; the slice with its tracker and the port group have no figure on the current RTL | `make synth-<block>` (see `syn/results.rst`) |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
 ## Known issues
 
-- `top_perf_write_rate`: each port sustains 0.71 to 0.74 lines per cycle against 0.76. The write
-  trackers are held 83.5 cycles on average against a budget of 84, so the slices limit the rate.
-  About 20 of those cycles are the wait for commit, caused by releases of owned lines to the
-  agents' loads (93 to 196 per port in the window) and by the backlog behind each such stall,
-  which drains at one commit per cycle.
-- `top_random_ro`: fails at cycle 17,864 with the model error "device write lands on line 0x400025
-  while agent 5 holds a shared copy", raised at the refresh write of a read whose SR was answered
-  MODIFIED, which the model matches to a pending device write of that line. It fails since the
-  memory AW runs ahead of W, the write completions have a queue per slice and port and the
-  ordering unit registers its events; whether the fault lies in one of these changes or is only
-  uncovered by their timing has not been found.
+- `top_perf_write_rate`: ports 1 and 2 sustain 0.772 and 0.779 lines per cycle, but ports 0 and 3
+  reach only 0.740 and 0.756 against 0.76. The write trackers of a slice are held close to their
+  budget of 84 cycles, and about 20 of those cycles are the wait for commit, which grows with
+  releases of owned lines to the agents' loads and with the backlog behind each such stall, drained
+  at one commit per cycle.
+- `top_random_strict`: stops at the request watchdog at cycle 2,816 (bound 2,512), for the reason
+  given for `top_p2_cam_back_to_back`. It passed before only under a request watchdog raised to
+  20,000 cycles, which the test plan no longer allows.
+- `top_random_ro`: stops the same way at cycle 2,816. In a run of the write path changes (memory AW
+  ahead of W, write completions queued per slice and port, ordering events registered at the
+  input) on the design before the same-line and read return changes, with the watchdog raised, it
+  failed with the model error "device write lands on line 0x400025 while agent 5 holds a shared
+  copy" at the refresh write of a read answered MODIFIED. Whether that is a fault of the design or
+  of the model's matching of memory writes has not been found, and the test now stops before that
+  point. It is a possible data corruption and is open.
+- `top_random_ro_ido`: stops the same way at cycle 2,816.
+- `top_reset_traffic`: failed once with the model error "inbound answer for line 0x400007 with no
+  inbound snoop outstanding" at the reset in mid-traffic. The model was cleared at the negedge on
+  which reset is asserted, before the fabric took the inbound answer of the edge just before it.
+  The testbench now clears the model at the first edge in reset.
+- bhm_dat compares the ordering point of an IDO read line that has not passed with its class head
+  again every four cycles. When a class has no pending write, its head is the ordering unit's tail,
+  which can move by up to 64 lines a cycle, so in a full window the compare could wrap and hold the
+  read until its timeout. This was found by reading the RTL, and no test reproduces it.
 - `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request waits
   longer than the completion bound of the snoop timeout plus 2,000 cycles (3,124 cycles with the
   bound lifted). A read now keeps its line about 56 cycles, from activation to its snoop answer, but
@@ -106,34 +119,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `top_memory_errors`: the completion bound is exceeded for the same reason (6,689 cycles with the
   bound lifted). With the bound lifted, 2 of 1,725 inbound snoops are answered after more than 64
   cycles (longest 65).
-- The random tests with pressure pass only under their raised request limit of 20,000 cycles. Their
-  longest requests take 8,711 (strict), 7,750 (RO) and 6,914 (RO and IDO) cycles against 2,512,
-  for the same reason as above.
-- `M06`: the mutant that never sets the quarantine-done flag of a write tracker survives
-  slice_random_1. Its second test slice_fail_free ended with "requests did not complete" when the
-  fault was switched into a copy of the split tracker design. The row has not been run again with
-  `make mutants`.
-- `M07`: the mutant that keeps a write's release request pending survives slice_races. Its second
-  test slice_release_count failed with "release request for a write not owned" on a copy of the split
-  tracker design with the fault switched in. The row has not been run again with `make mutants`.
-- `M08`: the mutant that inverts the failed-state test of the write tracker free survives
-  slice_random_3. Its second test slice_fail_free ended with "requests did not complete" on a copy
-  of the split tracker design with the fault switched in. The row has not been run again with
-  `make mutants`.
-- `M12`: the mutant that inverts the wait-state test of a tracker handover survives slice_same_line.
-  Its second test slice_stale_own failed with "ready report for a read not in flight" on a copy of the
-  split tracker design with the fault switched in. The row has not been run again with
-  `make mutants`.
-- `M13`: the mutant that drops the mark of fetched reads when a write takes their line survives
-  slice_random_1. The mutated line acts only for a write that is owned without a snoop, so the first
-  two cases of slice_stale_own did not catch it. Its third case, a write that skips its snoop on a
-  coherent line, passes without the fault and has not been run with it.
-- `M30`: the mutant that clears the one-hot select of the inbound search's second stage survives
-  slice_insnp. Before the tracker split it changed the winner of the election after a release in
-  slice_random_bp, and
-  slice_elect_age, written for that case, passes without the fault and has not been run with it.
-- slice_fail_free, slice_release_count, slice_stale_own and slice_elect_age passed on the design as
-  it stood when they were committed, and have not been run against the later merges.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint` and by the first step
   of `make synth`, which reads and elaborates the whole block at full size in 25 minutes.
@@ -148,8 +133,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   size for layout. Most crossbar cells hold the 16 write queues' lines, and most port group cells are
   the indexed reads, range masks and compares of the 256-entry tables of bhm_ord and bhm_dat.
 - Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
-- Not yet covered by a top-level test: read starvation behind continuous writes (design review row
-  R2-6).
 - `top_fabric_random_faults`: random traffic with about one fabric fault per 100 snoops exceeds the
   completion bound (5,204 cycles with the bound lifted), and the same traffic without faults exceeds
   it too (2,652 cycles at the watchdog), for the reason given for `top_random_calm`. With the bound
@@ -163,30 +146,16 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The agent write-back test (`top_r2_writeback_cancel`) runs write-backs on both sides of the
   bridge's snoop, but its fabric keeps fabric rule 1, so the failing case of design review row R2-3 (a write-back accepted
   after its MODIFIED answer) is never produced.
-- `top_uc4_strict`: the use case 4 acceptance test stops at the request watchdog. At cycle 2,816
-  reads and writes accepted near cycle 300 are still unanswered against the bound of 2,512 cycles
-  (timeout 512 plus 2,000), with 1,029 bursts accepted. The record matching, data checks and fault
-  counts are therefore not reached. Whether these requests are slow or stuck has not been found.
-- `top_uc4_ro`: stops the same way at cycle 3,072.
-- `top_uc4_ro_ido`: stops the same way at cycle 2,816 (bound 2,256 at a timeout of 256).
-- `top_uc4_fatal`: stops the same way at cycle 2,816.
-- `top_drain_traffic`: every port streams ordered writes and reads to lines of its own, with no
-  agents and no faults, and writes accepted near cycle 220 have no B at cycle 2,816, on all four
-  ports alike, so the drain handshake is never reached. B responses keep arriving (94 bursts by
-  cycle 2,792), so the block is slow under this load rather than stuck. Whether the drain request,
-  made about 300 cycles after the traffic starts, adds to the wait has not been found.
+- `top_uc4_strict`: the use case 4 acceptance test stops at the request watchdog at cycle 5,120
+  (bound 2,512, timeout 512 plus 2,000), before its record matching, data checks and fault counts
+  are reached, for the reason given for `top_p2_cam_back_to_back`. `top_uc4_fatal` passes on its
+  seed, with 15 port and fabric faults and 9 memory errors in 2,000 requests.
+- `top_uc4_ro`: stops the same way at cycle 3,840.
+- `top_uc4_ro_ido`: stops the same way at cycle 3,072 (bound 2,256 at a timeout of 256).
 - Coverage and formal proofs are not built yet.
-- `top_read_fetched_then_written`: a read whose ordering point has passed still holds its line
-  until its memory data returns, so another port's write to the line waits for the read instead of
-  completing during its 600-cycle memory fetch. The tracker does not yet release the line at MISS
-  or CLEAN as Line transactions, Reads, step 3 of the interface specification requires.
 - The message model's longer runs take 82 to 125 seconds, and up to 240 seconds under a heavier load,
   so they stay close to the five-minute limit. The read-behind-write run (`bhm_msg_v1`) did not finish within it after reads began to
   leave their line at MISS or CLEAN, so its agents request only its shared line.
-- The tests `top_p1_refusal_after_free`, `top_p3_cam_holder_leaves`, `top_p4_inbound_behind_alloc`,
-  `top_p5_refetch_rejoins_idle_line` and `top_r2_read_election_starvation` pass on a tracker that
-  still holds a read's line until its memory data returns. They have not yet been run against the
-  rule changes of Line transactions, Reads.
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
   the design answers an inbound snoop MISS in that state, as the interface specification states, and
   makes sure the MISS reaches the fabric ahead of the snoop. The models do not cover that choice.
