@@ -147,7 +147,7 @@ switched off. A row whose covering test has not been written yet says so and nam
        (Requests that meet, Line transactions, Reads).
      - top_r2_read_election_starvation (passes, make test, longest read 1,067 cycles); the rule
        changes are checked by the message and pipeline model runs (Protocol models) and by
-       top_read_fetched_then_written (fails, listed in the known issues)
+       top_read_fetched_then_written (passes, make test)
    * - M1
      - A read fetched early held its data when an agent's read of the line got MISS from the bridge,
        and the fabric stopped counting the bridge as a sharer. A later agent store then reached the
