@@ -97,10 +97,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   of the model's matching of memory writes has not been found, and the test now stops before that
   point. It is a possible data corruption and is open.
 - `top_random_ro_ido`: stops the same way at cycle 2,816.
-- `top_reset_traffic`: failed once with the model error "inbound answer for line 0x400007 with no
-  inbound snoop outstanding" at the reset in mid-traffic. The model was cleared at the negedge on
-  which reset is asserted, before the fabric took the inbound answer of the edge just before it.
-  The testbench now clears the model at the first edge in reset.
 - bhm_dat compares the ordering point of an IDO read line that has not passed with its class head
   again every four cycles. When a class has no pending write, its head is the ordering unit's tail,
   which can move by up to 64 lines a cycle, so in a full window the compare could wrap and hold the
