@@ -12,6 +12,7 @@ module bhm_xbar_route #(
     // sources
     input  logic [N_IN-1:0]             i_valid,
     output logic [N_IN-1:0]             o_ready,
+    output logic [N_IN-1:0]             o_room_nxt,
     input  logic [N_IN-1:0][DEST_W-1:0] i_dest,
     input  logic [N_IN-1:0][ WIDTH-1:0] i_data,
 
@@ -40,6 +41,8 @@ module bhm_xbar_route #(
   logic   [ N_IN-1:0]              cand_valid;
   entry_t [ N_IN-1:0]              cand;
   logic   [ N_IN-1:0][COUNT_W-1:0] src_count;
+  logic   [ N_IN-1:0][COUNT_W-1:0] src_count_nxt;
+  logic   [ N_IN-1:0]              src_ready_r;
 
   // destination side
   logic   [N_OUT-1:0][   N_IN-1:0] request;
@@ -83,7 +86,19 @@ module bhm_xbar_route #(
         .o_count(src_count[s])
     );
 
-    assign o_ready[s] = !src_full[s];
+    // ready is a register, loaded from the count of the next cycle
+    assign src_count_nxt[s] = src_count[s] + COUNT_W'(src_push[s]) - COUNT_W'(src_pop[s]);
+    assign o_room_nxt[s] = (src_count_nxt[s] != COUNT_W'(SKID_DEPTH));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        src_ready_r[s] <= 1'b0;
+      end else begin
+        src_ready_r[s] <= o_room_nxt[s];
+      end
+    end
+
+    assign o_ready[s] = src_ready_r[s];
   end
 
   // destination arbitration
@@ -134,6 +149,9 @@ module bhm_xbar_route #(
     a_count_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(src_count[s]) <= SKID_DEPTH)
     else $error("skid count out of range");
+    a_ready_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready[s] |-> !src_full[s])
+    else $error("ready with a full skid buffer");
     a_taken_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) src_taken[s] |-> cand_valid[s])
     else $error("grant to a source with nothing to send");
