@@ -72,89 +72,63 @@ module bhm_xbar
 
   localparam int WLINE_W = $bits(wline_t);
   localparam int RLINE_W = $bits(rline_t);
-  localparam int WPAY_W = STRB_W + DATA_W;
-  localparam int WHDR_W = WLINE_W - WPAY_W;
-  localparam int XQ_PTR_W = $clog2(XQ_DEPTH);
-  localparam int XQ_CNT_W = $clog2(XQ_DEPTH + 1);
-  localparam int WPAY_DEPTH = NUM_SLICES * XQ_DEPTH;
-  localparam int WPAY_AW = $clog2(WPAY_DEPTH);
 
   // four completions per (slice, port) queue, because a slice waits while any of its queues is full
   localparam int WCPL_SKID_DEPTH = 4;
 
   // request queues
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               wq_empty;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               wq_full;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0][XQ_CNT_W-1:0] wq_count;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0][  WHDR_W-1:0] wq_header;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wq_shown;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0][  WPAY_W-1:0] wq_payload;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               rq_empty;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               rq_full;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wline_credit_r;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               rline_credit_r;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] wq_empty;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] wq_full;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] rq_empty;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] rq_full;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] wline_credit_r;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] rline_credit_r;
 
   // sideband registers
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               ord_evt_valid_r;
-  own_evt_t [NUM_SLICES-1:0]                               evt_r;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               ord_rel_valid_r;
-  rel_req_t [NUM_SLICES-1:0]                               rel_r;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               slice_rel_rsp_valid_r;
-  rel_rsp_t [ NUM_PORTS-1:0][NUM_SLICES-1:0]               rel_rsp_r;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               slice_commit_valid_r;
-  commit_t  [ NUM_PORTS-1:0]                               commit_r;
-  seq_t     [ NUM_PORTS-1:0]                               heads_r;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] ord_evt_valid_r;
+  own_evt_t [NUM_SLICES-1:0]                 evt_r;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] ord_rel_valid_r;
+  rel_req_t [NUM_SLICES-1:0]                 rel_r;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slice_rel_rsp_valid_r;
+  rel_rsp_t [ NUM_PORTS-1:0][NUM_SLICES-1:0] rel_rsp_r;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slice_commit_valid_r;
+  commit_t  [ NUM_PORTS-1:0]                 commit_r;
+  seq_t     [ NUM_PORTS-1:0]                 heads_r;
 
   // response routing
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0]               wcpl_dest;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wcpl_room_nxt;
-  logic     [NUM_SLICES-1:0]                               wcpl_ready_r;
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0]               place_dest;
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0]               pdata_dest;
-  logic     [ NUM_PORTS-1:0][   SLICE_W-1:0]               pull_dest;
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0] wcpl_dest;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] wcpl_room_nxt;
+  logic     [NUM_SLICES-1:0]                 wcpl_ready_r;
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0] place_dest;
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0] pdata_dest;
+  logic     [ NUM_PORTS-1:0][   SLICE_W-1:0] pull_dest;
 
   // per (slice, port) request queues
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-      logic              wq_push;
-      logic              rq_push;
-      logic [WHDR_W-1:0] header_in;
+      logic wq_push;
+      logic rq_push;
 
-      assign header_in = {
-        i_wline[p].port,
-        i_wline[p].addr,
-        i_wline[p].seq,
-        i_wline[p].snoop,
-        i_wline[p].poison,
-        i_wline[p].timeout
-      };
       assign wq_push = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(s));
       assign rq_push = i_rline_valid[p] && (i_rline_slice[p] == SLICE_W'(s));
 
-      // write line headers; the payloads are held per port below
+      // the queue count is not needed, the port keeps its own credits
+      /* verilator lint_off PINCONNECTEMPTY */
       bhm_fifo #(
-          .WIDTH(WHDR_W),
+          .WIDTH(WLINE_W),
           .DEPTH(XQ_DEPTH)
       ) u_wq (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
           .i_push (wq_push),
-          .i_data (header_in),
+          .i_data (i_wline[p]),
           .o_full (wq_full[s][p]),
           .i_pop  (i_wq_pop[s][p]),
-          .o_data (wq_header[s][p]),
+          .o_data (o_wq[s][p]),
           .o_empty(wq_empty[s][p]),
-          .o_count(wq_count[s][p])
+          .o_count()
       );
 
-      always_comb begin
-        {o_wq[s][p].port, o_wq[s][p].addr, o_wq[s][p].seq, o_wq[s][p].snoop, o_wq[s][p].poison,
-         o_wq[s][p].timeout} = wq_header[s][p];
-        {o_wq[s][p].strb, o_wq[s][p].data} = wq_payload[p][s];
-      end
-
-      // the read queue count is not needed, the port keeps its own credits
-      /* verilator lint_off PINCONNECTEMPTY */
       bhm_fifo #(
           .WIDTH(RLINE_W),
           .DEPTH(XQ_DEPTH)
@@ -171,129 +145,9 @@ module bhm_xbar
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
-      assign o_wq_valid[s][p] = wq_shown[p][s];
+      assign o_wq_valid[s][p] = !wq_empty[s][p];
       assign o_rq_valid[s][p] = !rq_empty[s][p];
     end
-  end
-
-  // write line payloads. the payload at the head of each (slice, port) queue is a register, and
-  // the payloads behind it wait in a register file per port, which takes the one line a port sends
-  // per cycle. a payload read to refill a head is shown from the register file output in the
-  // cycle after the read and loaded into the head at its end, so a head popped in one cycle is
-  // shown again in the next unless another queue of the port takes the read
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wpay
-    logic [    WPAY_W-1:0]               pay_in;
-    logic [    WPAY_W-1:0]               ram_rd_data;
-    logic                                ram_wr_en;
-    logic [   WPAY_AW-1:0]               ram_wr_addr;
-    logic                                ram_rd_en;
-    logic [   WPAY_AW-1:0]               ram_rd_addr;
-    logic [NUM_SLICES-1:0]               arrive;
-    logic [NUM_SLICES-1:0]               head_free;
-    logic [NUM_SLICES-1:0]               direct;
-    logic [NUM_SLICES-1:0]               fill_req;
-    logic [NUM_SLICES-1:0]               fill_grant;
-    logic [   SLICE_W-1:0]               fill_idx;
-    logic                                fill_any;
-    logic [NUM_SLICES-1:0]               fill_r;
-    logic [NUM_SLICES-1:0]               head_valid_r;
-    logic [NUM_SLICES-1:0][  WPAY_W-1:0] head_r;
-    logic [NUM_SLICES-1:0][XQ_PTR_W-1:0] wr_ptr_r;
-    logic [NUM_SLICES-1:0][XQ_PTR_W-1:0] rd_ptr_r;
-    logic [NUM_SLICES-1:0][XQ_CNT_W-1:0] held_r;
-
-    assign pay_in = {i_wline[p].strb, i_wline[p].data};
-
-    // head state of each queue
-    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_head
-      assign arrive[s]    = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(s));
-      assign head_free[s] = !wq_shown[p][s] || i_wq_pop[s][p];
-      assign direct[s]    = head_free[s] && (held_r[s] == '0);
-      assign fill_req[s]  = head_free[s] && (held_r[s] != '0);
-
-      assign wq_shown[p][s] = head_valid_r[s] || fill_r[s];
-      assign wq_payload[p][s] = fill_r[s] ? ram_rd_data : head_r[s];
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          head_valid_r[s] <= 1'b0;
-          fill_r[s]       <= 1'b0;
-          held_r[s]       <= '0;
-          wr_ptr_r[s]     <= '0;
-          rd_ptr_r[s]     <= '0;
-        end else begin
-          if (arrive[s] && direct[s]) begin
-            head_valid_r[s] <= 1'b1;
-          end else if (fill_r[s] && !i_wq_pop[s][p]) begin
-            head_valid_r[s] <= 1'b1;
-          end else if (head_free[s]) begin
-            head_valid_r[s] <= 1'b0;
-          end
-          fill_r[s] <= fill_grant[s];
-          held_r[s] <= held_r[s] + XQ_CNT_W'(arrive[s] && !direct[s]) - XQ_CNT_W'(fill_grant[s]);
-          if (arrive[s] && !direct[s]) begin
-            wr_ptr_r[s] <= (wr_ptr_r[s] == XQ_PTR_W'(XQ_DEPTH - 1)) ? '0 : wr_ptr_r[s] + 1'b1;
-          end
-          if (fill_grant[s]) begin
-            rd_ptr_r[s] <= (rd_ptr_r[s] == XQ_PTR_W'(XQ_DEPTH - 1)) ? '0 : rd_ptr_r[s] + 1'b1;
-          end
-        end
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (arrive[s] && direct[s]) begin
-          head_r[s] <= pay_in;
-        end else if (fill_r[s] && !i_wq_pop[s][p]) begin
-          head_r[s] <= ram_rd_data;
-        end
-      end
-    end
-
-    // one head refill per port and cycle
-    bhm_rr_arb #(
-        .N(NUM_SLICES)
-    ) u_fill_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (fill_req),
-        .i_advance  (1'b1),
-        .o_grant    (fill_grant),
-        .o_grant_idx(fill_idx),
-        .o_valid    (fill_any)
-    );
-
-    assign ram_wr_en = i_wline_valid[p] && !direct[i_wline_slice[p]];
-    assign ram_wr_addr = WPAY_AW'(int'(i_wline_slice[p]) * XQ_DEPTH + int'(wr_ptr_r[i_wline_slice[p]]));
-    assign ram_rd_en = fill_any;
-    assign ram_rd_addr = WPAY_AW'(int'(fill_idx) * XQ_DEPTH + int'(rd_ptr_r[fill_idx]));
-
-    bhm_ram_1r1w #(
-        .DEPTH(WPAY_DEPTH),
-        .WIDTH(WPAY_W)
-    ) u_pay (
-        .i_clk    (i_clk),
-        .i_wr_en  (ram_wr_en),
-        .i_wr_addr(ram_wr_addr),
-        .i_wr_data(pay_in),
-        .i_rd_en  (ram_rd_en),
-        .i_rd_addr(ram_rd_addr),
-        .o_rd_data(ram_rd_data)
-    );
-
-`ifndef SYNTHESIS
-    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_head_check
-      a_fill_empty_head :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r[s] |-> !head_valid_r[s])
-      else $error("head refilled while it holds a payload");
-      a_shown_header :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) wq_shown[p][s] |-> !wq_empty[s][p])
-      else $error("write payload shown without its header");
-      a_payload_count :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        int'(wq_count[s][p]) == int'(wq_shown[p][s]) + int'(held_r[s]))
-      else $error("write payloads and headers out of step");
-    end
-`endif
   end
 
   // credit return
@@ -392,13 +246,11 @@ module bhm_xbar
       .o_data(o_port_place)
   );
 
-  // pulled data to the ports. one line of skid per slice is enough, because every port takes a
-  // line in every cycle and a slice only waits while another slice wins its port
+  // pulled data to the ports
   bhm_xbar_route #(
-      .N_IN      (NUM_SLICES),
-      .N_OUT     (NUM_PORTS),
-      .WIDTH     ($bits(pdata_t)),
-      .SKID_DEPTH(1)
+      .N_IN (NUM_SLICES),
+      .N_OUT(NUM_PORTS),
+      .WIDTH($bits(pdata_t))
   ) u_pdata (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),

@@ -71,46 +71,20 @@ module bhm_xbar_route #(
     assign src_pop[s]  = src_taken[s] && !src_empty[s];
     assign src_push[s] = i_valid[s] && o_ready[s] && !(src_taken[s] && src_empty[s]);
 
-    if (SKID_DEPTH == 1) begin : g_one
-      logic   skid_valid_r;
-      entry_t skid_r;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          skid_valid_r <= 1'b0;
-        end else if (src_push[s]) begin
-          skid_valid_r <= 1'b1;
-        end else if (src_pop[s]) begin
-          skid_valid_r <= 1'b0;
-        end
-      end
-
-      always_ff @(posedge i_clk) begin
-        if (src_push[s]) begin
-          skid_r <= src_in[s];
-        end
-      end
-
-      assign src_full[s]  = skid_valid_r;
-      assign src_empty[s] = !skid_valid_r;
-      assign src_head[s]  = skid_r;
-      assign src_count[s] = COUNT_W'(skid_valid_r);
-    end else begin : g_fifo
-      bhm_fifo #(
-          .WIDTH(ENTRY_W),
-          .DEPTH(SKID_DEPTH)
-      ) u_skid (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_push (src_push[s]),
-          .i_data (src_in[s]),
-          .o_full (src_full[s]),
-          .i_pop  (src_pop[s]),
-          .o_data (src_head[s]),
-          .o_empty(src_empty[s]),
-          .o_count(src_count[s])
-      );
-    end
+    bhm_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(SKID_DEPTH)
+    ) u_skid (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (src_push[s]),
+        .i_data (src_in[s]),
+        .o_full (src_full[s]),
+        .i_pop  (src_pop[s]),
+        .o_data (src_head[s]),
+        .o_empty(src_empty[s]),
+        .o_count(src_count[s])
+    );
 
     // ready is a register, loaded from the count of the next cycle
     assign src_count_nxt[s] = src_count[s] + COUNT_W'(src_push[s]) - COUNT_W'(src_pop[s]);
