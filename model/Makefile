@@ -4,9 +4,10 @@ TIME_LIMIT ?= 300
 CC ?= cc
 CFLAGS_MODEL = -O2 -mcx16
 
-# the message model runs once per port program, so each run stays well inside the time limit
-MSG_RUNS = bhm_msg_v0 bhm_msg_v1 bhm_msg_v2 bhm_msg_v3
-RUNS = $(MSG_RUNS) bhm_pipe
+# each model runs once per port program, so each run stays well inside the time limit
+MSG_RUNS = bhm_msg_v0 bhm_msg_v1 bhm_msg_v2 bhm_msg_v3 bhm_msg_v4
+PIPE_RUNS = bhm_pipe_v0 bhm_pipe_v1 bhm_pipe_v2
+RUNS = $(MSG_RUNS) $(PIPE_RUNS)
 
 .PHONY: all check-tool counterexamples $(RUNS)
 .SECONDARY:
@@ -24,8 +25,12 @@ $(BUILD)/bhm_msg_v%.m: bhm_msg.m | check-tool
 $(BUILD)/bhm_msg_v%.c: $(BUILD)/bhm_msg_v%.m
 	rumur --threads $(THREADS) --pack-state off --deadlock-detection off $< -o $@
 
-$(BUILD)/bhm_pipe.c: bhm_pipe.m | check-tool
+$(BUILD)/bhm_pipe_v%.m: bhm_pipe.m | check-tool
 	@mkdir -p $(BUILD)
+	sed 's/^ruleset v: variant_t do/ruleset v: $*..$* do/' $< > $@
+	@grep -q '^ruleset v: $*\.\.$* do' $@ || { echo "variant selection not found in $<" >&2; exit 1; }
+
+$(BUILD)/bhm_pipe_v%.c: $(BUILD)/bhm_pipe_v%.m
 	rumur --threads $(THREADS) --pack-state off --deadlock-detection stuttering $< -o $@
 
 $(BUILD)/%: $(BUILD)/%.c

@@ -6,7 +6,7 @@ const
   NREQ: 4;
   NLINE: 2;
   NAGENT: 3;
-  NVARIANT: 4;
+  NVARIANT: 5;
   STORES: 1;
   AREQS: 2;
   CMAX: 6;
@@ -21,6 +21,8 @@ const
 
   -- owned writes yield to a waiting commit head
   YIELD: true;
+  -- owned writes also yield to a waiting read whose ordering point has passed
+  YIELD_READ: true;
 
   -- waiter election: oldest of reads and commit-head writes
   ELECT_OLDEST: true;
@@ -156,6 +158,9 @@ begin
     if r = 1 | r = 3 then return K_READ; end;
     if r = 0 then return K_FULL; end;
     return K_PART;
+  elsif variant = 4 then
+    if r = 2 then return K_READ; end;
+    return K_PART;
   else
     if r = 1 | r = 3 then return K_READ; end;
     return K_PART;
@@ -173,17 +178,20 @@ begin
   elsif variant = 2 then
     if r = 0 | r = 3 then return 0; end;
     return 1;
+  elsif variant = 4 then
+    if r = 1 | r = 2 then return 0; end;
+    return 1;
   else
     if r = 2 then return 1; end;
     return 0;
   end;
 end;
 
--- in the read-behind-write program agents request only the shared line, so that the run stays
--- inside the time limit; line B there carries one full-line write, as in the other programs
+-- in the read-behind-write and yield-to-read programs agents request only line A, so that the
+-- runs stay inside the time limit
 function agent_may_request(l: line_t): boolean;
 begin
-  return variant != 1 | l = 0;
+  return (variant != 1 & variant != 4) | l = 0;
 end;
 
 -- in the last program the read of port 0 has IDO set and a requester class of its own, so the
@@ -239,6 +247,13 @@ end;
 function committable(r: req_t): boolean;
 begin
   return trk[r].st = T_OWNED & older_writes_done(r);
+end;
+
+-- a waiting request that an owned, uncommitted write of its line yields to
+function yield_cause(o: req_t): boolean;
+begin
+  return trk[o].st = T_WAIT &
+         (is_head(o) | (YIELD_READ & !is_write(o) & older_writes_done(o)));
 end;
 
 function elect_candidate(r: req_t): boolean;
@@ -698,9 +713,9 @@ ruleset r: req_t do
     end;
   end;
 
-  rule "owned write yields to commit head"
+  rule "owned write yields to commit head or passed read"
     YIELD & trk[r].st = T_OWNED & !committable(r) &
-    exists o: req_t do o != r & line_of(o) = line_of(r) & trk[o].st = T_WAIT & is_head(o) end
+    exists o: req_t do o != r & line_of(o) = line_of(r) & yield_cause(o) end
   ==>
   begin
     if trk[r].buf_valid then
@@ -933,7 +948,7 @@ begin
     if committable(r) then return true; end;
     if trk[r].st = T_OWNED & inb[line_of(r)].valid then return true; end;
     if YIELD & trk[r].st = T_OWNED &
-       exists o: req_t do o != r & line_of(o) = line_of(r) & trk[o].st = T_WAIT & is_head(o) end then
+       exists o: req_t do o != r & line_of(o) = line_of(r) & yield_cause(o) end then
       return true;
     end;
   end;

@@ -7,7 +7,7 @@ const
   NREQ: 4;
   NLINE: 2;
   NTRK: 3;
-  NVARIANT: 2;
+  NVARIANT: 3;
   INBOUNDS: 1;
 
   -- stage 2 of the request port sees the allocation made by the request ahead of it
@@ -20,6 +20,8 @@ const
   HOLD_FOR_ANSWER: true;
   -- owned writes yield to a waiting commit head
   YIELD: true;
+  -- owned writes also yield to a waiting read whose ordering point has passed
+  YIELD_READ: true;
   -- a write that gains a line marks only the fetched reads whose ordering point is ahead
   STALE_AHEAD_ONLY: true;
   -- a refetched read rejoins its line through the cam, not straight into the waiter set
@@ -125,6 +127,9 @@ begin
   if variant = 1 & (r = 1 | r = 2) then
     return K_READ;
   end;
+  if variant = 2 & r = 3 then
+    return K_READ;
+  end;
   return K_WRITE;
 end;
 
@@ -133,9 +138,12 @@ begin
   if variant = 0 then
     if r = 0 | r = 3 then return 0; end;
     return 1;
-  else
+  elsif variant = 1 then
     if r = 3 then return 1; end;
     return 0;
+  else
+    if r = 1 | r = 3 then return 0; end;
+    return 1;
   end;
 end;
 
@@ -585,11 +593,15 @@ ruleset ib: 0..2*NLINE do
       end;
     end;
 
-    -- slice: release requests for owned writes (inbound snoop waiting, or a waiting head)
+    -- slice: release requests for owned writes (inbound snoop waiting, a waiting head, or a
+    -- waiting read whose ordering point has passed)
     for t: trk_id_t do
       if trk[t].st = T_OWN &
          (iq[tline(t)].valid |
-          (YIELD & exists u: trk_id_t do trk[u].st = T_WAIT & tline(u) = tline(t) & head_r[trk[u].req] end)) then
+          (YIELD & exists u: trk_id_t do
+             trk[u].st = T_WAIT & tline(u) = tline(t) &
+             (head_r[trk[u].req] | (YIELD_READ & kind_of(trk[u].req) = K_READ & passed_r[trk[u].req]))
+           end)) then
         trk[t].st := T_RELQ;
         trk[t].relpend := true;
         relreq_msg[trk[t].req] := true;
