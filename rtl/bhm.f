@@ -29,6 +29,7 @@ rtl/bhm_top.sv
 rtl/bhm_trk_quota.sv
 rtl/bhm_trk_adm.sv
 rtl/bhm_trk_srch.sv
+rtl/bhm_trk_yield.sv
 rtl/bhm_trk_tbl.sv
 rtl/bhm_trk_iss.sv
 rtl/bhm_trk_rdret.sv

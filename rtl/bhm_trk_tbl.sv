@@ -202,8 +202,6 @@ module bhm_trk_tbl
   logic [RD_TRK-1:0] rrdy_pend_r, rrdy_pend_nxt;
   logic [RD_TRK-1:0] rejoin_pend_r, rejoin_pend_nxt;
   logic      [RD_IDX_W-1:0] rd_idx_r  [RD_TRK];
-  seq_t                     point_r   [RD_TRK];
-  seq_t                     point_nxt [RD_TRK];
   logic      [  RD_TRK-1:0] passed_r;
   logic      [      NT-1:0] ahead_vec;
   logic      [RD_IDX_W-1:0] rd_idx_nxt[RD_TRK];
@@ -213,15 +211,12 @@ module bhm_trk_tbl
   // write trackers
   logic [WR_TRK-1:0] full_r, full_nxt;
   logic [WR_TRK-1:0] rd_seen_r, rd_seen_nxt;
-  logic [WR_TRK-1:0] ychk_done_r, ychk_done_nxt;
-  logic [   WR_TRK-1:0] is_head_r;
-  seq_t                 seq_r     [WR_TRK];
-  seq_t                 seq_nxt   [WR_TRK];
-  seq_t [NUM_PORTS-1:0] heads_r;
+  logic [WR_TRK-1:0] is_head_r;
 
   // per-cycle vectors
   logic [NT-1:0] wait_vec, own_vec, fetched_vec, miss_cls_vec, holdw_vec, first_vec;
-  logic [NT-1:0] ychk_req;
+  logic [NT-1:0] used_vec;
+  logic [NT-1:0][PORT_W-1:0] port_vec;
   logic [NT-1:0] owning_vec;
   logic [WR_TRK-1:0] owned_nxt, failed_nxt, qdone_pulse_nxt;
 
@@ -266,15 +261,40 @@ module bhm_trk_tbl
   // read can only be taken as ahead for too long, never as passed too early
   assign ahead_vec = fetched_vec & {{WR_TRK{1'b0}}, ~passed_r};
 
-  // yield checks of waiting commit heads
+  // ordering fields and yield checks
   always_comb begin
     for (int i = 0; i < NT; i++) begin
-      ychk_req[i] = 1'b0;
-      if (!is_rd(i)) begin
-        ychk_req[i] = wait_vec[i] && !tok_r[i] && is_head_r[wi(i)] && !ychk_done_r[wi(i)];
-      end
+      used_vec[i] = state_r[i] != TS_FREE;
+      port_vec[i] = port_r[i];
     end
   end
+
+  bhm_trk_yield #(
+      .RD_TRK(RD_TRK),
+      .WR_TRK(WR_TRK)
+  ) u_yield (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_heads     (i_heads),
+      .i_s0_new    (i_s0_new),
+      .i_s0_new_wr (i_s0_new_wr),
+      .i_seq       (i_alloc.seq),
+      .i_point     (i_alloc.point),
+      .i_nf_rd     (i_nf_rd),
+      .i_nf_wr     (i_nf_wr),
+      .i_used      (used_vec),
+      .i_wait      (wait_vec),
+      .i_tok       (tok_r),
+      .i_elect_pend(elect_pend_r),
+      .i_port      (port_vec),
+      .i_owned     (owned_nxt),
+      .i_requeue   (i_wrequeue),
+      .i_take_vec  (i_take_vec),
+      .i_take_pick (i_take_pick),
+      .o_head      (is_head_r),
+      .o_passed    (passed_r),
+      .o_ychk_req  (o_ychk_req)
+  );
 
   // inbound waits end when the holder changes state or gives up the line
   always_comb begin
@@ -367,12 +387,9 @@ module bhm_trk_tbl
     rrdy_pend_nxt    = rrdy_pend_r;
     rejoin_pend_nxt  = rejoin_pend_r;
     rd_idx_nxt       = rd_idx_r;
-    point_nxt        = point_r;
     resp_nxt         = resp_r;
     full_nxt         = full_r;
     rd_seen_nxt      = rd_seen_r;
-    ychk_done_nxt    = ychk_done_r & is_head_r;
-    seq_nxt          = seq_r;
     owned_nxt        = '0;
     o_mrd_fast       = 1'b0;
     o_mrd_fast_idx   = '0;
@@ -391,10 +408,8 @@ module bhm_trk_tbl
         stamp_nxt[i_alloc_idx] = i_stamp;
         snoop_nxt[i_alloc_idx] = i_alloc.snoop;
         tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
-        seq_nxt[i_nf_wr]       = i_alloc.seq;
         full_nxt[i_nf_wr]      = i_alloc.full;
         rd_seen_nxt[i_nf_wr]   = 1'b0;
-        ychk_done_nxt[i_nf_wr] = 1'b0;
       end else begin
         state_nxt[i_alloc_idx] = TS_ALLOC;
         port_nxt[i_alloc_idx]  = i_s0_port;
@@ -402,7 +417,6 @@ module bhm_trk_tbl
         snoop_nxt[i_alloc_idx] = i_alloc.snoop;
         tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
         rd_idx_nxt[i_nf_rd]    = i_alloc.rd_idx;
-        point_nxt[i_nf_rd]     = i_alloc.point;
         spec_nxt[i_nf_rd]      = i_alloc.spec;
         pf_nxt[i_nf_rd]        = i_alloc.poison_fatal;
         stale_nxt[i_nf_rd]     = i_alloc.stale;
@@ -640,7 +654,6 @@ module bhm_trk_tbl
         if (i_wrequeue[wi(i)]) begin
           handover = 1'b1;
           ho_state = TS_WAIT;
-          ychk_done_nxt[wi(i)] = 1'b0;
         end
       end
 
@@ -670,10 +683,7 @@ module bhm_trk_tbl
         defer_nxt[i] = iwait_r[e_h] || i_iwait_set[e_h];
       end
 
-      if (i_take_vec && i_take_pick == IDX_W'(i)) begin
-        elect_pend_nxt[i] = 1'b0;
-        if (!is_rd(i) && !elect_pend_r[i]) ychk_done_nxt[wi(i)] = 1'b1;
-      end
+      if (i_take_vec && i_take_pick == IDX_W'(i)) elect_pend_nxt[i] = 1'b0;
       if (i_take_mark && i_mark_pick == IDX_W'(i)) mark_pend_nxt[i] = 1'b0;
 
       // the holder leaves the line to its waiters
@@ -726,9 +736,6 @@ module bhm_trk_tbl
       end
     end
 
-    // every ownership change asks waiting heads to check again
-    if (owned_nxt != '0) ychk_done_nxt = '0;
-
     // return to the pool
     if (fr_pick_v) begin
       state_nxt[IDX_W'(fr_pick)] = TS_FREE;
@@ -770,9 +777,6 @@ module bhm_trk_tbl
       rrdy_pend_r    <= '0;
       rejoin_pend_r  <= '0;
       rd_seen_r      <= '0;
-      passed_r       <= '0;
-      ychk_done_r    <= '0;
-      is_head_r      <= '0;
     end else begin
       state_r        <= state_nxt;
       iwait_st_r     <= iwait_st_nxt;
@@ -798,15 +802,6 @@ module bhm_trk_tbl
       rrdy_pend_r    <= rrdy_pend_nxt;
       rejoin_pend_r  <= rejoin_pend_nxt;
       rd_seen_r      <= rd_seen_nxt;
-      ychk_done_r    <= ychk_done_nxt;
-      for (int w = 0; w < WR_TRK; w++) begin
-        is_head_r[w] <= state_r[RD_TRK+w] != TS_FREE && seq_r[w] == heads_r[port_r[RD_TRK+w]];
-      end
-      // a new read counts as ahead of its ordering point until its own fields are compared
-      for (int i = 0; i < RD_TRK; i++) begin
-        passed_r[i] <= !seq_before(heads_r[port_r[i]], point_r[i]) &&
-            !(i_s0_new && !i_s0_new_wr && i_nf_rd == RI_W'(i));
-      end
     end
   end
 
@@ -822,11 +817,8 @@ module bhm_trk_tbl
     pf_r      <= pf_nxt;
     watch_r   <= watch_nxt;
     rd_idx_r  <= rd_idx_nxt;
-    point_r   <= point_nxt;
     resp_r    <= resp_nxt;
     full_r    <= full_nxt;
-    seq_r     <= seq_nxt;
-    heads_r   <= i_heads;
   end
 
 
@@ -894,7 +886,6 @@ module bhm_trk_tbl
   assign o_need_rrf = need_rrf_r;
   assign o_elect_pend = elect_pend_r;
   assign o_mark_pend = mark_pend_r;
-  assign o_ychk_req = ychk_req;
   assign o_rejoin_pend = rejoin_pend_r;
   assign o_full = full_r;
   assign o_rd_free = fr_pick_v;
