@@ -47,8 +47,9 @@ module bhm_trk_yield
   logic [WR_TRK-1:0] wr_done_r, wr_done_nxt;
   logic [RD_TRK-1:0] rd_done_r, rd_done_nxt;
 
-  // yield checks: a waiting commit head, or a waiting read whose ordering point has passed,
-  // asks once per ownership change of its line
+  // a waiting commit head, or a waiting read whose ordering point has passed, searches for an
+  // owned holder once, and again after every ownership change in the slice, because the holder
+  // may still have been snooping
   always_comb begin
     for (int w = 0; w < WR_TRK; w++) begin
       o_ychk_req[RD_TRK+w] = i_wait[RD_TRK+w] && !i_tok[RD_TRK+w] && head_r[w] && !wr_done_r[w];

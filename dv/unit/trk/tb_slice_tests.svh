@@ -614,6 +614,107 @@ task automatic t_elect_age();
   drain(4000);
 endtask
 
+// an owned write that has not committed yields once to a read whose ordering point has passed
+task automatic t_yield_read();
+  line_addr_t head;
+  line_addr_t a;
+  int w;
+  int r;
+  int n_cycles;
+  head = line_of(200);
+  a    = line_of(201);
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
+  put_write(0, head, rand_strb(0), rand_line());
+  w = wr_tail[0];
+  put_write(0, a, rand_strb(0), rand_line());
+  wait_cycles(100);
+  if (!wr[0][w % SEQ_MOD].owned) fail("write behind the held head not owned");
+
+  // port 1 has no write, so the read has passed its ordering point
+  r = rd_tail[1];
+  put_read(1, a);
+  n_cycles = 0;
+  while (rd[1][r % RD_LINES].st != RD_DONE) begin
+    @(posedge clk);
+    if (++n_cycles > 400) fail("passed read waited on an owned write that has not committed");
+  end
+  wait_cycles(100);
+  if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
+  if (wr[0][w % SEQ_MOD].owned_count != 2) fail("yielded write not owned again");
+  fab_hold = 1'b0;
+  drain(4000);
+endtask
+
+// a read whose ordering point is ahead does not take the line from an owned write
+task automatic t_no_yield_ahead();
+  line_addr_t head;
+  line_addr_t a;
+  int w;
+  int r;
+  head = line_of(210);
+  a    = line_of(211);
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
+  put_write(0, head, rand_strb(0), rand_line());
+  put_write(1, head, rand_strb(0), rand_line());
+  w = wr_tail[0];
+  put_write(0, a, rand_strb(0), rand_line());
+  wait_cycles(100);
+  if (!wr[0][w % SEQ_MOD].owned) fail("write behind the held head not owned");
+
+  // the read of port 1 is ordered behind its head, which waits on the held line
+  r = rd_tail[1];
+  put_read(1, a);
+  wait_cycles(300);
+  if (wr[0][w % SEQ_MOD].rel_reqs != 0) fail("owned write yielded to a read ahead of its ordering point");
+  if (wr[0][w % SEQ_MOD].owned_count != 1) fail("owned write left its line");
+  if (rd[1][r % RD_LINES].st == RD_DONE) fail("read returned ahead of its ordering point");
+  fab_hold = 1'b0;
+  drain(4000);
+endtask
+
+// writes that are not commit heads never take a line from each other, and after a yield to a
+// read the oldest of them wins the line again
+task automatic t_no_ping_pong();
+  line_addr_t head;
+  line_addr_t a;
+  int older;
+  int younger;
+  int r;
+  int n_cycles;
+  head = line_of(220);
+  a    = line_of(221);
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
+  put_write(0, head, rand_strb(0), rand_line());
+  put_write(1, head, rand_strb(0), rand_line());
+  older = wr_tail[0];
+  put_write(0, a, rand_strb(0), rand_line());
+  wait_cycles(60);
+  if (!wr[0][older % SEQ_MOD].owned) fail("older write not owned");
+  younger = wr_tail[1];
+  put_write(1, a, rand_strb(0), rand_line());
+  wait_cycles(120);
+  if (wr[0][older % SEQ_MOD].rel_reqs != 0) fail("owned write yielded to a write that is not a commit head");
+  if (wr[1][younger % SEQ_MOD].owned_count != 0) fail("waiting write took a line owned by another");
+
+  // a read of port 2 takes the line once, ahead of both waiting writes
+  r = rd_tail[2];
+  put_read(2, a);
+  n_cycles = 0;
+  while (rd[2][r % RD_LINES].st != RD_DONE) begin
+    @(posedge clk);
+    if (++n_cycles > 200) fail("passed read waited on an owned write that has not committed");
+  end
+  wait_cycles(120);
+  if (wr[0][older % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
+  if (wr[0][older % SEQ_MOD].owned_count != 2) fail("older write did not win the line after the read");
+  if (wr[1][younger % SEQ_MOD].owned_count != 0 || wr[1][younger % SEQ_MOD].rel_reqs != 0) fail("line passed between waiting writes");
+  fab_hold = 1'b0;
+  drain(4000);
+endtask
+
 // one new line per cycle into the slice from four ports
 task automatic t_rate();
   int n;
@@ -659,6 +760,9 @@ task automatic run_test();
     "release_count": t_release_count();
     "stale_own": t_stale_own();
     "elect_age": t_elect_age();
+    "yield_read": t_yield_read();
+    "no_yield_ahead": t_no_yield_ahead();
+    "no_ping_pong": t_no_ping_pong();
     default:     fail("unknown test");
   endcase
 endtask
