@@ -418,11 +418,11 @@ CPU line delivered with poison marks is no fault of the device request, so nothi
 it.
 
 An owned write that has not committed can lose its ownership by a release. A release happens when
-an inbound snoop reaches the line, and when a write of the same line waits in the slice as its
-port's commit head (a yield). A released write first writes a held CPU line back to memory (a
-refresh, all strobes), keeps its device bytes, and acquires the line again through the waiter set
-with a new SI or SRI. A write that is aborted or fails writes a held CPU line back in the same way
-before it completes.
+an inbound snoop reaches the line, and when the slice has a request of the same line waiting that
+is either a write at its port's commit head or a read whose ordering point has passed (a yield). A
+released write first writes a held CPU line back to memory (a refresh, all strobes), keeps its
+device bytes, and acquires the line again through the waiter set with a new SI or SRI. A write that
+is aborted or fails writes a held CPU line back in the same way before it completes.
 
 Reads
 -----
@@ -722,8 +722,15 @@ waiter set then elects the next one: the oldest among the waiting reads and the 
 are their port's commit head, and otherwise the oldest waiting write. Age is the order in which the
 requests reached the slice, and a read that is fetched again, or a write that was released or
 yielded, keeps its age. A read that is fetched again rejoins its line as a new request would, ahead
-of new requests, so it becomes active at once on a line without an active request. An owned write
-that has not committed yields when a waiter of its line is its port's commit head.
+of new requests, so it becomes active at once on a line without an active request.
+
+An owned write that has not committed yields when a waiter of its line is a write at its port's
+commit head or a read whose ordering point has passed. A waiting read whose ordering point is still
+ahead does not make the write yield, because data fetched before that point would have to be fetched
+again once the write owns the line again. The yielding write rejoins the waiter set with its age.
+It ranks behind the read or commit head that caused the yield, unless it has become its port's
+commit head itself and is the older of the two. A write that is not its port's commit head never
+makes another write yield, so two such writes never take a line from each other.
 
 .. list-table::
    :header-rows: 1
@@ -744,6 +751,10 @@ that has not committed yields when a waiter of its line is its port's commit hea
    * - a read and a write of different ports, or a device request and an agent access
      - Free, within the rule that a read returns the line's value at one instant after its
        ordering point.
+   * - a read waiting for a line owned by a write that has not committed
+     - If the read's ordering point has passed and the write does not commit first, the write
+       yields and the read is served ahead of it, without its bytes. Otherwise the read waits until
+       the write has completed or lost the line for another reason.
    * - inbound snoop while the bridge's outbound snoop to the line is outstanding
      - The bridge answers the inbound snoop after its outbound snoop is answered. The fabric
        answers the outbound snoop first (rule 6).

@@ -307,8 +307,9 @@ bhm_trk holds 192 trackers per slice. Read trackers take indices 0 to 127 and wr
 191. A tracker's line address is its CAM key, and only the line's active tracker holds the line's
 token. The unit is built from the request pipeline with admission (bhm_trk_adm, its per-port counts
 in bhm_trk_quota), the CAM (bhm_trk_cam), the second search port with the election (bhm_trk_srch,
-bhm_trk_elect), the tracker table (bhm_trk_tbl), the issue pickers with their output registers
-(bhm_trk_iss) and the read ready report with the pull answer (bhm_trk_rdret).
+bhm_trk_elect), the tracker table (bhm_trk_tbl) with its ordering fields and yield checks
+(bhm_trk_yield), the issue pickers with their output registers (bhm_trk_iss) and the read ready
+report with the pull answer (bhm_trk_rdret).
 
 Requests enter through a three-stage pipeline. In stage 0 a round-robin arbiter picks one of the
 eight queue heads (four ports, read and write) whose port may take a tracker of that kind. A read
@@ -334,9 +335,13 @@ A second search port serves the other lookups of a line, with the same two CAM s
 priority they are: the marking of fetched reads as stale when a write gains ownership, a repeated
 lookup of an inbound snoop woken from a wait, and then elections and yield checks, taken in turns
 with new inbound snoop lookups. A yield check is the search of a waiting write that is its port's
-commit head for an owned, uncommitted holder of its line. A write that gains ownership of a line on
-which reads have been fetched ahead of their ordering point first marks those reads stale and only
-then reports OWNED, so the mark always precedes the commit. When a line gets a new active tracker, by election or by a new request,
+commit head, or of a waiting read whose ordering point has passed, for an owned holder of its line.
+The holder found is asked to yield, and bhm_own turns that into a release request unless the write
+has committed. Each waiting tracker makes one check per change of ownership in the slice, and again
+when it becomes commit head or its ordering point passes, so a holder that is still snooping is
+looked at again once it owns the line. A write that gains ownership of a line on which reads have
+been fetched ahead of their ordering point first marks those reads stale and only then reports
+OWNED, so the mark always precedes the commit. When a line gets a new active tracker, by election or by a new request,
 while an inbound snoop waits on it, the new tracker holds its snoop back until that inbound snoop
 has looked the line up again, so the inbound snoop is answered MISS instead of waiting for the new
 snoop.
@@ -344,9 +349,11 @@ snoop.
 The election (bhm_trk_elect) reduces the waiter set of a line in a tree of four-way comparisons, one
 level per cycle, four levels for 192 trackers. Reads and writes that are their port's commit head
 rank first, then the older 16-bit arrival stamp wins. A read that is fetched again and a write that
-was released keep their stamp. The leaving tracker keeps the line's token until the result is
-applied, so requests that arrive meanwhile join its waiter set, and the election runs again when
-its winner can no longer take the line and a request has joined. Round-robin pickers then hand the
+was released keep their stamp. A write that yielded stands for election again on its line, and as a
+write that is not its port's commit head it ranks behind the read or commit head that caused the
+yield. The leaving tracker keeps the line's token until the result is applied, so requests that
+arrive meanwhile join its waiter set, and the election runs again when its winner can no longer
+take the line and a request has joined. Round-robin pickers then hand the
 active trackers to snoop issue, memory read issue, refresh issue and pull answers.
 
 A request that becomes active in an idle slice goes from stage 2 straight into the snoop output

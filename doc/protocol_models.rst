@@ -16,8 +16,8 @@ Message model
 
 The model holds two root ports, one slice, three CPU agents with MSI caches, a home node with memory,
 and two lines. Each port runs a program of two line requests in strict mode, except for one read
-with IDO set in the last program. The four programs are run as separate checks so that each one
-stays inside the time limit.
+with IDO set in ``bhm_msg_v3``. The five programs are run as separate checks so that each one stays
+inside the time limit.
 
 .. list-table:: Port programs
    :header-rows: 1
@@ -43,6 +43,11 @@ stays inside the time limit.
      - partial write B, read A
      - a read whose ordering point passes at once while the older write of its port, which does
        not order it, and the other port's write take its line
+   * - ``bhm_msg_v4``
+     - partial write B, partial write A
+     - read A, partial write B
+     - an owned write behind its port's commit head yields to a read whose ordering point has
+       passed
 
 A bridge tracker can be waiting in the line's waiter set, snooping (SR, SRI or SI with the
 speculative memory read on SR), owned, committed with its write-back outstanding, releasing with the
@@ -96,8 +101,11 @@ whether that answer is MODIFIED, which read answered MISS or CLEAN receives its 
 cycle of the answer or later), whether memory completes one write handshake, and whether an inbound
 READ or INVALIDATE arrives (one per run). The owned report, the commit message, the release request
 and the release answer each take one cycle. The per-port head, and with it whether a read's ordering
-point has passed, is broadcast to the slice through a register. Run ``bhm_pipe`` uses two programs:
-the crossed writes of ``bhm_msg_v0``, and the read-behind-write program of ``bhm_msg_v1``.
+point has passed, is broadcast to the slice through a register. Three programs are run as separate
+checks: the crossed writes of ``bhm_msg_v0`` (``bhm_pipe_v0``), the read-behind-write program of
+``bhm_msg_v1`` (``bhm_pipe_v1``), and in ``bhm_pipe_v2`` port 0 writing B then A and port 1 writing
+B then reading A. In ``bhm_pipe_v2`` the write of A owns its line behind its port's commit head while
+the read of A waits, first with its ordering point ahead and then passed.
 
 A cycle is evaluated in a fixed order, and a later step sees the results of an earlier step in the
 same cycle: bhm_ord applies owned reports, commits at most one write per port, then answers release
@@ -181,6 +189,11 @@ finding's counterexample. The other rules were chosen to write the models and we
        waiter when there is neither. Age is the order of allocation and is kept across refetch, release
        and yield.
      - Election with the change for read starvation.
+   * - An owned write that has not committed yields to a waiting write at its port's commit head,
+       and to a waiting read whose ordering point has passed by the registered head. A waiting read
+       whose ordering point is ahead does not make it yield.
+     - Keeps a read from waiting for the commit of a write that does not order it. A read fetched
+       ahead of its point would be marked stale when the write gains the line again.
    * - The election runs in the cycle in which the active tracker is freed, is a read answered MISS or
        CLEAN, completes its refresh, or is released, after the allocation of that cycle.
      - A request allocated in that cycle must take part.
@@ -220,21 +233,32 @@ million states after 356 seconds without finishing, so that run is cut down (see
      - Time (s)
    * - ``bhm_msg_v0``
      - 436,919
-     - 39
+     - 70
    * - ``bhm_msg_v1``
      - 957,308
-     - 82
+     - 137
    * - ``bhm_msg_v2``
      - 1,403,195
-     - 118
+     - 148
    * - ``bhm_msg_v3``
      - 1,490,835
-     - 125
-   * - ``bhm_pipe``
-     - 123,685
-     - 90
+     - 131
+   * - ``bhm_msg_v4``
+     - 443,798
+     - 62
+   * - ``bhm_pipe_v0``
+     - 65,809
+     - 86
+   * - ``bhm_pipe_v1``
+     - 58,540
+     - 88
+   * - ``bhm_pipe_v2``
+     - 71,535
+     - 100
 
-Under a heavier load the same runs took up to 240 seconds (``bhm_msg_v2``).
+These times were taken under a heavy load (a load average near 19 on the eight cores). With the
+three pipeline programs in one run, ``bhm_pipe`` explored 195,884 states in 274 seconds under that
+load, too close to the limit, so each program is now a run of its own.
 
 No run of the rules above found a counterexample to the read leaving its line at MISS or CLEAN or to
 the marking of only the reads whose ordering point has not passed. In particular, in ``bhm_msg_v1``
@@ -348,13 +372,24 @@ RO writes and IDO writes, non-snooped windows, speculation switched off, every e
 SRI or SI, the snoop timeout and its quarantine, poison, misplaced WLAST and memory errors), tracker
 reservations and per-port caps, the replay queue, the arbiter over the request queues, and the order
 of device responses. The message model gives every request its own tracker and performs each
-agent-to-agent transfer at the home node in one step. In ``bhm_msg_v1`` the agents request only line
-A, so agent accesses to line B, which carries the full-line write of port 1 there, are left out of
-that run. Agents meet full-line writes in ``bhm_msg_v2``. The pipeline model carries no line data, so it
-checks the stale mark but not the values of reads, and admits one inbound snoop per run. Neither model
+agent-to-agent transfer at the home node in one step. In ``bhm_msg_v1`` and ``bhm_msg_v4`` the
+agents request only line A, so agent accesses to line B, which carries device writes there, are left
+out of those runs. Agents meet full-line writes in ``bhm_msg_v2``. The pipeline model carries no line
+data, so it checks the stale mark but not the values of reads, and admits one inbound snoop per run. Neither model
 checks a bound on latency, and neither checks that a request waiting in a waiter set is eventually
 elected while other requests keep arriving (read starvation): the programs are finite.
 
 With the yield switched off (``YIELD``), neither model finds a deadlock at these sizes. With two writes
 per port, a port's head is always allocated before the port's second write, so the crossed ownership
-that the yield breaks is not reached. The yield stays in the design, and a directed test must cover it.
+that the yield breaks is not reached. The yield stays in the design, and a directed test must cover
+it.
+
+The yield to a read whose ordering point has passed shortens waits and is not needed for
+correctness. With it switched off (``YIELD_READ``), ``bhm_msg_v4`` and ``bhm_pipe_v2`` find no
+violation either (434,627 and 68,503 states). With it on, both runs reach the yield to such a read
+(a run with an error placed on that step reports it), and every check holds. The models cannot show that a yielded
+write and a stream of reads do not pass the line back and forth without end, because the programs
+are finite. A read that caused a yield leaves the line at its snoop answer or after its refresh,
+and a waiting write that is not its port's commit head causes no yield, so the line can keep moving
+away from such a write only while new reads of the line keep arriving. Once the write is its port's
+commit head it ranks with the reads by age and commits as soon as it owns the line.
