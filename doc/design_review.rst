@@ -8,7 +8,9 @@ recomputed its budgets. Every fault that a case showed is listed below with the 
 the architecture. Where a fix introduced a rule of the interface specification, the fix column names
 the section that states it.
 
-Rows DR-1 to DR-10 come from the first review and rows R2-1 to R2-6 from the second. The protocol
+Rows DR-1 to DR-10 come from the first review and rows R2-1 to R2-6 from the second. Row C-1 is a
+later change of the architecture for a case that the top-level tests found. Its cases were worked
+through the protocol models, but no separate review of the change has been held. The protocol
 models (see *Protocol models*) found the cases of rows M1 and P1 to P5, and their findings M2 to M5
 repeat rows R2-2, R2-3 and R2-5. A model named in the last column checks the fixed architecture at
 small size. For the rows with a model finding it also produces the failing case when the fix is
@@ -191,6 +193,20 @@ switched off. A row whose covering test has not been written yet says so and nam
      - A read that is fetched again rejoins its line through the CAM like a new request, ahead of
        new requests (Requests that meet).
      - pipeline model (Protocol models) and top_p5_refetch_rejoins_idle_line (passes, make test)
+   * - C-1
+     - Port 0 in strict mode has its commit head waiting on a line in another slice, and its next
+       write owns line X without committing. A read of X from port 1, whose ordering point has
+       passed, waits in the waiter set of X until port 0's head commits and the write's write-back
+       has passed. Strict ordering chains such waits across the lines of a port, and requests
+       exceeded the completion bound of the snoop timeout plus 2,000 cycles.
+     - requirement missed
+     - An owned write that has not committed also yields to a waiting read whose ordering point
+       has passed. A read whose ordering point is ahead does not make it yield (Requests that meet).
+     - slice_yield_read, slice_no_yield_ahead and slice_no_ping_pong (pass, make test), and the
+       message and pipeline models (Protocol models). top_uc4_strict, top_uc4_ro, top_uc4_ro_ido
+       and top_fabric_random_faults now meet the bound (pass, make test). top_p2_cam_back_to_back,
+       the four top_random tests, top_inbound_release and top_memory_errors still exceed it and are
+       listed in the known issues
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.
