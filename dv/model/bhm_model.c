@@ -66,6 +66,10 @@ typedef struct line {
   int rd_err_code[8];
   int nrd_err;
   int refresh_due;
+  /* fetches that returned poisoned data: memory reads and SR answers with MODIFIED data */
+  uint64_t pf_t[32];
+  int npf;
+  uint64_t sr_mod_t;
 } line_t;
 
 typedef struct {
@@ -85,6 +89,7 @@ typedef struct {
   uint32_t land_ord;
   int visible_due;
   uint64_t t_due;
+  int fstate;
 } wline_t;
 
 typedef struct {
@@ -127,6 +132,8 @@ typedef struct {
   /* lines failed by a fabric fault, and lines already returned */
   uint8_t slot_fail[64 * 4 + 1];
   uint8_t slot_done[64 * 4 + 1];
+  /* a fabric fault may have failed the line (slot_fail 2), and what its return showed */
+  uint8_t slot_state[64 * 4 + 1];
   /* read collection of the current group */
   int group_slot;
   int group_first_beat;
@@ -179,7 +186,9 @@ static int nearly[NUM_PORTS];
 static void w_beat(int port, const uint8_t *bytes, uint64_t strb, int last);
 static void drain_early(int port);
 static void expect_record(int code, int fatal, int src, int unit, int id, uint64_t addr);
-static void expect_slice_records(int code, int slice, uint64_t addr, int min, int max);
+static void expect_slice_records(int code, int fatal, int slice, uint64_t addr, int min, int max);
+static void require_slice_record(int code, int fatal, int slice, uint64_t addr);
+static uint8_t byte_of(const svBitVecVal *v, int b);
 
 static int ord_mode[NUM_PORTS];
 static int poison_fatal;
@@ -456,11 +465,12 @@ int m_errors(void) { return errors; }
 
 int m_slice_of(long long line) { return slice_of((uint64_t)line); }
 
-/* error records that fabric faults and refresh errors must log */
-enum { REC_CLEAN_INV = 6, REC_TIMEOUT = 7, REC_STRAY = 8, REC_REFRESH = 12 };
+/* error records that fabric faults, refresh errors and poisoned fetches must log */
+enum { REC_CLEAN_INV = 6, REC_TIMEOUT = 7, REC_STRAY = 8, REC_RPOISON = 11, REC_REFRESH = 12 };
 
 typedef struct {
   int code;
+  int fatal;
   int slice;
   uint64_t addr;
   int min;
@@ -472,24 +482,53 @@ typedef struct {
 static rexp_t *rexp;
 static int nrexp, caprexp;
 
-static void rec_expect(int code, int slice, uint64_t addr, int min, int max) {
+static void fab_settle(void);
+
+static void rec_expect_fatal(int code, int fatal, int slice, uint64_t addr, int min, int max) {
   if (nrexp == caprexp) {
     caprexp = caprexp ? caprexp * 2 : 256;
     rexp = (rexp_t *)realloc(rexp, sizeof(rexp_t) * caprexp);
   }
   rexp_t *r = &rexp[nrexp++];
   r->code = code;
+  r->fatal = fatal;
   r->slice = slice;
   r->addr = addr;
   r->min = min;
   r->max = max;
   r->seen = 0;
   r->t = now;
-  expect_slice_records(code, slice, addr, min, max);
+  expect_slice_records(code, fatal, slice, addr, min, max);
+}
+
+static void rec_expect(int code, int slice, uint64_t addr, int min, int max) {
+  rec_expect_fatal(code, 0, slice, addr, min, max);
+}
+
+static int rexp_same(const rexp_t *a, const rexp_t *b) {
+  return a->code == b->code && a->fatal == b->fatal && a->slice == b->slice && a->addr == b->addr;
+}
+
+/* one more record of an optional kind is now certain; an entry that already saw it goes first */
+static void rec_require(int code, int fatal, int slice, uint64_t addr) {
+  rexp_t key = {code, fatal, slice, addr, 0, 0, 0, 0};
+  rexp_t *pick = NULL;
+  for (int i = 0; i < nrexp; i++) {
+    rexp_t *r = &rexp[i];
+    if (!rexp_same(r, &key) || r->min >= r->max) continue;
+    if (!pick || (r->seen > r->min && pick->seen <= pick->min)) pick = r;
+  }
+  if (!pick) {
+    rec_expect_fatal(code, fatal, slice, addr, 1, 1);
+    return;
+  }
+  pick->min++;
+  require_slice_record(code, fatal, slice, addr);
 }
 
 static int fabric_code(int code) {
-  return code == REC_CLEAN_INV || code == REC_TIMEOUT || code == REC_STRAY || code == REC_REFRESH;
+  return code == REC_CLEAN_INV || code == REC_TIMEOUT || code == REC_STRAY || code == REC_REFRESH ||
+         code == REC_RPOISON;
 }
 
 /* a record read from the queue head; codes of other sources are not predicted here */
@@ -497,19 +536,17 @@ void m_rec_seen(int info, long long addr) {
   int code = info & 15, fatal = info >> 4 & 1, src = info >> 5 & 1, unit = info >> 6 & 3;
   int id = info >> 8 & 255;
   if (!(info >> 31 & 1) || !fabric_code(code)) return;
-  if (fatal || !src || id)
+  if (!src || id || (fatal && code != REC_RPOISON))
     fail("record %08x: code %d must be a non-fatal slice record with ID 0", info, code);
+  rexp_t key = {code, fatal, unit, (uint64_t)addr, 0, 0, 0, 0};
   rexp_t *pick = NULL;
-  for (int i = 0; i < nrexp && !pick; i++) {
-    rexp_t *r = &rexp[i];
-    if (r->code == code && r->slice == unit && r->addr == (uint64_t)addr && r->seen < r->min) pick = r;
-  }
-  for (int i = 0; i < nrexp && !pick; i++) {
-    rexp_t *r = &rexp[i];
-    if (r->code == code && r->slice == unit && r->addr == (uint64_t)addr && r->seen < r->max) pick = r;
-  }
+  for (int i = 0; i < nrexp && !pick; i++)
+    if (rexp_same(&rexp[i], &key) && rexp[i].seen < rexp[i].min) pick = &rexp[i];
+  for (int i = 0; i < nrexp && !pick; i++)
+    if (rexp_same(&rexp[i], &key) && rexp[i].seen < rexp[i].max) pick = &rexp[i];
   if (!pick) {
-    fail("unexpected record: code %d slice %d address 0x%llx", code, unit, addr);
+    fail("unexpected record: code %d%s slice %d address 0x%llx", code, fatal ? " (fatal)" : "",
+         unit, addr);
     return;
   }
   pick->seen++;
@@ -517,10 +554,11 @@ void m_rec_seen(int info, long long addr) {
 
 /* every predicted record was read, unless the queue overflowed, and the counters agree */
 void m_rec_final(int overflow, long long clean_inv, long long timeout, long long stray,
-                 long long refresh) {
-  static const int codes[4] = {REC_CLEAN_INV, REC_TIMEOUT, REC_STRAY, REC_REFRESH};
-  long long counted[4] = {clean_inv, timeout, stray, refresh};
-  for (int c = 0; c < 4; c++) {
+                 long long refresh, long long rpoison) {
+  static const int codes[5] = {REC_CLEAN_INV, REC_TIMEOUT, REC_STRAY, REC_REFRESH, REC_RPOISON};
+  long long counted[5] = {clean_inv, timeout, stray, refresh, rpoison};
+  fab_settle();
+  for (int c = 0; c < 5; c++) {
     long long lo = 0, hi = 0;
     for (int i = 0; i < nrexp; i++)
       if (rexp[i].code == codes[c]) {
@@ -533,11 +571,27 @@ void m_rec_final(int overflow, long long clean_inv, long long timeout, long long
     printf("model: records of code %d: %lld (expected %lld to %lld)\n", codes[c], counted[c], lo,
            hi);
   }
-  if (overflow) return;
-  for (int i = 0; i < nrexp; i++)
-    if (rexp[i].seen < rexp[i].min)
-      fail("no record of code %d for slice %d address 0x%llx (fault at %llu)", rexp[i].code,
-           rexp[i].slice, (unsigned long long)rexp[i].addr, (unsigned long long)rexp[i].t);
+  /* entries of one code and address are taken in any order, so they are summed */
+  uint8_t *done = (uint8_t *)calloc(nrexp ? nrexp : 1, 1);
+  for (int i = 0; i < nrexp; i++) {
+    if (done[i]) continue;
+    int lo = 0, hi = 0, seen = 0;
+    for (int j = i; j < nrexp; j++)
+      if (!done[j] && rexp_same(&rexp[i], &rexp[j])) {
+        done[j] = 1;
+        lo += rexp[j].min;
+        hi += rexp[j].max;
+        seen += rexp[j].seen;
+      }
+    if (seen > hi)
+      fail("%d records of code %d for slice %d address 0x%llx, at most %d predicted", seen,
+           rexp[i].code, rexp[i].slice, (unsigned long long)rexp[i].addr, hi);
+    if (!overflow && seen < lo)
+      fail("%d records of code %d for slice %d address 0x%llx, at least %d predicted (fault at "
+           "%llu)", seen, rexp[i].code, rexp[i].slice, (unsigned long long)rexp[i].addr, lo,
+           (unsigned long long)rexp[i].t);
+  }
+  free(done);
 }
 
 /* the one outstanding request that a snoop of this kind to the line can serve */
@@ -579,22 +633,310 @@ int m_fab_can_fail(int kind, long long line) {
   return c.n == 1 && (!c.w || c.w->lands == 1);
 }
 
-/* the snoop's request fails with SLVERR and logs one record of the code */
-void m_fab_fail(int slice, int kind, long long line_in, int code) {
-  uint64_t line = (uint64_t)line_in;
-  cand_t c = fab_candidate(kind, line);
-  if (c.n != 1 || (c.w && c.w->lands != 1)) {
-    fail("fabric fault on line 0x%llx names no single request", line_in);
-    return;
-  }
-  if (c.b) {
-    c.b->slot_fail[c.slot] = 1;
+/* A fault that fails a request is placed on a snoop, not on a request. The requests that could
+   have issued the snoop are its candidates, and the fault fails exactly one of them (at most one
+   for an answer inside the declaration window). A candidate is decided when its response or an
+   ordering rule shows whether it failed, and the faults are matched to the failed requests once
+   the traffic is done. */
+enum { FS_NONE = 0, FS_OPEN = 1, FS_FAILED = 2, FS_KEPT = 3, FS_EITHER = 4 };
+#define TICKET_CANDS 64
+
+typedef struct {
+  int read;
+  int index;
+  int slot;
+} fref_t;
+
+typedef struct {
+  int code;
+  int slice;
+  int optional;
+  int reported;
+  uint64_t line;
+  uint64_t t;
+  int rexp;
+  int n;
+  fref_t cand[TICKET_CANDS];
+} ticket_t;
+
+static ticket_t *tickets;
+static int ntickets, captickets;
+static uint64_t count_fab_shared, count_window[3];
+
+static int fstate_get(fref_t r) {
+  return r.read ? bursts[r.index]->slot_state[r.slot] : wl[r.index].fstate;
+}
+
+static void fstate_set(fref_t r, int st) {
+  if (r.read)
+    bursts[r.index]->slot_state[r.slot] = (uint8_t)st;
+  else
+    wl[r.index].fstate = st;
+}
+
+static int same_ref(fref_t a, fref_t b) {
+  return a.read == b.read && a.index == b.index && (!a.read || a.slot == b.slot);
+}
+
+/* every beat of the line has arrived, so its snoop may have been issued */
+static int write_line_in(wline_t *w) {
+  burst_t *b = bursts[w->burst];
+  for (int i = b->beat_next; i < b->nbeats; i++)
+    if (&wl[b->first_wl + b->beats[i].slot] == w) return 0;
+  return 1;
+}
+
+/* the outstanding requests that a snoop of this kind to the line can serve */
+static int cand_list(int kind, uint64_t line, fref_t *out) {
+  int n = 0;
+  if (kind == SNP_SR) {
+    for (int h = nbursts - 1; h >= 0 && h >= nbursts - 4096; h--) {
+      burst_t *b = bursts[h];
+      if (b->write || b->done || b->port_err || !b->snoop) continue;
+      for (int s = 0; s < b->nslots; s++) {
+        if (b->slot_line[s] != line || b->slot_done[s] || b->slot_fail[s] == 1) continue;
+        if (b->slot_state[s] == FS_FAILED || b->slot_state[s] == FS_KEPT) continue;
+        if (n < TICKET_CANDS) out[n] = (fref_t){1, h, s};
+        n++;
+      }
+    }
   } else {
-    burst_t *b = bursts[c.w->burst];
-    c.w->lands = 0;
+    line_t *l = get_line(line);
+    for (int k = 0; k < l->nwrites; k++) {
+      wline_t *w = &wl[l->writes[k]];
+      burst_t *b = bursts[w->burst];
+      if (b->done || b->port_err || b->check_fail || !b->snoop || w->landed) continue;
+      if (w->fstate == FS_FAILED || w->fstate == FS_KEPT || !write_line_in(w)) continue;
+      if ((kind == SNP_SI) != (w->strb == ~0ull)) continue;
+      if (n < TICKET_CANDS) out[n] = (fref_t){0, l->writes[k], 0};
+      n++;
+    }
+  }
+  return n;
+}
+
+int m_fab_candidates(int kind, long long line) {
+  fref_t c[TICKET_CANDS];
+  int n = cand_list(kind, (uint64_t)line, c);
+  return n > TICKET_CANDS ? 0 : n;
+}
+
+static void fail_write(wline_t *w) {
+  burst_t *b = bursts[w->burst];
+  if (w->lands == 1) {
+    w->lands = 0;
+    w->visible_due = 0;
     if (b->exp_resp == RESP_OKAY) b->exp_resp = RESP_SLVERR;
   }
-  rec_expect(code, slice, line * LINE_BYTES, 1, 1);
+  w->fstate = FS_FAILED;
+}
+
+static void fab_ticket(int slice, int kind, uint64_t line, int code, int optional) {
+  fref_t c[TICKET_CANDS];
+  int n = cand_list(kind, line, c);
+  if (n == 0 || n > TICKET_CANDS) {
+    fail("fabric fault on line 0x%llx: %d requests could have issued the snoop",
+         (unsigned long long)line, n);
+    return;
+  }
+  if (n > 1) count_fab_shared++;
+  if (ntickets == captickets) {
+    captickets = captickets ? captickets * 2 : 64;
+    tickets = (ticket_t *)realloc(tickets, sizeof(ticket_t) * captickets);
+  }
+  ticket_t *t = &tickets[ntickets++];
+  t->code = code;
+  t->slice = slice;
+  t->optional = optional;
+  t->reported = 0;
+  t->line = line;
+  t->t = now;
+  t->n = n;
+  memcpy(t->cand, c, sizeof(fref_t) * n);
+  rec_expect(code, slice, line * LINE_BYTES, optional ? 0 : 1, 1);
+  t->rexp = nrexp - 1;
+  /* a single candidate that no other fault names fails now */
+  if (!optional && n == 1 && fstate_get(c[0]) == FS_NONE) {
+    if (c[0].read)
+      bursts[c[0].index]->slot_fail[c[0].slot] = 1;
+    else
+      fail_write(&wl[c[0].index]);
+    fstate_set(c[0], FS_FAILED);
+    return;
+  }
+  for (int i = 0; i < n; i++) {
+    if (fstate_get(c[i]) != FS_NONE) continue;
+    if (c[i].read) {
+      bursts[c[i].index]->slot_fail[c[i].slot] = 2;
+      fstate_set(c[i], FS_OPEN);
+    } else {
+      fstate_set(c[i], wl[c[i].index].lands == 1 ? FS_OPEN : FS_EITHER);
+    }
+  }
+}
+
+/* the snoop's request fails with SLVERR and logs one record of the code */
+void m_fab_fail(int slice, int kind, long long line_in, int code) {
+  fab_ticket(slice, kind, (uint64_t)line_in, code, 0);
+}
+
+/* the complete answer arrives between T and T + 256 cycles: taken, or a timeout */
+void m_fab_window(int slice, int kind, long long line_in, int modified) {
+  fab_ticket(slice, kind, (uint64_t)line_in, REC_TIMEOUT, 1);
+  /* after an SR the CPU line is written to memory either way */
+  if (modified && kind == SNP_SR) get_line((uint64_t)line_in)->refresh_due++;
+}
+
+/* an open candidate shown to have failed must not land later */
+static void open_write_failed(wline_t *w) {
+  if (w->fstate != FS_OPEN) return;
+  w->lands = 0;
+  w->visible_due = 0;
+  w->fstate = FS_FAILED;
+}
+
+/* Kuhn's augmenting path over tickets and candidates */
+typedef struct {
+  int nl, nr;
+  uint8_t *adj;
+  int *match_r;
+  uint8_t *seen;
+} bip_t;
+
+static int bip_try(bip_t *g, int u) {
+  for (int v = 0; v < g->nr; v++) {
+    if (!g->adj[u * g->nr + v] || g->seen[v]) continue;
+    g->seen[v] = 1;
+    if (g->match_r[v] < 0 || bip_try(g, g->match_r[v])) {
+      g->match_r[v] = u;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* every fault failed a request of its own, and every failed candidate has a fault */
+static void fab_settle(void) {
+  static int reported_failed;
+  if (!ntickets) return;
+  fref_t *refs = (fref_t *)malloc(sizeof(fref_t) * ntickets * TICKET_CANDS);
+  int nref = 0;
+  for (int t = 0; t < ntickets; t++)
+    for (int i = 0; i < tickets[t].n; i++) {
+      int k;
+      for (k = 0; k < nref && !same_ref(refs[k], tickets[t].cand[i]); k++)
+        ;
+      if (k == nref) refs[nref++] = tickets[t].cand[i];
+    }
+  uint8_t *in = (uint8_t *)calloc((size_t)ntickets * nref, 1);
+  for (int t = 0; t < ntickets; t++)
+    for (int i = 0; i < tickets[t].n; i++)
+      for (int k = 0; k < nref; k++)
+        if (same_ref(refs[k], tickets[t].cand[i])) in[t * nref + k] = 1;
+
+  /* each required fault to a distinct candidate that may have failed */
+  bip_t g = {ntickets, nref, (uint8_t *)calloc((size_t)ntickets * nref, 1),
+             (int *)malloc(sizeof(int) * (nref ? nref : 1)), (uint8_t *)malloc(nref ? nref : 1)};
+  for (int t = 0; t < ntickets; t++)
+    for (int k = 0; k < nref; k++) {
+      int st = fstate_get(refs[k]);
+      g.adj[t * nref + k] = in[t * nref + k] && !tickets[t].optional && st != FS_KEPT;
+    }
+  for (int k = 0; k < nref; k++) g.match_r[k] = -1;
+  for (int t = 0; t < ntickets; t++) {
+    if (tickets[t].optional) continue;
+    memset(g.seen, 0, nref ? nref : 1);
+    if (!bip_try(&g, t) && !tickets[t].reported) {
+      tickets[t].reported = 1;
+      fail("fabric fault of code %d on line 0x%llx at cycle %llu failed none of the %d requests "
+           "that could have issued its snoop, or one that another fault failed",
+           tickets[t].code, (unsigned long long)tickets[t].line, (unsigned long long)tickets[t].t,
+           tickets[t].n);
+    }
+  }
+
+  /* each failed candidate to a distinct fault */
+  bip_t h = {nref, ntickets, (uint8_t *)calloc((size_t)ntickets * nref, 1),
+             (int *)malloc(sizeof(int) * ntickets), (uint8_t *)malloc(ntickets)};
+  for (int k = 0; k < nref; k++)
+    for (int t = 0; t < ntickets; t++) h.adj[k * ntickets + t] = in[t * nref + k];
+  for (int t = 0; t < ntickets; t++) h.match_r[t] = -1;
+  for (int k = 0; k < nref; k++) {
+    if (fstate_get(refs[k]) != FS_FAILED) continue;
+    memset(h.seen, 0, ntickets);
+    if (!bip_try(&h, k) && !reported_failed) {
+      reported_failed = 1;
+      if (refs[k].read)
+        fail("port %d read of line 0x%llx failed, but every fabric fault on its line is taken by "
+             "another request", bursts[refs[k].index]->port,
+             (unsigned long long)bursts[refs[k].index]->slot_line[refs[k].slot]);
+      else
+        fail("port %d write #%u to line 0x%llx failed, but every fabric fault on its line is "
+             "taken by another request", wl[refs[k].index].port, wl[refs[k].index].idx,
+             (unsigned long long)wl[refs[k].index].line);
+    }
+  }
+
+  /* a window answer logs its record exactly when its request failed */
+  count_window[0] = count_window[1] = count_window[2] = 0;
+  for (int t = 0; t < ntickets; t++) {
+    ticket_t *tk = &tickets[t];
+    if (!tk->optional) continue;
+    int failed = 0, kept = 0, shared = 0;
+    for (int i = 0; i < tk->n; i++) {
+      int st = fstate_get(tk->cand[i]);
+      if (st == FS_FAILED) failed++;
+      if (st == FS_KEPT) kept++;
+      for (int u = 0; u < ntickets; u++)
+        if (u != t && st == FS_FAILED)
+          for (int j = 0; j < tickets[u].n; j++)
+            if (same_ref(tickets[u].cand[j], tk->cand[i])) shared = 1;
+    }
+    if (kept == tk->n) {
+      rexp[tk->rexp].max = 0;
+      count_window[0]++;
+    } else if (failed == 1 && kept == tk->n - 1 && !shared) {
+      rexp[tk->rexp].min = 1;
+      count_window[1]++;
+    } else {
+      count_window[2]++;
+    }
+  }
+  free(refs);
+  free(in);
+  free(g.adj);
+  free(g.match_r);
+  free(g.seen);
+  free(h.adj);
+  free(h.match_r);
+  free(h.seen);
+}
+
+void m_fab_report(void) {
+  fab_settle();
+  printf("model: %d request-failing fabric faults, %llu of them on a snoop that several requests "
+         "could have issued\n", ntickets, (unsigned long long)count_fab_shared);
+  printf("model: answers between T and T + 256 cycles: %llu taken, %llu treated as late, %llu "
+         "undecided\n", (unsigned long long)count_window[0], (unsigned long long)count_window[1],
+         (unsigned long long)count_window[2]);
+}
+
+long long m_fab_shared(void) { return (long long)count_fab_shared; }
+
+/* a poisoned fetch may log RPOISON; a read that returns the poisoned line logs it */
+static void poison_fetch(line_t *l) {
+  l->pf_t[l->npf % 32] = now;
+  l->npf++;
+  rec_expect_fatal(REC_RPOISON, poison_fatal, slice_of(l->addr), l->addr * LINE_BYTES, 0, 1);
+}
+
+/* an agent's write-back accepted by the home node after the snoop and before its answer */
+void m_fab_writeback(long long line_in, const svBitVecVal *data, long long poison) {
+  line_t *l = get_line((uint64_t)line_in);
+  for (int b = 0; b < LINE_BYTES; b++) l->mem[b] = byte_of(data, b);
+  l->mem_poison = (uint64_t)poison;
+  if (memcmp(l->mem, l->val, LINE_BYTES) != 0 || l->mem_poison != l->val_poison)
+    fail("fabric model: write-back of line 0x%llx is not the line's current value", line_in);
 }
 
 /* a duplicate or a stray beat: STRAY records with address 0 */
@@ -615,8 +957,10 @@ void m_fab_late_modified(long long line_in) { get_line((uint64_t)line_in)->refre
 /* the CPU line is delivered with poison marks, which it keeps from now on */
 void m_fab_poison(long long line_in, long long mask) {
   line_t *l = get_line((uint64_t)line_in);
+  int fresh = l->val_poison == 0 && mask != 0;
   l->val_poison |= (uint64_t)mask;
   add_version(l);
+  if (fresh && l->sr_mod_t == now + 1) poison_fetch(l);
 }
 
 /* reset of the whole system: every outstanding transaction is abandoned */
@@ -654,6 +998,7 @@ void m_reset(void) {
       add_version(l);
     }
   nrexp = 0;
+  ntickets = 0;
 }
 
 /* device requests, called at the handshakes */
@@ -821,7 +1166,10 @@ static void mark_due(wline_t *w, void *ctx) {
 static void check_fresh(line_t *l, const char *who) {
   for (int k = 0; k < l->nwrites; k++) {
     wline_t *w = &wl[l->writes[k]];
-    if (w->visible_due && !w->landed) {
+    if (w->visible_due && !w->landed && w->fstate == FS_OPEN) {
+      /* it can only have failed */
+      open_write_failed(w);
+    } else if (w->visible_due && !w->landed && w->lands == 1) {
       fail("%s observed line 0x%llx without port %d write #%u, which had to be visible since "
            "cycle %llu because a later write of its port landed",
            who, (unsigned long long)l->addr, w->port, w->idx, (unsigned long long)w->t_due);
@@ -841,6 +1189,7 @@ void m_mem_read(int slice, long long line, svBitVecVal *data, long long *poison)
     data[i] = (uint32_t)l->mem[4 * i] | (uint32_t)l->mem[4 * i + 1] << 8 |
               (uint32_t)l->mem[4 * i + 2] << 16 | (uint32_t)l->mem[4 * i + 3] << 24;
   *poison = (long long)l->mem_poison;
+  if (l->mem_poison) poison_fetch(l);
 }
 
 static int write_may_land(wline_t *w) {
@@ -856,9 +1205,21 @@ static int write_may_land(wline_t *w) {
     wline_t *u = &wl[l->writes[k]];
     if (u == w) break;
     if (u->port != w->port || u->landed || u->lands != 1 || u->burst == w->burst) continue;
+    if (u->fstate == FS_OPEN) continue;
     if (w->follow_all || (w->follow_cls && u->cls == w->cls)) return 0;
   }
   return 1;
+}
+
+/* an older write of the port that the landed one follows and that has not landed has failed */
+static void older_open_failed(wline_t *w) {
+  line_t *l = get_line(w->line);
+  for (int k = 0; k < l->nwrites; k++) {
+    wline_t *u = &wl[l->writes[k]];
+    if (u == w) break;
+    if (u->port != w->port || u->landed || u->fstate != FS_OPEN || u->burst == w->burst) continue;
+    if (w->follow_all || (w->follow_cls && u->cls == w->cls)) open_write_failed(u);
+  }
 }
 
 void m_mem_write(int slice, long long line, const svBitVecVal *data, long long strb_in,
@@ -923,6 +1284,8 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
         l->val_poison = (l->val_poison & ~(1ull << b)) | ((uint64_t)match->poison << b);
       }
     l->last_write = (int)(match - wl);
+    if (match->fstate == FS_OPEN) match->fstate = FS_KEPT;
+    older_open_failed(match);
     match->landed = 1;
     match->t_land = now;
     match->land_ord = l->landed++;
@@ -999,8 +1362,23 @@ void m_b(int port, int id, int resp) {
     if (now - start > longest_request) longest_request = now - start;
     if (now - start > longest_port[port]) longest_port[port] = now - start;
   }
+  /* a line that a fabric fault may have failed is decided by its memory write */
+  int maybe = 0;
+  for (int s = 0; s < b->nslots; s++) {
+    wline_t *w = &wl[b->first_wl + s];
+    if (w->fstate != FS_OPEN) continue;
+    if (w->landed) {
+      w->fstate = FS_KEPT;
+    } else if (w->strb) {
+      fail_write(w);
+    } else {
+      w->fstate = FS_EITHER;
+      maybe = 1;
+    }
+  }
   int allowed = b->alt_resp ? b->alt_resp | (b->exp_resp == RESP_SLVERR ? 1 << RESP_SLVERR : 0)
                             : 1 << b->exp_resp;
+  if (maybe) allowed |= 1 << RESP_SLVERR;
   if (!(allowed >> resp & 1))
     fail("port %d id %d: B %d, expected one of the codes in mask %x (addr 0x%llx len %d size %d "
          "burst %d user %05x)",
@@ -1048,7 +1426,9 @@ static void read_need(wline_t *w, void *ctx) {
     if (t > c->t_lo) c->t_lo = t;
   }
   if (w->line != c->line) return;
-  if (!w->landed) {
+  if (!w->landed && w->fstate == FS_OPEN) {
+    open_write_failed(w);
+  } else if (!w->landed) {
     c->missing = 1;
     c->miss_w = w;
   } else if (w->land_ord + 1 > c->need) {
@@ -1063,7 +1443,27 @@ static void check_group(burst_t *b) {
   int exp_resp = b->exp_resp;
   count_reads_checked++;
   b->slot_done[b->group_slot] = 1;
-  if (exp_resp == RESP_OKAY && b->slot_fail[b->group_slot]) exp_resp = RESP_SLVERR;
+  if (exp_resp == RESP_OKAY && b->slot_fail[b->group_slot] == 1) exp_resp = RESP_SLVERR;
+  /* a line that a fabric fault may have failed: SLVERR on every beat says it did */
+  if (exp_resp == RESP_OKAY && b->slot_fail[b->group_slot] == 2 &&
+      b->slot_state[b->group_slot] == FS_OPEN) {
+    int failed = 1;
+    for (int i = 0; i < b->group_n; i++)
+      if (b->group_resp[i] != RESP_SLVERR) failed = 0;
+    if (failed) {
+      int other = 0;
+      for (int i = 0; i < 8 && i < l->nrd_err; i++)
+        if (l->rd_err_code[i] == RESP_SLVERR && l->rd_err_t[i] >= b->t_issue &&
+            l->rd_err_t[i] <= b->group_t)
+          other = 1;
+      for (int i = 0; i < 32 && i < l->npf; i++)
+        if (poison_fatal && l->pf_t[i] >= b->t_issue && l->pf_t[i] <= b->group_t) other = 1;
+      b->slot_state[b->group_slot] = other ? FS_EITHER : FS_FAILED;
+      exp_resp = RESP_SLVERR;
+    } else {
+      b->slot_state[b->group_slot] = FS_KEPT;
+    }
+  }
   if (exp_resp != RESP_OKAY) {
     for (int i = 0; i < b->group_n; i++)
       if (b->group_resp[i] != exp_resp || b->group_ruser[i] != 0)
@@ -1113,7 +1513,9 @@ static void check_group(burst_t *b) {
   for (int k = 0; k < l->nwrites; k++) {
     wline_t *w = &wl[l->writes[k]];
     if (w->visible_due && w->t_due <= b->t_issue && w->lands == 1) {
-      if (!w->landed) {
+      if (!w->landed && w->fstate == FS_OPEN) {
+        open_write_failed(w);
+      } else if (!w->landed) {
         c.missing = 1;
         c.miss_w = w;
       } else if (w->land_ord + 1 > c.need)
@@ -1151,7 +1553,7 @@ static void check_group(burst_t *b) {
   }
   /* one RPOISON record for the fetch that returned the poisoned line */
   if (found >= 0 && l->ver[found % NUM_VERSIONS].poison != 0)
-    expect_record(BHM_ERR_RPOISON, poison_fatal, 1, slice_of(line), 0, line * LINE_BYTES);
+    rec_require(REC_RPOISON, poison_fatal, slice_of(line), line * LINE_BYTES);
   if (found < 0) {
     version_t *v = &l->ver[(l->nver - 1) % NUM_VERSIONS];
     int x;
@@ -1228,6 +1630,8 @@ int m_osnp(int slice, int kind, long long line_in, svBitVecVal *data, long long 
       l->state[owner] = ST_S;
       l->bridge_holds = 1;
       if (l->isnp_pending) l->regained = 1;
+      l->sr_mod_t = now + 1;
+      if (l->val_poison) poison_fetch(l);
     } else {
       resp = sharers ? CRESP_CLEAN : CRESP_MISS;
     }
@@ -1405,6 +1809,7 @@ int m_outstanding(void) {
 }
 
 void m_final(void) {
+  fab_settle();
   for (uint32_t h = 0; h < HASH_SIZE; h++)
     for (line_t *l = line_hash[h]; l; l = l->next)
       if (l->refresh_due > 0)
@@ -1475,11 +1880,27 @@ static void expect_record(int code, int fatal, int src, int unit, int id, uint64
 }
 
 /* between min and max records of a slice, where the count is not exactly known */
-static void expect_slice_records(int code, int slice, uint64_t addr, int min, int max) {
+static void expect_slice_records(int code, int fatal, int slice, uint64_t addr, int min, int max) {
   for (int i = 0; i < max; i++) {
-    expect_record(code, 0, 1, slice, 0, addr);
+    expect_record(code, fatal, 1, slice, 0, addr);
     recs[nrecs - 1].optional = i >= min;
   }
+}
+
+/* an optional record becomes certain; one already read back goes first */
+static void require_slice_record(int code, int fatal, int slice, uint64_t addr) {
+  record_t *pick = NULL;
+  for (int i = 0; i < nrecs; i++) {
+    record_t *r = &recs[i];
+    if (!r->optional || r->code != code || r->fatal != fatal || !r->src || r->unit != slice ||
+        r->addr != addr)
+      continue;
+    if (!pick || (r->matched && !pick->matched)) pick = r;
+  }
+  if (pick)
+    pick->optional = 0;
+  else
+    expect_record(code, fatal, 1, slice, 0, addr);
 }
 
 static int record_fits(const record_t *r, uint32_t info, uint64_t addr) {
@@ -1516,17 +1937,19 @@ void m_first_record(int info_in, long long addr_in) {
        (unsigned long long)addr);
 }
 
-/* code -1 counts every record and 16 the fatal ones */
+/* code -1 counts every certain record and 16 the fatal ones */
 int m_records_expected(int code) {
   int n = 0;
   for (int i = 0; i < nrecs; i++)
-    if (code < 0 ? 1 : code == 16 ? recs[i].fatal : recs[i].code == code) n++;
+    if (!recs[i].optional && (code < 0 ? 1 : code == 16 ? recs[i].fatal : recs[i].code == code))
+      n++;
   return n;
 }
 
 /* after the queue has been read empty: every prediction matched, except those lost to overflow */
 void m_records_final(int overflow) {
   int missing = 0, optional = 0;
+  fab_settle();
   for (int i = 0; i < nrecs; i++)
     if (!recs[i].matched) {
       if (recs[i].optional)
