@@ -44,6 +44,7 @@ module bhm_tb_fabric
     bit         with_data;
     bit         stray;
     bit         dup;
+    longint     data_due;
   } cresp_t;
 
   typedef struct {
@@ -52,6 +53,13 @@ module bhm_tb_fabric
     int     types;
     int     delay;
   } fault_t;
+
+  typedef struct {
+    longint     line;
+    bit [511:0] data;
+    bit [63:0]  poison;
+    longint     due;
+  } writeback_t;
 
   typedef struct {
     bit     inv;
@@ -89,13 +97,26 @@ module bhm_tb_fabric
   // clean_inv answers CLEAN to an SRI or SI that would miss, duplicate sends the answer again delay
   // cycles later with its data, missing sends nothing, late sends the answer delay cycles after the
   // snoop, stray and stray_data send a beat whose tag was never issued, no_data sends MODIFIED
-  // without its data and poison delivers the CPU line with poison marks (delay, if set, is the
-  // mask). A fault that fails a request is only applied where the model knows which request the
-  // snoop serves. fab_check in the tests compares the records and error counters with the model.
-  int       fault_rate[NSLICE][F_KINDS];
+  // without its data, poison delivers the CPU line with poison marks (delay, if set, is the mask)
+  // and window completes the answer between T and T + 256 cycles, where the slice may take it or
+  // declare the timeout. Without +fab_contended a fault that fails a request is only applied where
+  // the model has a single request that the snoop can serve. fab_check in the tests compares the
+  // records and error counters with the model.
+  localparam int F_WINDOW = F_KINDS;
+  localparam int FAULT_KINDS = F_KINDS + 1;
+  int       fault_rate[NSLICE][FAULT_KINDS];
   fault_t   force_q[NSLICE][$];
-  longint   fault_count[F_KINDS];
-  longint   fault_t_snoop[F_KINDS];
+  longint   fault_count[FAULT_KINDS];
+  longint   fault_t_snoop[FAULT_KINDS];
+  bit       contended = $test$plusargs("fab_contended");
+  // faults that fail a request, placed where several requests could have issued the snoop
+  longint   fault_shared[FAULT_KINDS];
+  int       last_fault;
+  // an agent's write-back of a MODIFIED line accepted by the home node after the snoop and before
+  // the answer, in this percentage of MODIFIED answers without a fault
+  int       wb_race_pct = 0;
+  longint   wb_race_count;
+  writeback_t wb_q[NSLICE][$];
   // duplicates that arrived after their tracker had issued a newer snoop
   longint   last_issue[NSLICE][256];
   longint   dup_after_reuse;
@@ -129,6 +150,12 @@ module bhm_tb_fabric
   endfunction
 
   import "DPI-C" function int m_fab_can_fail(input int kind, input longint line);
+  import "DPI-C" function int m_fab_candidates(input int kind, input longint line);
+  import "DPI-C" function void m_fab_window(input int slice, input int kind, input longint line,
+                                            input int modified);
+  import "DPI-C" function void m_fab_writeback(input longint line, input bit [511:0] data,
+                                               input longint poison);
+  import "DPI-C" function void m_fab_report();
   import "DPI-C" function void m_fab_fail(input int slice, input int kind, input longint line,
                                           input int code);
   import "DPI-C" function void m_fab_stray(input int slice, input int count);
@@ -138,19 +165,23 @@ module bhm_tb_fabric
   import "DPI-C" function void m_rec_seen(input int info, input longint addr);
   import "DPI-C" function void m_rec_final(input int overflow, input longint clean_inv,
                                            input longint timeout, input longint stray,
-                                           input longint refresh);
+                                           input longint refresh, input longint rpoison);
   import "DPI-C" function longint m_longest(input int port);
 
   function automatic void record_seen(int info, longint addr);
     m_rec_seen(info, addr);
   endfunction
 
-  function automatic void records_final(int overflow, longint counts[4]);
-    m_rec_final(overflow, counts[0], counts[1], counts[2], counts[3]);
+  function automatic void records_final(int overflow, longint counts[5]);
+    m_rec_final(overflow, counts[0], counts[1], counts[2], counts[3], counts[4]);
   endfunction
 
   function automatic longint longest(int port);
     return m_longest(port);
+  endfunction
+
+  function automatic void report();
+    m_fab_report();
   endfunction
 
   function automatic void inject(int kind, longint line, int delay = 0, int types = 7, int s = -1);
@@ -165,19 +196,26 @@ module bhm_tb_fabric
 
   function automatic bit faults_pending();
     for (int s = 0; s < NSLICE; s++)
-      if (force_q[s].size() > 0 || cq[s].size() > 0 || dq[s].size() > 0) return 1'b1;
+      if (force_q[s].size() > 0 || cq[s].size() > 0 || dq[s].size() > 0 || wb_q[s].size() > 0)
+        return 1'b1;
     return 1'b0;
   endfunction
 
-  // whether a fault can hit this snoop; a fault that fails a request needs exactly one request
-  // of the model that the snoop can serve
+  // a fault that fails a request needs a request of the model that the snoop can serve, and a
+  // single one unless +fab_contended
+  function automatic bit can_fail(cresp_t c);
+    if (contended) return m_fab_candidates(c.kind, c.line) > 0;
+    return m_fab_can_fail(c.kind, c.line) != 0;
+  endfunction
+
   function automatic bit fits(int kind, cresp_t c);
     case (kind)
-      F_CLEAN_INV: return c.kind != 0 && c.resp == 0 && m_fab_can_fail(c.kind, c.line) != 0;
-      F_MISSING:   return c.resp != 2 && m_fab_can_fail(c.kind, c.line) != 0;
-      F_LATE:      return m_fab_can_fail(c.kind, c.line) != 0;
-      F_NO_DATA:   return c.resp == 2 && m_fab_can_fail(c.kind, c.line) != 0;
+      F_CLEAN_INV: return c.kind != 0 && c.resp == 0 && can_fail(c);
+      F_MISSING:   return c.resp != 2 && can_fail(c);
+      F_LATE:      return can_fail(c);
+      F_NO_DATA:   return c.resp == 2 && can_fail(c);
       F_POISON:    return c.resp == 2;
+      F_WINDOW:    return can_fail(c);
       default:     return 1'b1;
     endcase
   endfunction
@@ -189,6 +227,13 @@ module bhm_tb_fabric
         return chance(50) || lat > RESP_BOUND - 300 ? sdata_delay_max + 2 + $urandom % 8
                                                     : 60 + $urandom % (RESP_BOUND - 160 - lat);
       F_LATE: return late_min + $urandom % (RESP_BOUND - 20 - late_min);
+      // the whole answer, a data beat included, completes between T + 1 and T + 252
+      F_WINDOW: begin
+        automatic int span = DECLARE_SLACK - 4 - sdata_delay_max;
+        if (chance(10)) return timeout_cycles + 1;
+        if (chance(10)) return timeout_cycles + span;
+        return timeout_cycles + 1 + $urandom % span;
+      end
       default: return 1 + $urandom % 50;
     endcase
   endfunction
@@ -211,16 +256,21 @@ module bhm_tb_fabric
         break;
       end
     end
+    last_fault = F_NONE;
     if (kind == F_NONE)
-      for (int k = 1; k < F_KINDS; k++)
+      for (int k = 1; k < FAULT_KINDS; k++)
         if (fault_rate[s][k] > 0 && int'($urandom % 1000) < fault_rate[s][k] && fits(k, c)) begin
           kind = k;
           delay = random_delay(k, int'(c.due - c.t_snoop));
           break;
         end
     if (kind == F_NONE) return 1'b1;
+    last_fault = kind;
     fault_count[kind]++;
     fault_t_snoop[kind] = c.t_snoop;
+    if ((kind == F_CLEAN_INV || kind == F_MISSING || kind == F_LATE || kind == F_NO_DATA ||
+         kind == F_WINDOW) && m_fab_candidates(c.kind, c.line) > 1)
+      fault_shared[kind]++;
     if (trace)
       $display("%0d slice %0d fault %0d on line %h tag %h delay %0d", i_cycle, s, kind, c.line,
                c.tag, delay);
@@ -253,6 +303,13 @@ module bhm_tb_fabric
         c.own = 1'b0;
         m_fab_fail(s, c.kind, c.line, 7);
         m_fab_lost(c.line);
+      end
+      F_WINDOW: begin
+        // either the response or, for MODIFIED, its data beat alone lands in the window
+        if (c.resp == 2 && chance(50)) c.data_due = c.t_snoop + delay;
+        else c.due = c.t_snoop + delay;
+        c.own = 1'b0;
+        m_fab_window(s, c.kind, c.line, int'(c.resp == 2));
       end
       F_POISON: begin
         automatic bit [63:0] mask = {$urandom, $urandom};
@@ -298,10 +355,11 @@ module bhm_tb_fabric
   initial begin
     int rate;
     int mask = 4'hf;
-    string names[F_KINDS] = '{"", "fab_clean_inv", "fab_duplicate", "fab_missing", "fab_late",
-                              "fab_stray", "fab_stray_data", "fab_no_data", "fab_poison"};
+    string names[FAULT_KINDS] = '{"", "fab_clean_inv", "fab_duplicate", "fab_missing", "fab_late",
+                                  "fab_stray", "fab_stray_data", "fab_no_data", "fab_poison",
+                                  "fab_window"};
     void'($value$plusargs("fab_slices=%d", mask));
-    for (int k = 1; k < F_KINDS; k++)
+    for (int k = 1; k < FAULT_KINDS; k++)
       if ($value$plusargs({names[k], "=%d"}, rate))
         for (int s = 0; s < NSLICE; s++) if (mask[s]) fault_rate[s][k] = rate;
   end
@@ -372,6 +430,7 @@ module bhm_tb_fabric
         dq[s].delete();
         iq[s].delete();
         force_q[s].delete();
+        wb_q[s].delete();
         outstanding[s].delete();
         for (int t = 0; t < 256; t++) answered[s][t] = 1'b0;
       end
@@ -379,6 +438,11 @@ module bhm_tb_fabric
       epoch++;
     end else begin
       for (int s = 0; s < NSLICE; s++) begin
+        for (int i = wb_q[s].size() - 1; i >= 0; i--)
+          if (wb_q[s][i].due <= i_cycle) begin
+            m_fab_writeback(wb_q[s][i].line, wb_q[s][i].data, wb_q[s][i].poison);
+            wb_q[s].delete(i);
+          end
         // outbound snoops are ordered ahead of inbound answers of the same cycle
         if (i_osnp_valid[s] && o_osnp_ready[s]) begin
           cresp_t c;
@@ -398,11 +462,23 @@ module bhm_tb_fabric
           c.with_data = c.resp == 2;
           c.stray = 1'b0;
           c.dup = 1'b0;
+          c.data_due = -1;
           last_issue[s][c.tag % 256] = i_cycle;
           osnp_count[i_osnp_type[s] % 3]++;
           if (line_snoops.exists(longint'(i_osnp_addr[s]))) line_snoops[longint'(i_osnp_addr[s])]++;
           else line_snoops[longint'(i_osnp_addr[s])] = 1;
           if (apply_fault(s, c)) cq[s].push_back(c);
+          if (wb_race_pct > 0 && last_fault == F_NONE && c.resp == 2 && c.due - c.t_snoop > 2 &&
+              chance(wb_race_pct)) begin
+            automatic writeback_t w;
+            w.line = c.line;
+            w.data = c.data;
+            w.poison = c.poison;
+            // taken before the edge at which the bridge samples the answer
+            w.due = c.t_snoop + longint'($urandom % (c.due - c.t_snoop - 1));
+            wb_q[s].push_back(w);
+            wb_race_count++;
+          end
           cresp_count[c.resp]++;
           if (trace)
             $display("%0d slice %0d osnp %0d line %h tag %h -> %0d due %0d", i_cycle, s,
@@ -434,7 +510,8 @@ module bhm_tb_fabric
             if (c.dup && last_issue[s][c.tag % 256] > c.t_snoop) dup_after_reuse++;
             if (c.own) m_own_answer(c.line, i_cycle + 1);
             if (c.with_data) begin
-              c.due = i_cycle + 1 + (sdata_delay_max > 0 ? $urandom % (sdata_delay_max + 1) : 0);
+              if (c.data_due >= 0) c.due = c.data_due;
+              else c.due = i_cycle + 1 + (sdata_delay_max > 0 ? $urandom % (sdata_delay_max + 1) : 0);
               if (c.due - c.t_snoop > RESP_BOUND) c.due = c.t_snoop + RESP_BOUND;
               dq[s].push_back(c);
             end

@@ -280,6 +280,13 @@
       if (m_records_expected(c) > 0) $display("  records with code %2d: %0d", c, m_records_expected(c));
     $display("  records read back %0d, longest request %0d cycles (bound %0d)", log_read,
              longest, req_limit);
+    u_fabric.report();
+    if (u_fabric.contended) begin
+      longint shared = 0;
+      for (int k = 1; k < F_KINDS; k++) shared += u_fabric.fault_shared[k];
+      $display("  fabric faults on snoops that several requests could have issued: %0d", shared);
+      if (shared == 0) fail("no fabric fault landed on a contended line");
+    end
     for (int k = 0; k < UC4_KINDS; k++)
       if (uc4_count[k] == 0) fail($sformatf("no fault of kind '%s' was injected", uc4_name(k)));
     if (m_records_expected(CODE_MEM_SLVERR) == 0 || m_records_expected(CODE_MEM_DECERR) == 0 ||

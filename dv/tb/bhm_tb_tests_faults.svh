@@ -1,10 +1,12 @@
   // fabric fault tests
 
-  // the request watchdog follows the completion bound of the programmed timeout
+  // the request watchdog follows the completion bound of the programmed timeout; +req_limit
+  // lifts it for diagnosis only
   task automatic set_timeout(int cycles);
     reg_write(m_reg("TIMEOUT", 0), cycles);
     u_fabric.timeout_cycles = cycles;
-    if (longint'(cycles) + 2000 < req_limit) req_limit = longint'(cycles) + 2000;
+    if (!$test$plusargs("req_limit") && longint'(cycles) + 2000 < req_limit)
+      req_limit = longint'(cycles) + 2000;
     $display("snoop timeout %0d cycles, completion bound %0d cycles", cycles, req_limit);
   endtask
 
@@ -40,21 +42,27 @@
   // after the last late answer and refresh, the records and error counters against the model
   task automatic fab_check();
     int overflow;
-    longint counts[4];
-    int codes[4] = '{6, 7, 8, 12};
+    longint counts[5];
+    int codes[5] = '{6, 7, 8, 12, 11};
     wait_fabric();
     repeat (300) @(posedge clk);
     fab_drain();
     reg_read(m_reg("ERR_LOG_OVERFLOW", 0), overflow);
-    for (int c = 0; c < 4; c++) read_counter(32 + codes[c], counts[c]);
+    for (int c = 0; c < 5; c++) read_counter(32 + codes[c], counts[c]);
     if (overflow != 0) $display("record queue overflowed by %0d, records checked by count", overflow);
     u_fabric.records_final(overflow, counts);
-    for (int k = 1; k < F_KINDS; k++)
+    for (int k = 1; k < F_KINDS + 1; k++)
       if (u_fabric.fault_count[k] > 0)
-        $display("fabric faults of kind %0d applied: %0d", k, u_fabric.fault_count[k]);
+        $display("fabric faults of kind %0d applied: %0d, %0d of them where several requests could have issued the snoop",
+                 k, u_fabric.fault_count[k], u_fabric.fault_shared[k]);
+    u_fabric.report();
   endtask
 
   bit trace_records = $test$plusargs("trace_records");
+  // the slice declares a timeout at most this many cycles after T
+  localparam int DECLARE_WINDOW = 256;
+  // the fabric model's fault kind for answers in that window
+  localparam int F_WINDOW = F_KINDS;
 
   function automatic longint r_errors(int p);
     case (p)
@@ -176,6 +184,44 @@
              resp == 2 ? "CPU line refreshed" : "answer dropped");
   endtask
 
+  // answers that complete between T and T + 256 cycles after their snoop, where the slice may take
+  // them or declare the timeout; the model accepts either outcome, with its record, for each
+  task automatic t_fab_window(int timeout);
+    int offsets[3] = '{1, 128, DECLARE_WINDOW - 7};
+    int n = 0;
+    bit [63:0] st[$];
+    st.push_back(64'h0f0f_0000_ff00_00ff);
+    for (int kind = 0; kind < 3; kind++)
+      for (int resp = 0; resp < 3; resp += 2)
+        for (int d = 0; d < 3; d++) begin
+          longint x = coh_line(3400 + 8 * n);
+          int port = n % 4;
+          longint e0 = r_errors(port);
+          longint w0 = m_line_writes(x);
+          if (resp == 2) u_fabric.agent_op((port + 3) % 8, x, OP_STORE);
+          u_fabric.inject(F_WINDOW, x, timeout + offsets[d], 1 << kind);
+          case (kind)
+            0: dev(port, mkreq(0, 1, x * 64, 0, 6, 1));
+            1: dev_strobed(port, mkreq(1, 1, x * 64, 0, 6, 1), st);
+            default: dev(port, mkreq(1, 1, x * 64, 0, 6, 1));
+          endcase
+          // a request of another port behind it
+          repeat (timeout / 2) @(posedge clk);
+          dev((port + 1) % 4, mkreq(kind == 0, 2, x * 64, 0, 6, 1));
+          wait_quiet();
+          wait_fabric();
+          repeat (50) @(posedge clk);
+          u_fabric.agent_op((port + 2) % 8, x, OP_LOAD);
+          $display("snoop type %0d, answer %0d at T + %0d: %0d read error beats, %0d memory writes",
+                   kind, resp, offsets[d], r_errors(port) - e0, m_line_writes(x) - w0);
+          n++;
+        end
+    if (u_fabric.fault_count[F_WINDOW] != n)
+      fail($sformatf("%0d of %0d window answers applied", u_fabric.fault_count[F_WINDOW], n));
+    fab_check();
+    pass();
+  endtask
+
   task automatic t_fab_late();
     int timeout = 512;
     int delays[2];
@@ -183,6 +229,7 @@
     void'($value$plusargs("timeout=%d", timeout));
     set_timeout(timeout);
     u_fabric.isnp_enforce = 1'b0;
+    if ($test$plusargs("window")) t_fab_window(timeout);
     delays = timeout <= 64 ? '{600, 1000} : '{800, 1000};
     for (int kind = 0; kind < 3; kind++)
       for (int d = 0; d < 2; d++) begin
@@ -358,9 +405,13 @@
     pass();
   endtask
 
-  // an agent writes a dirty line back around the bridge's snoop of it
+  // an agent writes a dirty line back around the bridge's snoop of it. With +race the home node
+  // also accepts the write-back of a line answered MODIFIED between the snoop and its answer, the
+  // latest acceptance that fabric rule 1 allows
   task automatic t_fab_r2_writeback();
     bit [63:0] st[$];
+    bit race = $test$plusargs("race");
+    if (race) u_fabric.wb_race_pct = 100;
     st.push_back(64'hf0f0_0000_0000_0f0f);
     for (int k = 0; k < 32; k++) begin
       longint x = coh_line(6000 + 4 * k);
@@ -376,6 +427,20 @@
       join
       wait_quiet();
       u_fabric.agent_op((agent + 1) % 8, x, OP_LOAD);
+    end
+    if (race) begin
+      // reads as well, so that the refresh after an SR meets the accepted write-back
+      for (int k = 0; k < 16; k++) begin
+        longint x = coh_line(6200 + 4 * k);
+        u_fabric.agent_op(k % 8, x, OP_STORE);
+        dev(k % 4, mkreq(0, 2, x * 64, 0, 6, 1));
+        wait_quiet();
+        u_fabric.agent_op((k + 1) % 8, x, OP_STORE);
+        u_fabric.agent_op((k + 2) % 8, x, OP_LOAD);
+      end
+      $display("write-backs accepted between a snoop and its MODIFIED answer: %0d",
+               u_fabric.wb_race_count);
+      if (u_fabric.wb_race_count == 0) fail("no write-back was accepted before its answer");
     end
     fab_check();
     pass();
@@ -404,11 +469,17 @@
     pass();
   endtask
 
-  // random traffic with the fault rates of the +fab_ plusargs
+  // random traffic with the fault rates of the +fab_ plusargs; +pool narrows the lines, +timeout
+  // and +fatal set the snoop timeout and the poison policy
   task automatic t_fab_random();
     int per_port = 150;
     int pool_lines = 256;
+    int timeout;
+    longint shared = 0;
     void'($value$plusargs("requests=%d", per_port));
+    void'($value$plusargs("pool=%d", pool_lines));
+    if ($value$plusargs("timeout=%d", timeout)) set_timeout(timeout);
+    if ($test$plusargs("fatal")) set_policy(1'b1);
     u_fabric.isnp_enforce = 1'b0;
     for (int i = 0; i < pool_lines; i++) u_fabric.pool.push_back(coh_line(i));
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
@@ -422,6 +493,15 @@
     repeat (200) @(posedge clk);
     fab_check();
     for (int i = 0; i < pool_lines; i++) u_fabric.agent_op(i % 8, coh_line(i), OP_LOAD);
+    // every enabled kind must have been applied, on contended lines where asked
+    for (int k = 1; k < F_KINDS + 1; k++) begin
+      if (u_fabric.fault_rate[0][k] + u_fabric.fault_rate[1][k] + u_fabric.fault_rate[2][k] +
+          u_fabric.fault_rate[3][k] > 0 && u_fabric.fault_count[k] == 0)
+        fail($sformatf("no fabric fault of kind %0d was applied", k));
+      shared += u_fabric.fault_shared[k];
+    end
+    $display("fabric faults on snoops that several requests could have issued: %0d", shared);
+    if (u_fabric.contended && shared == 0) fail("no fault landed on a contended line");
     pass();
   endtask
 
