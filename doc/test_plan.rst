@@ -283,6 +283,39 @@ fault must cause. The request watchdog follows the completion bound of the progr
    * - top_r2_spec_read_after_snoop
      - 2
      - A speculative read and an agent write-back around the SR, with the SR handshake held back.
+   * - top_fabric_contended_faults
+     - 4
+     - 200 requests per port over 48 shared lines with CLEAN on SRI or SI, missing, late and
+       data-less answers at about one fault per 100 requests, placed on any snoop that a request of
+       the model can have issued (``+fab_contended``). Where several requests of the line could
+       have issued the snoop, the model accepts any one of them failing and checks that every fault
+       failed exactly one request and every failed request has a fault of its own.
+   * - top_fabric_window_answers
+     - 4
+     - The same traffic at a 128-cycle timeout with answers, or MODIFIED data beats alone, that
+       complete between T + 1 and T + 252 cycles after the snoop. The model accepts the answer
+       taken or the timeout declared, and the TIMEOUT record exactly when the request failed.
+   * - top_fabric_window_directed
+     - 4
+     - One window answer at a time (MISS and MODIFIED to SR, SRI and SI, at T + 1, T + 128 and
+       T + 249) with a request of another port behind it.
+   * - top_fabric_poison_forward
+     - 4
+     - Random traffic in which CPU lines answered MODIFIED arrive with poison marks. A read that
+       returns them gets RUSER on the beats of poisoned bytes and logs RPOISON, and a line fetched
+       more than once may log once per poisoned fetch. The RPOISON counter is checked.
+   * - top_fabric_poison_fatal
+     - 4
+     - The same under the fatal policy: SLVERR for the line and a fatal RPOISON record.
+   * - top_r2_writeback_race
+     - 2, 3
+     - As top_r2_writeback_cancel, with the home node accepting the agent's write-back of a line
+       answered MODIFIED after the snoop and before the answer reaches the bridge, the latest
+       acceptance that fabric rule 1 allows. Reads are included, so the refresh after an SR meets
+       the accepted write-back.
+   * - top_uc4_contended
+     - 4
+     - Use case 4 in RO mode with its fabric faults placed on contended lines as well.
 
 Random traffic
 --------------
