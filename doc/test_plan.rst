@@ -307,6 +307,10 @@ fault must cause. The request watchdog follows the completion bound of the progr
    * - top_fabric_poison_fatal
      - 4
      - The same under the fatal policy: SLVERR for the line and a fatal RPOISON record.
+   * - top_fabric_poison_fatal_one_line
+     - 4
+     - The shortest case found of the fatal policy with poisoned CPU lines: one request per port
+       to one line, every MODIFIED answer poisoned, agents loading and storing the line.
    * - top_r2_writeback_race
      - 2, 3
      - As top_r2_writeback_cancel, with the home node accepting the agent's write-back of a line
