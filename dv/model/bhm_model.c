@@ -509,7 +509,7 @@ static int rexp_same(const rexp_t *a, const rexp_t *b) {
   return a->code == b->code && a->fatal == b->fatal && a->slice == b->slice && a->addr == b->addr;
 }
 
-/* one more record of an optional kind is now certain; an entry that already saw it goes first */
+/* one more record of an optional kind is certain, taken first by an entry that has seen one */
 static void rec_require(int code, int fatal, int slice, uint64_t addr) {
   rexp_t key = {code, fatal, slice, addr, 0, 0, 0, 0};
   rexp_t *pick = NULL;
@@ -633,11 +633,10 @@ int m_fab_can_fail(int kind, long long line) {
   return c.n == 1 && (!c.w || c.w->lands == 1);
 }
 
-/* A fault that fails a request is placed on a snoop, not on a request. The requests that could
-   have issued the snoop are its candidates, and the fault fails exactly one of them (at most one
-   for an answer inside the declaration window). A candidate is decided when its response or an
-   ordering rule shows whether it failed, and the faults are matched to the failed requests once
-   the traffic is done. */
+/* a fault that fails a request is placed on a snoop, so it fails exactly one of the requests
+   that could have issued the snoop (at most one for an answer inside the declaration window).
+   each candidate is decided by its response or by an ordering rule, and the faults are matched
+   to the failed requests once the traffic is done */
 enum { FS_NONE = 0, FS_OPEN = 1, FS_FAILED = 2, FS_KEPT = 3, FS_EITHER = 4 };
 #define TICKET_CANDS 64
 
@@ -795,7 +794,7 @@ static void open_write_failed(wline_t *w) {
   w->fstate = FS_FAILED;
 }
 
-/* Kuhn's augmenting path over tickets and candidates */
+/* augmenting paths over faults and candidates */
 typedef struct {
   int nl, nr;
   uint8_t *adj;
@@ -923,7 +922,7 @@ void m_fab_report(void) {
 
 long long m_fab_shared(void) { return (long long)count_fab_shared; }
 
-/* a poisoned fetch may log RPOISON; a read that returns the poisoned line logs it */
+/* a poisoned fetch may log RPOISON, and a read that returns the poisoned line must */
 static void poison_fetch(line_t *l) {
   l->pf_t[l->npf % 32] = now;
   l->npf++;

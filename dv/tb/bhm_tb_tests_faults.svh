@@ -1,6 +1,6 @@
   // fabric fault tests
 
-  // the request watchdog follows the completion bound of the programmed timeout; +req_limit
+  // the request watchdog follows the completion bound of the programmed timeout, and +req_limit
   // lifts it for diagnosis only
   task automatic set_timeout(int cycles);
     reg_write(m_reg("TIMEOUT", 0), cycles);
@@ -185,7 +185,7 @@
   endtask
 
   // answers that complete between T and T + 256 cycles after their snoop, where the slice may take
-  // them or declare the timeout; the model accepts either outcome, with its record, for each
+  // them or declare the timeout. the model accepts either outcome, with its record, for each
   task automatic t_fab_window(int timeout);
     int offsets[3] = '{1, 128, DECLARE_WINDOW - 7};
     int n = 0;
@@ -405,7 +405,7 @@
     pass();
   endtask
 
-  // an agent writes a dirty line back around the bridge's snoop of it. With +race the home node
+  // an agent writes a dirty line back around the bridge's snoop of it. with +race the home node
   // also accepts the write-back of a line answered MODIFIED between the snoop and its answer, the
   // latest acceptance that fabric rule 1 allows
   task automatic t_fab_r2_writeback();
@@ -469,8 +469,8 @@
     pass();
   endtask
 
-  // random traffic with the fault rates of the +fab_ plusargs; +pool narrows the lines, +timeout
-  // and +fatal set the snoop timeout and the poison policy
+  // random traffic with the fault rates of the +fab_ plusargs. +pool narrows the lines, and
+  // +timeout and +fatal set the snoop timeout and the poison policy
   task automatic t_fab_random();
     int per_port = 150;
     int pool_lines = 256;
