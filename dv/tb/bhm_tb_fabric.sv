@@ -208,6 +208,11 @@ module bhm_tb_fabric
     return m_fab_can_fail(c.kind, c.line) != 0;
   endfunction
 
+  function automatic bit fails_request(int kind);
+    return kind == F_CLEAN_INV || kind == F_MISSING || kind == F_LATE || kind == F_NO_DATA ||
+           kind == F_WINDOW;
+  endfunction
+
   function automatic bit fits(int kind, cresp_t c);
     case (kind)
       F_CLEAN_INV: return c.kind != 0 && c.resp == 0 && can_fail(c);
@@ -249,7 +254,9 @@ module bhm_tb_fabric
     cresp_t e;
     for (int i = 0; i < force_q[s].size(); i++) begin
       automatic fault_t f = force_q[s][i];
-      if ((f.line < 0 || f.line == c.line) && f.types[c.kind] && fits(f.kind, c)) begin
+      // with +fab_contended a directed fault for any line waits for a snoop of a contended line
+      if ((f.line < 0 || f.line == c.line) && f.types[c.kind] && fits(f.kind, c) &&
+          !(contended && f.line < 0 && fails_request(f.kind) && m_fab_candidates(c.kind, c.line) < 2)) begin
         kind = f.kind;
         delay = f.delay != 0 ? f.delay : random_delay(f.kind, int'(c.due - c.t_snoop));
         force_q[s].delete(i);
@@ -268,8 +275,7 @@ module bhm_tb_fabric
     last_fault = kind;
     fault_count[kind]++;
     fault_t_snoop[kind] = c.t_snoop;
-    if ((kind == F_CLEAN_INV || kind == F_MISSING || kind == F_LATE || kind == F_NO_DATA ||
-         kind == F_WINDOW) && m_fab_candidates(c.kind, c.line) > 1)
+    if (fails_request(kind) && m_fab_candidates(c.kind, c.line) > 1)
       fault_shared[kind]++;
     if (trace)
       $display("%0d slice %0d fault %0d on line %h tag %h delay %0d", i_cycle, s, kind, c.line,
