@@ -301,7 +301,8 @@ fault must cause. The request watchdog follows the completion bound of the progr
        T + 249) with a request of another port behind it.
    * - top_fabric_poison_forward
      - 4
-     - Random traffic in which CPU lines answered MODIFIED arrive with poison marks. A read that
+     - Random traffic in which about one CPU line per 100 requests is answered MODIFIED with poison
+       marks. A read that
        returns them gets RUSER on the beats of poisoned bytes and logs RPOISON, and a line fetched
        more than once may log once per poisoned fetch. The RPOISON counter is checked.
    * - top_fabric_poison_fatal
@@ -319,7 +320,8 @@ fault must cause. The request watchdog follows the completion bound of the progr
        the accepted write-back.
    * - top_uc4_contended
      - 4
-     - Use case 4 in RO mode with its fabric faults placed on contended lines as well.
+     - Use case 4 in RO mode with each fabric fault that fails a request placed on the first snoop
+       of its slice that several requests of the model could have issued.
 
 Random traffic
 --------------
