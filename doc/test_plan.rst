@@ -302,9 +302,9 @@ fault must cause. The request watchdog follows the completion bound of the progr
    * - top_fabric_poison_forward
      - 4
      - Random traffic in which about one CPU line per 100 requests is answered MODIFIED with poison
-       marks. A read that
-       returns them gets RUSER on the beats of poisoned bytes and logs RPOISON, and a line fetched
-       more than once may log once per poisoned fetch. The RPOISON counter is checked.
+       marks. A read that returns them gets RUSER on the beats of poisoned bytes and logs RPOISON,
+       and a line fetched more than once may log once per poisoned fetch. The RPOISON counter is
+       checked.
    * - top_fabric_poison_fatal
      - 4
      - The same under the fatal policy: SLVERR for the line and a fatal RPOISON record.
