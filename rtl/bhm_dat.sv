@@ -194,11 +194,11 @@ module bhm_dat
   logic                                        skid_valid_r;
   rd_deliver_t                                 skid_r;
 
+  // the class head is compared only while the head is behind the point, so it cannot lap it
   function automatic logic point_reached(ord_heads_t heads, seq_t point, logic ido,
                                          logic [CLASS_W-1:0] class_id);
-    seq_t head;
-    head = ido ? heads.class_head[class_id] : heads.head;
-    return !seq_before(head, point);
+    return !seq_before(heads.head, point) ||
+           (ido && !seq_before(heads.class_head[class_id], point));
   endfunction
 
   // the slot holding a line, found among the busy slots by its line index

@@ -67,11 +67,17 @@ module tb_dat;
   bit stream;
   int reset_at;
   bit force_alloc;
+  bit fast_heads;
+  int active_len;
+  int quiet_len;
+  int commit_pct;
+  int class_pct;
 
   // write side seen by the reads: tail, head and class heads as unbounded sequence numbers
   int w_tail;
   int w_head;
   int w_class[NUM_CLASSES];
+  int w_pend[NUM_CLASSES];
   int hist_head[MAX_CYCLES];
   int hist_class[MAX_CYCLES][NUM_CLASSES];
 
@@ -107,6 +113,7 @@ module tb_dat;
   line_data_t l_data          [  RD_LINES];
   line_mask_t l_poison        [  RD_LINES];
   int         l_order         [  RD_LINES];
+  int         l_alloc_at      [  RD_LINES];
   int         id_queue        [int]        [$];
 
   // read bursts waiting for table entries
@@ -200,6 +207,59 @@ module tb_dat;
     for (int c = 0; c < NUM_CLASSES; c++) hist_class[cycle][c] = w_class[c];
   endtask
 
+  // write side at the ordering unit's rates: the head passes up to 17 entries a cycle, a burst of
+  // up to 64 lines joins the tail, and a class head is its oldest uncommitted write or the tail.
+  // the tail stays within the window of the head and of the held read point, as at the port.
+  // writes stop in quiet periods, so the heads stand still and every read must drain
+  function automatic bit quiet_now();
+    return (cycle % (active_len + quiet_len)) >= active_len;
+  endfunction
+
+  task automatic drive_fast_heads();
+    int limit;
+    int lines;
+    int room;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (w_pend[c] >= 0 && (quiet_now() || chance(commit_pct))) w_pend[c] = -1;
+    end
+    limit = w_tail;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (w_pend[c] >= 0 && w_pend[c] < limit) limit = w_pend[c];
+    end
+    w_head = (w_head + 17 > limit) ? limit : w_head + 17;
+    if (!quiet_now() && chance(write_pct)) begin
+      lines = 1 + pick(BURST_LINES_MAX);
+      room  = w_head + ORD_DEPTH - w_tail;
+      if (ar_busy && ar_point + ORD_DEPTH - 1 - w_tail < room)
+        room = ar_point + ORD_DEPTH - 1 - w_tail;
+      if (lines > room) lines = room;
+      if (lines > 0) begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (w_pend[c] < 0 && chance(class_pct)) w_pend[c] = w_tail + pick(lines);
+        end
+        w_tail += lines;
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) w_class[c] = (w_pend[c] >= 0) ? w_pend[c] : w_tail;
+    heads.head <= seq_of(w_head);
+    for (int c = 0; c < NUM_CLASSES; c++) heads.class_head[c] <= seq_of(w_class[c]);
+    hist_head[cycle] = w_head;
+    for (int c = 0; c < NUM_CLASSES; c++) hist_class[cycle][c] = w_class[c];
+  endtask
+
+  // at the end of a quiet period every line allocated before it began has been delivered
+  function automatic void check_quiet();
+    int period_start;
+    if ((cycle % (active_len + quiet_len)) != active_len + quiet_len - 1) return;
+    period_start = cycle - quiet_len + 1;
+    for (int s = 0; s < RD_LINES; s++) begin
+      if (l_state[s] != L_FREE && l_alloc_at[s] < period_start) begin
+        fail($sformatf("line %0d (point %0d, ido %0d, class %0d) still held after %0d quiet cycles",
+                       s, l_point[s], l_ido[s], l_class[s], quiet_len));
+      end
+    end
+  endfunction
+
   // table allocation, one line per cycle
   task automatic drive_alloc();
     alloc_valid <= 1'b0;
@@ -255,6 +315,7 @@ module tb_dat;
       l_place_at[s] = cycle + 2 + pick(3);
       l_ready_at[s] = cycle + 2 + (idle ? fetch_delay : pick(fetch_delay + 1));
       l_order[s]   = order_count++;
+      l_alloc_at[s] = cycle;
       id_queue[ar_id].push_back(s);
       if (ar_local) local_lines++;
       ar_done++;
@@ -409,12 +470,18 @@ module tb_dat;
     idle   = $test$plusargs("idle");
     stream = $test$plusargs("stream");
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    fast_heads = $test$plusargs("fast_heads");
+    if (!$value$plusargs("active=%d", active_len)) active_len = 300;
+    if (!$value$plusargs("quiet=%d", quiet_len)) quiet_len = 600;
+    if (!$value$plusargs("commit_pct=%d", commit_pct)) commit_pct = 3;
+    if (!$value$plusargs("class_pct=%d", class_pct)) class_pct = 20;
 
     for (int s = 0; s < RD_LINES; s++) l_state[s] = L_FREE;
     for (int b = 0; b < MAX_BURSTS; b++) burst_used[b] = 1'b0;
     w_tail = 0;
     w_head = 0;
     for (int c = 0; c < NUM_CLASSES; c++) w_class[c] = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) w_pend[c] = -1;
     heads           = '0;
     alloc_valid     = 1'b0;
     alloc           = '0;
@@ -458,6 +525,7 @@ module tb_dat;
         w_tail = 0;
         w_head = 0;
         for (int c = 0; c < NUM_CLASSES; c++) w_class[c] = 0;
+        for (int c = 0; c < NUM_CLASSES; c++) w_pend[c] = -1;
         drive_heads();
         repeat (3) begin
           @(negedge clk);
@@ -493,7 +561,8 @@ module tb_dat;
         bypass_checks++;
       end
 
-      drive_heads();
+      if (fast_heads) drive_fast_heads();
+      else drive_heads();
       drive_alloc();
       drive_slices();
 
@@ -514,6 +583,7 @@ module tb_dat;
         $display("streaming: %0d lines delivered in 4000 cycles", window_count);
         if (window_count < 3600) fail("read return below 0.9 lines per cycle");
       end
+      if (fast_heads) check_quiet();
       if (issued == lines_total && delivered == lines_total) break;
     end
 
