@@ -165,6 +165,23 @@ module bhm_ord
     return (last_excl > first) ? (from_first & ~from_last) : (from_first | ~from_last);
   endfunction
 
+  // lowest set bit of a group, found by halves so the index bits come from a tree of ors
+  function automatic logic [SUB_W-1:0] first_set(logic [PICK_GROUP-1:0] vec);
+    logic [PICK_GROUP-1:0] part;
+    logic [     SUB_W-1:0] idx;
+    logic                  low_any;
+    part = vec;
+    for (int level = SUB_W - 1; level >= 0; level--) begin
+      low_any = 1'b0;
+      for (int b = 0; b < (1 << level); b++) low_any |= part[b];
+      idx[level] = !low_any;
+      for (int b = 0; b < (1 << level); b++) begin
+        if (!low_any) part[b] = part[b+(1<<level)];
+      end
+    end
+    return idx;
+  endfunction
+
   // one-hot select of an entry, decoded in two levels of four bits
   function automatic vec_t entry_select(idx_t entry);
     logic [15:0] high;
@@ -371,39 +388,34 @@ module bhm_ord
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        upper_any_nxt[c][g]   = 1'b0;
-        lower_any_nxt[c][g]   = 1'b0;
-        upper_first_nxt[c][g] = '0;
-        lower_first_nxt[c][g] = '0;
-        for (int j = PICK_GROUP - 1; j >= 0; j--) begin
-          if (pending[g*PICK_GROUP+j] && class_r[g*PICK_GROUP+j] == CLASS_W'(c)) begin
-            if (upper[g*PICK_GROUP+j]) begin
-              upper_any_nxt[c][g]   = 1'b1;
-              upper_first_nxt[c][g] = SUB_W'(j);
-            end else begin
-              lower_any_nxt[c][g]   = 1'b1;
-              lower_first_nxt[c][g] = SUB_W'(j);
-            end
-          end
+        logic [PICK_GROUP-1:0] upper_match;
+        logic [PICK_GROUP-1:0] lower_match;
+        for (int j = 0; j < PICK_GROUP; j++) begin
+          upper_match[j] = pending[g*PICK_GROUP+j] && class_r[g*PICK_GROUP+j] == CLASS_W'(c) &&
+                           upper[g*PICK_GROUP+j];
+          lower_match[j] = pending[g*PICK_GROUP+j] && class_r[g*PICK_GROUP+j] == CLASS_W'(c) &&
+                           !upper[g*PICK_GROUP+j];
         end
+        upper_any_nxt[c][g]   = (upper_match != '0);
+        lower_any_nxt[c][g]   = (lower_match != '0);
+        upper_first_nxt[c][g] = first_set(upper_match);
+        lower_first_nxt[c][g] = first_set(lower_match);
       end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      class_head_nxt[c] = snap_tail_r;
-      for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-        if (lower_any_r[c][g]) begin
-          class_head_nxt[c] = {!snap_head_r[ORD_IDX_W], GROUP_W'(g), lower_first_r[c][g]};
-        end
-      end
+      logic [GROUP_W-1:0] upper_group;
+      logic [GROUP_W-1:0] lower_group;
+      upper_group = first_set(upper_any_r[c]);
+      lower_group = first_set(lower_any_r[c]);
       if (upper_any_r[c] != '0) begin
-        for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-          if (upper_any_r[c][g]) begin
-            class_head_nxt[c] = {snap_head_r[ORD_IDX_W], GROUP_W'(g), upper_first_r[c][g]};
-          end
-        end
+        class_head_nxt[c] = {snap_head_r[ORD_IDX_W], upper_group, upper_first_r[c][upper_group]};
+      end else if (lower_any_r[c] != '0) begin
+        class_head_nxt[c] = {!snap_head_r[ORD_IDX_W], lower_group, lower_first_r[c][lower_group]};
+      end else begin
+        class_head_nxt[c] = snap_tail_r;
       end
     end
   end

@@ -34,6 +34,23 @@ module bhm_ord_pick #(
   logic [         N-1:0]            pick_mask;
   logic [         N-1:0]            req_masked;
 
+  // lowest set bit of a group, found by halves so the index bits come from a tree of ors
+  function automatic logic [SUB_W-1:0] first_set(logic [GROUP-1:0] vec);
+    logic [GROUP-1:0] part;
+    logic [SUB_W-1:0] idx;
+    logic             low_any;
+    part = vec;
+    for (int level = SUB_W - 1; level >= 0; level--) begin
+      low_any = 1'b0;
+      for (int b = 0; b < (1 << level); b++) low_any |= part[b];
+      idx[level] = !low_any;
+      for (int b = 0; b < (1 << level); b++) begin
+        if (!low_any) part[b] = part[b+(1<<level)];
+      end
+    end
+    return idx;
+  endfunction
+
   function automatic logic [NUM_GROUPS-1:0] first_group(logic [NUM_GROUPS-1:0] vec);
     return vec & ~(vec - 1'b1);
   endfunction
@@ -65,10 +82,7 @@ module bhm_ord_pick #(
     req_masked = i_req & ~hold_mask & ~pick_mask;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       grp_any_nxt[g]   = (req_masked[g*GROUP+:GROUP] != '0);
-      grp_first_nxt[g] = '0;
-      for (int i = GROUP - 1; i >= 0; i--) begin
-        if (req_masked[g*GROUP+i]) grp_first_nxt[g] = SUB_W'(i);
-      end
+      grp_first_nxt[g] = first_set(req_masked[g*GROUP+:GROUP]);
     end
   end
 
