@@ -62,7 +62,7 @@ clean:
 PD         ?= $(BUILD)/pd
 PD_CORES   ?= 4
 PD_BLOCKS  ?= slice port_group
-PD_UNITS   ?= port_group xbar trk own snp mem err csr
+PD_UNITS   ?= port_group xbar trk own snp mem err csr ord dat
 PD_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PD)) NUM_CORES=$(PD_CORES)
 pd_results  = $(abspath $(PD))/results/asap7/bhm_$(1)/base
