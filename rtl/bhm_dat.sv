@@ -159,6 +159,7 @@ module bhm_dat
   logic                                        pdata_refetch;
   idx_t                                        pdata_idx;
   logic        [      SLOT_W-1:0]              pdata_slot;
+  logic        [       SLOTS-1:0]              pdata_hot;
 
   // dispatch stage
   vec_t                                        disp_ok;
@@ -178,6 +179,9 @@ module bhm_dat
   logic                                        disp_has_next;
   idx_t                                        disp_next;
   logic        [      SLOT_W-1:0]              disp_slot;
+  logic        [       SLOTS-1:0]              disp_hot;
+  logic        [       SLOTS-1:0]              dchain_hot;
+  logic        [       SLOTS-1:0]              dcand_hot;
   logic                                        disp_now;
   logic        [PICK_GROUP_W-1:0]              dpick_start_r;
 
@@ -201,12 +205,18 @@ module bhm_dat
            (ido && !seq_before(heads.class_head[class_id], point));
   endfunction
 
-  // the slot holding a line, found among the busy slots by its line index
-  function automatic logic [SLOT_W-1:0] slot_of(idx_t line);
+  // the slot holding a line, one-hot among the busy slots
+  function automatic logic [SLOTS-1:0] slot_hit(idx_t line);
+    logic [SLOTS-1:0] hit;
+    for (int k = 0; k < SLOTS; k++) hit[k] = slot_busy_r[k] && slot_line_r[k] == line;
+    return hit;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_index(logic [SLOTS-1:0] hit);
     logic [SLOT_W-1:0] slot;
     slot = '0;
     for (int k = 0; k < SLOTS; k++) begin
-      if (slot_busy_r[k] && slot_line_r[k] == line) slot = SLOT_W'(k);
+      if (hit[k]) slot |= SLOT_W'(k);
     end
     return slot;
   endfunction
@@ -369,7 +379,8 @@ module bhm_dat
 
   always_comb begin
     pdata_idx     = pdata_r.rd_idx;
-    pdata_slot    = slot_of(pdata_idx);
+    pdata_hot     = slot_hit(pdata_idx);
+    pdata_slot    = slot_index(pdata_hot);
     pdata_refetch = pdata_v_r && pdata_r.refetch;
     pdata_data    = pdata_v_r && !pdata_r.refetch;
   end
@@ -395,11 +406,17 @@ module bhm_dat
 
     disp = bypass_disp || dchain_go || dcand_go;
     disp_idx = bypass_disp ? pdata_idx : dchain_go ? dchain_idx_r : dcand_idx;
-    disp_ram = (dchain_go || dcand_go) && !zero_r[disp_idx];
+    disp_ram = (dchain_go && !zero_r[dchain_idx_r]) || (dcand_go && !zero_r[dcand_idx]);
+
+    // the slots of both candidates are looked up before the choice, which keeps the deliver
+    // ready input off the slot compare
+    dchain_hot = slot_hit(dchain_idx_r);
+    dcand_hot = slot_hit(dcand_idx);
+    disp_hot = dchain_go ? dchain_hot : dcand_hot;
 
     disp_has_next = has_next_r[disp_idx];
     disp_next = next_r[disp_idx];
-    disp_slot = slot_of(disp_idx);
+    disp_slot = slot_index(disp_hot);
     disp_now = disp && !disp_ram;
     ram_wr = pdata_data && !bypass_disp;
   end
@@ -463,8 +480,8 @@ module bhm_dat
 
     slot_busy_nxt = slot_busy_r;
     if (pact && pact_pull) slot_busy_nxt[slot_pick] = 1'b1;
-    if (pdata_refetch || bypass_disp) slot_busy_nxt[pdata_slot] = 1'b0;
-    if (disp_ram) slot_busy_nxt[disp_slot] = 1'b0;
+    if (pdata_refetch || bypass_disp) slot_busy_nxt &= ~pdata_hot;
+    if (disp_ram) slot_busy_nxt &= ~disp_hot;
   end
 
   always_ff @(posedge i_clk) begin
@@ -689,6 +706,10 @@ module bhm_dat
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pact && pact_pull |-> !slot_busy_r[slot_pick])
   else $error("pull without a free return slot");
+  a_slot_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!pdata_v_r || $onehot(pdata_hot)) && (!disp_ram || $onehot(disp_hot)))
+  else $error("returned or dispatched line without exactly one return slot");
   a_deliver_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     disp |-> dfront_r[disp_idx] && !ddone_r[disp_idx])
