@@ -386,7 +386,10 @@ module bhm_ord
       pending[i] = alloc_r[i] && !counted_r[i];
       upper[i]   = (idx_t'(i) >= head_r[ORD_IDX_W-1:0]);
     end
-    for (int c = 0; c < NUM_CLASSES; c++) begin
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_search
+    always_comb begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         logic [PICK_GROUP-1:0] upper_match;
         logic [PICK_GROUP-1:0] lower_match;
