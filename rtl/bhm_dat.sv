@@ -202,7 +202,7 @@ module bhm_dat
   function automatic logic point_reached(ord_heads_t heads, seq_t point, logic ido,
                                          logic [CLASS_W-1:0] class_id);
     return !seq_before(heads.head, point) ||
-           (ido && !seq_before(heads.class_head[class_id], point));
+        (ido && !seq_before(heads.class_head[class_id], point));
   endfunction
 
   // the slot holding a line, one-hot among the busy slots
@@ -706,10 +706,12 @@ module bhm_dat
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pact && pact_pull |-> !slot_busy_r[slot_pick])
   else $error("pull without a free return slot");
-  a_slot_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!pdata_v_r || $onehot(pdata_hot)) && (!disp_ram || $onehot(disp_hot)))
-  else $error("returned or dispatched line without exactly one return slot");
+  a_pdata_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pdata_v_r |-> $onehot(pdata_hot))
+  else $error("pulled line answered without exactly one return slot");
+  a_disp_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_ram |-> $onehot(disp_hot))
+  else $error("line dispatched from the buffer without exactly one return slot");
   a_deliver_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     disp |-> dfront_r[disp_idx] && !ddone_r[disp_idx])
