@@ -10,7 +10,10 @@ the section that states it.
 
 Rows DR-1 to DR-10 come from the first review and rows R2-1 to R2-6 from the second. Row C-1 is a
 later change of the architecture for a case that the top-level tests found. Its cases were worked
-through the protocol models, but no separate review of the change has been held. The protocol
+through the protocol models, and the change was then reviewed from the requirements, the plan and the
+changed sections of the interface specification (Line transactions, Requests that meet, Ordering),
+without the RTL. Rows C-2 to C-6 are the cases that review showed. Resets were not worked through in
+that review. The protocol
 models (see *Protocol models*) found the cases of rows M1 and P1 to P5, and their findings M2 to M5
 repeat rows R2-2, R2-3 and R2-5. A model named in the last column checks the fixed architecture at
 small size. For the rows with a model finding it also produces the failing case when the fix is
@@ -207,6 +210,53 @@ switched off. A row whose covering test has not been written yet says so and nam
        and top_fabric_random_faults now meet the bound (pass, make test). top_p2_cam_back_to_back,
        the four top_random tests, top_inbound_release and top_memory_errors still exceed it and are
        listed in the known issues
+   * - C-2
+     - Agent A holds X modified. Port 0's write W to X is answered MODIFIED and owns X without
+       committing. A passed read of X from port 1 makes W yield. If the read were elected before
+       W's refresh of the CPU line had its data handshake, its memory read could pass the refresh
+       under memory W backpressure and return the old line.
+     - data corruption
+     - None needed in the design. A released or yielded write leaves its line only after the
+       refresh's data handshake (Line transactions, Writes).
+     - top_dr1_full_line_release covers the write-back before a release is answered. No test yet
+       yields to a read with a held CPU line under memory W backpressure (planned:
+       top_c2_yield_refresh_backpressure)
+   * - C-3
+     - Port 0 in strict mode owns 64 lines early, and other ports keep reading each of them with
+       passed reads. Every write that is not the head yields, is elected again only as its port's
+       commit head, and then waits for the active read's snoop and its own new snoop, about 60 to
+       80 cycles a line. The last write completes after 3,800 to 5,100 cycles, where before the
+       change the writes kept their lines and committed one a cycle.
+     - requirement missed
+     - None yet. A yield only to a read that has waited past a set limit, or an election of a
+       yielded write by its age among the waiting reads, would bound it. Listed in the known issues.
+     - no test yet (planned: top_c3_reads_against_owned_stream)
+   * - C-4
+     - With a timeout of 64 cycles, a yielded write of a strict port becomes its head while the read
+       it yielded to waits in quarantine for a response that never comes, up to the 1,024-cycle
+       response bound. A second yield on the port's next line can meet the same fault, and the
+       port's third write completes after about 2,230 cycles, past the 2,064-cycle bound. Before the
+       change neither read would have snooped.
+     - requirement missed
+     - None yet. Listed in the known issues.
+     - no test yet (planned: top_c4_yield_quarantine_chain)
+   * - C-5
+     - A write at its port's commit head that owns its line but whose burst is not yet validated
+       yields to a passed read, is elected again at once as the commit head, and reacquires, once per
+       snoop round trip until its last W beat arrives. Every reacquire refetches the line's reads
+       whose ordering point is ahead.
+     - none (snoops wasted, bounded by the burst's validation)
+     - None yet. A write at its port's commit head would not yield to a read.
+     - no test yet
+   * - C-6
+     - A write that is not its port's commit head yields to a passed read and then has its burst
+       aborted (WLAST misplaced) while it waits. Reads keep arriving, and a waiting write that is not
+       a commit head is elected only when no read waits, so the aborted line could wait forever.
+     - none
+     - None needed in the design. An abort is sent only to an owned write, and the commit head
+       cannot pass a line before its abort is sent, so the line becomes its port's commit head, is
+       elected first, acquires the line again and is aborted, at the cost of one snoop.
+     - no test yet of an abort after a yield (planned: top_c6_abort_after_yield)
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.

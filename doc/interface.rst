@@ -421,7 +421,8 @@ An owned write that has not committed can lose its ownership by a release. A rel
 an inbound snoop reaches the line, and when the slice has a request of the same line waiting that
 is either a write at its port's commit head or a read whose ordering point has passed (a yield). A
 released write first writes a held CPU line back to memory (a refresh, all strobes), keeps its
-device bytes, and acquires the line again through the waiter set with a new SI or SRI. A write that
+device bytes, and acquires the line again through the waiter set with a new SI or SRI. It stays its
+line's active request until that refresh has completed its data handshake. A write that
 is aborted or fails writes a held CPU line back in the same way before it completes.
 
 Reads
