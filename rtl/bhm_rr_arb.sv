@@ -23,10 +23,11 @@ module bhm_rr_arb #(
   assign o_grant     = (masked_req != '0) ? pick_masked : pick_full;
   assign o_valid     = (i_req != '0);
 
+  // the grant is one-hot, so an or of the indices is the encode without a priority chain
   always_comb begin
     o_grant_idx = '0;
     for (int i = 0; i < N; i++) begin
-      if (o_grant[i]) o_grant_idx = IDX_W'(i);
+      o_grant_idx |= o_grant[i] ? IDX_W'(i) : '0;
     end
   end
 
