@@ -191,7 +191,7 @@ static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
 static uint64_t count_mem_err[3];
 static uint64_t longest_request, longest_port[NUM_PORTS];
 static uint64_t count_mem_writes, count_lands, count_refresh, count_reads_checked,
-    count_agent_obs, count_osnp[3], count_cresp[3], count_isnp;
+    count_agent_obs, count_osnp[3], count_cresp[3], count_isnp, count_value_refresh;
 
 static void fail(const char *fmt, ...) {
   va_list ap;
@@ -888,11 +888,21 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
     if (ok) match = w;
   }
   int refresh = 1;
-  if (!match)
-    for (int b = 0; b < LINE_BYTES && refresh; b++)
-      if (strb >> b & 1)
-        refresh = byte_of(data, b) == l->val[b] &&
-                  (poison >> b & 1) == (l->val_poison >> b & 1);
+  for (int b = 0; b < LINE_BYTES && refresh; b++)
+    if (strb >> b & 1)
+      refresh = byte_of(data, b) == l->val[b] && (poison >> b & 1) == (l->val_poison >> b & 1);
+  /* a device write whose bytes equal the line's value cannot be told from a refresh by its data.
+     An agent keeps a shared copy through the refresh after an SR answered MODIFIED (design review,
+     DR-3), and a device write lands only after its SRI or SI removed every copy, so such a write is
+     the refresh */
+  if (match && refresh && coherent) {
+    int shared = 0;
+    for (int a = 0; a < NUM_AGENTS; a++) shared |= l->state[a] == ST_S;
+    if (shared) {
+      match = NULL;
+      count_value_refresh++;
+    }
+  }
   if (coherent) {
     for (int a = 0; a < NUM_AGENTS; a++) {
       if (l->state[a] == ST_M || l->state[a] == ST_E)
@@ -1437,6 +1447,9 @@ void m_final(void) {
   printf("model: longest request %llu cycles (write from its last W or AW, read from AR, to its "
          "response)\n",
          (unsigned long long)longest_request);
+  if (count_value_refresh)
+    printf("model: %llu refreshes also fitted a pending device write of the same bytes\n",
+           (unsigned long long)count_value_refresh);
   fflush(stdout);
 }
 
