@@ -201,6 +201,39 @@ Inbound snoops and same-line service
        and completes before the read returns, then the same with the ordering point still ahead
        behind a stalled write, and with IDO where that write is of another class.
 
+Requests held near the bound
+----------------------------
+
+These tests hold a request back for reasons that the interface specification allows and check that
+it still completes within the completion bound with the value the reference model allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_ido_read_write_tail_wrap
+     - 2, 4
+     - An IDO read of port 0 (RO_IDO) is held behind two older reads of its AXI ID to a line whose
+       SR is answered after 480 cycles, or its own SR is, while 320 to 704 write lines of another
+       requester class stream through the port in 64-line bursts. Some rounds have an older write
+       of the read's class to the read's line still snooping at the AR. Every read returns within
+       the bound with the right data, and more than 256 stream lines must have completed while the
+       read was held.
+   * - top_bound_read_nonhead_owner
+     - 2, 4
+     - Port 1 reads a line that port 0 (STRICT) owns with a write behind its commit head, whose SI
+       is answered after 490 cycles. Rounds vary the line's CPU state, a partial or full write, a
+       second write of the line behind the first, and a write of port 1 to the line ahead of its
+       read. Every read returns within the bound.
+   * - top_bound_four_ports_two_lines
+     - 1, 2, 4
+     - Four STRICT ports stream partial writes to two lines for 8,000 cycles, four in flight each,
+       and read both lines every 200 cycles, while agents read them. Every request completes within
+       the bound with the data the model allows.
+
 Design review cases
 -------------------
 

@@ -1218,6 +1218,7 @@
   `include "bhm_tb_tests_faults.svh"
   `include "bhm_tb_tests_sameline.svh"
   `include "bhm_tb_tests_accept.svh"
+  `include "bhm_tb_tests_bound.svh"
 
   initial begin
     int seed = 1;
@@ -1281,6 +1282,9 @@
       "fatal_poison": t_fatal_poison();
       "drain": t_drain();
       "irq": t_irq();
+      "ido_tail_wrap": t_ido_tail_wrap();
+      "bound_nonhead_owner": t_bound_nonhead_owner();
+      "bound_two_lines": t_bound_two_lines();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
