@@ -218,10 +218,11 @@ it still completes within the completion bound with the value the reference mode
      - 2, 4
      - An IDO read of port 0 (RO_IDO) is held behind two older reads of its AXI ID to a line whose
        SR is answered after 480 cycles, or its own SR is, while 320 to 704 write lines of another
-       requester class stream through the port in 64-line bursts. Some rounds have an older write
-       of the read's class to the read's line still snooping at the AR. Every read returns within
-       the bound with the right data, and more than 256 stream lines must have completed while the
-       read was held.
+       requester class stream through the port in 64-line bursts, and more than 256 of them must
+       complete while the read is held. Some rounds have an older write of the read's class to the
+       read's line still snooping at the AR. In eight more rounds that older write is answered
+       after 470 to 473 cycles while 384 or 448 stream lines follow it, so the port's write table
+       fills behind it. Every read returns within the bound with the right data.
    * - top_bound_read_nonhead_owner
      - 2, 4
      - Port 1 reads a line that port 0 (STRICT) owns with a write behind its commit head, whose SI

@@ -15,46 +15,51 @@
     end
   endtask
 
-  // an IDO read of class 1 on port 0 (RO_IDO) is held back while whole 4 KB write bursts of class 2
-  // stream through the port and commit. behind_reads holds it behind two older reads of its AXI ID
-  // to the slow line, otherwise its own line is the slow line behind a read of port 1
-  task automatic ido_hold(int round, bit behind_reads, bit class_write, bit stream_ro, int bursts);
+  // an IDO read of class 1 on port 0 (RO_IDO) while whole 4 KB write bursts of class 2 stream
+  // through the port. hold 0 keeps it behind two older reads of its AXI ID to the slow line, hold 1
+  // makes its own line the slow line behind a read of port 1, and hold 2 makes the older write of
+  // its class the slow one, so that the port's write table fills behind that write and the tail
+  // jumps by whole bursts when it is counted
+  task automatic ido_hold(int round, int hold, bit class_write, bit stream_ro, int bursts,
+                          int latency = 480);
     longint y = bound_line(64 * round);
     longint x = bound_line(64 * round + 8);
+    longint z = bound_line(64 * round + 16);
     longint page = (bound_line(4096 + 1024 * round) * 64) & ~longint'(12'hfff);
     int id = 16 + round;
     int ido_user = user_of(1, 0, 1, 0, 0);
     int stream_user = user_of(2, stream_ro, !stream_ro, 0, 0);
     longint r0 = r_beats(0);
     longint b0 = b_done(0);
+    longint aw0;
     longint t_ar;
     longint lines_done;
-    int ahead;
+    longint lines_sent;
+    int ahead = 0;
     bit [63:0] st[$];
-    u_fabric.slow_line = y;
-    u_fabric.slow_latency = 480;
+    u_fabric.slow_line = hold == 2 ? z : y;
+    u_fabric.slow_latency = latency;
     u_fabric.agent_op(round % 8, x, OP_STORE);
 
     // an older write of the read's class, still snooping at the AR
     if (class_write) begin
       st.push_back(64'h0000_00ff_ff00_0000);
-      dev_strobed(0, mkreq(1, 3, x * 64, 0, 6, 1, ido_user), st);
+      dev_strobed(0, mkreq(1, 3, (hold == 2 ? z : x) * 64, 0, 6, 1, ido_user), st);
       wait_sent(0);
     end
 
-    if (behind_reads) begin
+    if (hold == 0) begin
       dev(0, mkreq(0, id, y * 64, 0, 6, 1));
       dev(0, mkreq(0, id, y * 64, 0, 6, 1));
-      dev(0, mkreq(0, id, x * 64, 0, 6, 1, ido_user));
       ahead = 2;
-    end else begin
+    end else if (hold == 1) begin
       dev(1, mkreq(0, 1, x * 64, 0, 6, 1));
       u_fabric.slow_line = x;
-      dev(0, mkreq(0, id, x * 64, 0, 6, 1, ido_user));
-      ahead = 0;
     end
+    dev(0, mkreq(0, id, x * 64, 0, 6, 1, ido_user));
     wait_sent(0);
     t_ar = ar_cycle(0);
+    aw0 = g_port[0].u_master.aw_count;
 
     // every tail advance is a whole 64-line burst
     for (int k = 0; k < bursts; k++)
@@ -62,9 +67,10 @@
 
     wait_r_beats(0, r0 + ahead + 1, t_ar, $sformatf("round %0d: IDO read of line %h", round, x));
     lines_done = 64 * (b_done(0) - b0 - (class_write ? 1 : 0));
-    $display("round %0d: IDO read returned %0d cycles after its AR, %0d stream lines answered by then",
-             round, cycle - t_ar, lines_done);
-    if (lines_done <= 256)
+    lines_sent = 64 * (g_port[0].u_master.aw_count - aw0);
+    $display("round %0d: IDO read returned %0d cycles after its AR, %0d stream lines accepted and %0d answered by then",
+             round, cycle - t_ar, lines_sent, lines_done);
+    if (hold < 2 && lines_done <= 256)
       fail($sformatf("round %0d: only %0d stream lines completed while the read was held, the case needs more than 256",
                      round, lines_done));
     wait_quiet();
@@ -74,11 +80,13 @@
 
   task automatic t_ido_tail_wrap();
     set_modes(2, 0, 0, 0);
-    ido_hold(0, 1'b1, 1'b1, 1'b1, 5);
-    ido_hold(1, 1'b1, 1'b0, 1'b0, 7);
-    ido_hold(2, 1'b1, 1'b1, 1'b0, 11);
-    ido_hold(3, 1'b0, 1'b1, 1'b1, 6);
-    ido_hold(4, 1'b0, 1'b0, 1'b1, 9);
+    ido_hold(0, 0, 1'b1, 1'b1, 5);
+    ido_hold(1, 0, 1'b0, 1'b0, 7);
+    ido_hold(2, 0, 1'b1, 1'b0, 11);
+    ido_hold(3, 1, 1'b1, 1'b1, 6);
+    ido_hold(4, 1, 1'b0, 1'b1, 9);
+    // the slow write's answer moves by a cycle a round, to vary its phase against the port
+    for (int k = 0; k < 8; k++) ido_hold(5 + k, 2, 1'b1, k < 4, 6 + k % 2, 470 + k % 4);
     $display("longest read of port 0: %0d cycles from AR to first R beat (bound %0d)", rd_lat_max(0),
              req_limit);
     if (rd_lat_max(0) > req_limit)
