@@ -558,6 +558,8 @@ Crossbar (bhm_xbar)
      - Request queues, response routes and the pull route at line rate (90% or more).
    * - xbar_reset
      - A reset in mid-traffic.
+   * - xbar_backlog
+     - The same with the queues kept nearly full by fast senders and slow pops.
 
 Slice core (bhm_trk, bhm_own, bhm_snp, bhm_mem)
 -----------------------------------------------
