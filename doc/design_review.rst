@@ -124,9 +124,11 @@ switched off. A row whose covering test has not been written yet says so and nam
      - data corruption
      - A write-back answered as MODIFIED is cancelled, or accepted before the answer reaches the
        bridge (Fabric rules, rule 1).
-     - message model, finding M4 (Protocol models), and top_r2_writeback_cancel (passes, make
-       test), whose fabric keeps rule 1 and so runs the write-back on both sides of the snoop
-       without producing the late acceptance itself
+     - message model, finding M4 (Protocol models), top_r2_writeback_cancel and
+       top_r2_writeback_race (make test). The failing case needs the home node to accept the
+       write-back after the MODIFIED answer has reached the bridge, which fabric rule 1 forbids, so
+       no fabric that keeps the rules produces it. top_r2_writeback_race produces the latest
+       acceptance the rule allows, between the snoop and its answer
    * - R2-4
      - A non-snooped read was fetched before its ordering point and returned data older than an
        agent's memory write that the read was ordered after.
