@@ -372,7 +372,8 @@ waits when the memory data of its read arrives is answered from that data in the
 direct answer), unless the read is stale or failed. The other answers are picked round-robin and
 read the read buffer, so they wait while memory data is on its way into it. Two answer credits
 follow the answer slots in bhm_own. The tracker logs RPOISON when it answers a poisoned line with
-its data. A read that timed out leaves its line at the end of its quarantine whether or not its
+its data. A stale read is answered refetch even when its data is poisoned under the fatal policy,
+because that data is never returned and bhm_dat pulls the read again. A read that timed out leaves its line at the end of its quarantine whether or not its
 SLVERR has been pulled, because the pull may wait for a write that needs the line.
 
 A read leaves its line when its snoop is answered MISS or CLEAN, and its memory read completes

@@ -161,7 +161,7 @@ module bhm_trk_rdret
     ans_resp    = i_resp[ans_pick];
     ans_poison  = i_poisoned[ans_pick] && i_resp[ans_pick] == RESP_OKAY;
     ans_refetch = i_ready[ans_pick] && ans_resp == RESP_OKAY && i_stale[ans_pick];
-    if (ans_poison && i_poison_fatal[ans_pick]) ans_resp = RESP_SLVERR;
+    if (ans_poison && !ans_refetch && i_poison_fatal[ans_pick]) ans_resp = RESP_SLVERR;
   end
 
   assign ans_load = ans_pick_v && !direct && pd_cred_r != '0 && !i_rbuf_busy &&

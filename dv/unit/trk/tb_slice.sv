@@ -198,6 +198,7 @@ module tb_slice;
   int req_tmo = TIMEOUT_MAX;
   int rerr_pct = 0;
   int wpoison_pct = 0;
+  bit rd_fatal = 1'b0;
   bit rerr_seen[256];
   int err_count[err_code_e];
 
@@ -221,6 +222,15 @@ module tb_slice;
     exp_d[a] = d;
     exp_p[a] = p;
     hist[a].push_back('{t: cyc, d: d, p: p});
+  endfunction
+
+  // a poisoned value the line held at some time from t0 to t1
+  function automatic bit poisoned_between(line_addr_t a, int t0, int t1);
+    for (int k = hist[a].size() - 1; k >= 0; k--) begin
+      if (hist[a][k].t <= t1 && hist[a][k].p != '0) return 1'b1;
+      if (hist[a][k].t <= t0) break;
+    end
+    return 1'b0;
   endfunction
 
   // a value the line held at some time from t0 to t1
@@ -300,6 +310,7 @@ module tb_slice;
     int         t_issue;
     int         t_refetch;
     int         t_pull;
+    bit         fatal;
   } rd_t;
 
   localparam int RD_ISSUED = 0;
@@ -361,6 +372,7 @@ module tb_slice;
     rd[p][s%RD_LINES].st    = RD_ISSUED;
     rd[p][s%RD_LINES].t_head = -1;
     rd[p][s%RD_LINES].t_issue = cyc;
+    rd[p][s%RD_LINES].fatal = rd_fatal;
     l = '0;
     l.port    = PORT_W'(p);
     l.addr    = a;
@@ -370,6 +382,7 @@ module tb_slice;
     // a non-snooped read ahead of its ordering point is fetched with its watch fired
     l.stale   = is_ns(a) && wr_head[p] < wr_tail[p];
     l.spec    = spec[0];
+    l.poison_fatal = rd_fatal;
     l.timeout = timeout_t'(req_tmo);
     rq_q[p].push_back(l);
     rd_tail[p]++;
@@ -864,8 +877,12 @@ module tb_slice;
           refetch_count++;
           if (rd[p][s].refetches > 1) fail("second refetch of one read");
         end else if (pdata.resp != RESP_OKAY) begin
+          int t0;
+          t0 = rd[p][s].refetches > 0 ? rd[p][s].t_refetch : rd[p][s].t_issue;
           if (!((late_seen && pdata.resp == RESP_SLVERR) ||
-                (rerr_seen[rd[p][s].trk] && pdata.resp == RESP_SLVERR))) begin
+                (rerr_seen[rd[p][s].trk] && pdata.resp == RESP_SLVERR) ||
+                (rd[p][s].fatal && pdata.resp == RESP_SLVERR &&
+                 poisoned_between(rd[p][s].addr, t0, cyc)))) begin
             fail("read failed");
           end
           if (pdata.data != '0 || pdata.poison != '0) fail("failed read answered with data");
@@ -883,6 +900,7 @@ module tb_slice;
           if (head_t[p].exists(rd[p][s].point) && head_t[p][rd[p][s].point] > t0)
             t0 = head_t[p][rd[p][s].point];
           if (rd[p][s].refetches > 0) t0 = rd[p][s].t_refetch;
+          if (rd[p][s].fatal && pdata.poison != '0) fail("poisoned data returned under the fatal policy");
           if (!held_between(a, t0, cyc, pdata.data, pdata.poison)) begin
             $display("read port %0d idx %0d line %h trk %0d refetches %0d: got %h exp %h mem %h", p, s, a,
                      rd[p][s].trk, rd[p][s].refetches, pdata.data[63:0], exp_d[a][63:0],
@@ -960,7 +978,8 @@ module tb_slice;
       if (err_valid) begin
         if (!(err.code == ERR_CLEAN_INV && clean_pct > 0) && !(err.code == ERR_TIMEOUT && late_seen) &&
             !(err.code == ERR_MEM_SLVERR && rerr_pct > 0) &&
-            !(err.code == ERR_RPOISON && wpoison_pct > 0 && !err.fatal)) begin
+            !(err.code == ERR_RPOISON && wpoison_pct > 0 && !err.fatal) &&
+            !(err.code == ERR_RPOISON && rd_fatal && err.fatal)) begin
           $display("error event %s", err.code.name());
           fail("unexpected error event");
         end

@@ -574,6 +574,48 @@ task automatic t_stale_own();
   if (refetch_count != 6) fail("read holding its data was not fetched again when a write skipping its snoop took the line");
 endtask
 
+// reads under the fatal poison policy whose first fetch is poisoned and whose line is
+// invalidated before their ordering point: each is fetched again, and fails with a fatal record
+// only where the second fetch is poisoned too
+task automatic t_stale_poison_fatal();
+  line_addr_t head;
+  line_addr_t a;
+  int r;
+  int n_cycles;
+
+  rd_fatal = 1'b1;
+  for (int k = 0; k < 2; k++) begin
+    head = line_of(180 + 2 * k);
+    a = line_of(181 + 2 * k);
+
+    // cpu holds the line modified and poisoned
+    cpu_own(a);
+    set_exp(a, exp_d[a], line_mask_t'({$urandom, $urandom}) | line_mask_t'(1));
+
+    // an older write of the port stays uncommitted, so the read waits for its ordering point
+    ord_stop[0] = 1'b1;
+    put_write(0, head, rand_strb(0), rand_line());
+    r = rd_tail[0];
+    put_read(0, a);
+    n_cycles = 0;
+    while (!rd_holds_data(0, r % RD_LINES)) begin
+      @(posedge clk);
+      if (++n_cycles > 1000) fail("read not ready");
+    end
+
+    // the cpu takes the line back and stores, poisoned again on the second pass
+    cpu_own(a);
+    if (k == 1) set_exp(a, exp_d[a], '1);
+    wait_cycles(20);
+    ord_stop[0] = 1'b0;
+    drain(4000);
+    if (refetch_count != k + 1) fail("stale poisoned read was not fetched again");
+    if (rd_err_count != k) fail("read failed without a poisoned fetch after its ordering point");
+  end
+  if (!err_count.exists(ERR_RPOISON) || err_count[ERR_RPOISON] != 1) fail("fatal poison record count");
+  rd_fatal = 1'b0;
+endtask
+
 // a released write keeps its age: the older of two waiting writes, neither a commit head, goes first
 task automatic t_elect_age();
   line_addr_t head;
@@ -763,6 +805,7 @@ task automatic run_test();
     "yield_read": t_yield_read();
     "no_yield_ahead": t_no_yield_ahead();
     "no_ping_pong": t_no_ping_pong();
+    "stale_poison_fatal": t_stale_poison_fatal();
     default:     fail("unknown test");
   endcase
 endtask
