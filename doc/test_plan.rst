@@ -588,6 +588,10 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
      - A read that holds its data before its ordering point is fetched again when an older write of
        its port, a write of another port, or a write that skips its snoop (NS honoured on a
        coherent line) gains ownership of its line.
+   * - slice_stale_poison_fatal
+     - Under the fatal policy, a read whose first fetch is poisoned and whose line is invalidated
+       before its ordering point is fetched again. It returns the line's data when the second fetch
+       is clean, and SLVERR with one fatal RPOISON record when the second fetch is poisoned too.
    * - slice_elect_age
      - A released write rejoins its line's waiters with its age and is elected ahead of a younger
        waiting write when neither is its port's commit head.
