@@ -262,6 +262,10 @@ module bhm_trk_rdret
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ans_load |-> i_rrdy_pend[ans_pick] && pull_wait_r[ans_pick])
   else $error("pull answered before its result");
+  a_refetch_okay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pd_valid && o_pd.refetch |-> o_pd.resp == RESP_OKAY && !o_pd.direct)
+  else $error("refetch answer with an error code");
   a_place_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_place_valid && !i_place_ready |=> o_place_valid && $stable(
