@@ -75,7 +75,7 @@ targets, with the elaboration beside the others.
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 61 of 2,937 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | bhm_own +1 ps, bhm_snp +116 ps, bhm_mem +1,013 ps, bhm_xbar +746 ps, bhm_err +1,001 ps, bhm_csr +626 ps; the slice with its tracker and the port group have no figure on the current RTL | `make synth-<block>` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +4.9 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +1 ps, bhm_snp +116 ps and bhm_mem +1,013 ps (the last three on their previous RTL), bhm_trk -104.9 ps at 784 endpoints (missed); the full slice and the whole block have no figure | `make synth-<block>` (see `syn/results.rst`) |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
