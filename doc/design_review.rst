@@ -208,10 +208,10 @@ switched off. A row whose covering test has not been written yet says so and nam
      - An owned write that has not committed also yields to a waiting read whose ordering point
        has passed. A read whose ordering point is ahead does not make it yield (Requests that meet).
      - slice_yield_read, slice_no_yield_ahead and slice_no_ping_pong (pass, make test), and the
-       message and pipeline models (Protocol models). top_uc4_strict, top_uc4_ro, top_uc4_ro_ido
-       and top_fabric_random_faults now meet the bound (pass, make test). top_p2_cam_back_to_back,
-       the four top_random tests, top_inbound_release and top_memory_errors still exceed it and are
-       listed in the known issues
+       message and pipeline models (Protocol models). top_uc4_strict, top_uc4_ro and
+       top_uc4_ro_ido now meet the bound (pass, make test). top_p2_cam_back_to_back, the four
+       top_random tests, top_inbound_release, top_memory_errors and the random fabric fault tests
+       still exceed it and are listed in the known issues
    * - C-2
      - Agent A holds X modified. Port 0's write W to X is answered MODIFIED and owns X without
        committing. A passed read of X from port 1 makes W yield. If the read were elected before

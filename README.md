@@ -86,72 +86,102 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   budget of 84 cycles, and about 20 of those cycles are the wait for commit, which grows with
   releases of owned lines to the agents' loads and with the backlog behind each such stall, drained
   at one commit per cycle.
+- `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request
+  exceeds the completion bound of the snoop timeout plus 2,000 cycles (3,546 cycles with the bound
+  lifted). Every write of a line issues its own SRI or SI after the previous write's write-back, so
+  each write holds the line about 72 cycles (47 of them the snoop), and strict ordering chains the
+  12 writes per line across the test's lines. Handing ownership from a committed write to the next
+  write of the line without a new snoop would remove most of it and has not been built.
+- `top_random_calm`: exceeds the completion bound (4,982 cycles with the bound lifted). A strictly
+  ordered read waits for every older write of its port, and a port commits only about one write per
+  43 cycles, because most commit heads reach the head still waiting for their line and must acquire
+  it with a snoop. With the bound lifted, 5 of 2,568 inbound snoops are answered after more than 64
+  cycles (longest 68).
 - `top_random_strict`: stops at the request watchdog at cycle 2,816 (bound 2,512), for the reason
-  given for `top_p2_cam_back_to_back`. It passed before only under a request watchdog raised to
-  20,000 cycles, which the test plan no longer allows.
-- `top_random_ro`: stops the same way at cycle 2,816. In a run of the write path changes (memory AW
-  ahead of W, write completions queued per slice and port, ordering events registered at the
-  input) on the design before the same-line and read return changes, with the watchdog raised, it
-  failed with the model error "device write lands on line 0x400025 while agent 5 holds a shared
-  copy" at the refresh write of a read answered MODIFIED. Whether that is a fault of the design or
-  of the model's matching of memory writes has not been found, and the test now stops before that
-  point. It is a possible data corruption and is open.
-- `top_random_ro_ido`: stops the same way at cycle 2,816.
-- bhm_dat compares the ordering point of an IDO read line that has not passed with its class head
-  again every four cycles. When a class has no pending write, its head is the ordering unit's tail,
-  which can move by up to 64 lines a cycle, so in a full window the compare could wrap and hold the
-  read until its timeout. This was found by reading the RTL, and no test reproduces it.
-- `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request waits
-  longer than the completion bound of the snoop timeout plus 2,000 cycles (3,124 cycles with the
-  bound lifted). A read now keeps its line about 56 cycles, from activation to its snoop answer, but
-  an owned write keeps its line until its port's order lets it commit and its write-back has passed
-  (up to 1,630 cycles here), and strict ordering chains these waits across the lines of the test.
-- `top_random_calm`: the completion bound is exceeded for the same reason (6,619 cycles with the
-  bound lifted). With the bound lifted, 2 of 2,609 inbound snoops are answered after more than 64
-  cycles (longest 66).
-- `top_inbound_release`: the completion bound is exceeded for the same reason while eight agents
-  contend for 16 lines (5,266 cycles with the bound lifted). With the bound lifted, 7 of 1,326
-  inbound snoops are answered after more than 64 cycles (longest 66).
-- `top_memory_errors`: the completion bound is exceeded for the same reason (6,689 cycles with the
-  bound lifted). With the bound lifted, 2 of 1,725 inbound snoops are answered after more than 64
-  cycles (longest 65).
+  given for `top_random_calm` (5,627 cycles with the bound lifted).
+- `top_random_ro`: stops the same way at cycle 2,816 (5,701 cycles with the bound lifted). An earlier
+  run, with the watchdog raised on an earlier design, failed with the model error "device write
+  lands on line 0x400025 while agent 5 holds a shared copy" at the refresh write of a read answered
+  MODIFIED. The model could produce that error on a correct design, because it matched such a refresh
+  to a pending device write with the same bytes, and it now takes such a write as the refresh. The
+  error was not seen again in this test or in 66 further random runs with the bound lifted, but the
+  earlier event was not reproduced, so its cause is not proven.
+- `top_random_ro_ido`: stops the same way at cycle 2,816 (5,356 cycles with the bound lifted).
+- `top_inbound_release`: exceeds the completion bound while eight agents contend for 16 lines
+  (5,141 cycles with the bound lifted), for the reason given for `top_random_calm`, with a commit
+  every 66 to 79 cycles per port. With the bound lifted, 10 of 1,261 inbound snoops are answered
+  after more than 64 cycles (longest 67).
+- `top_memory_errors`: exceeds the completion bound for the same reason (4,765 cycles with the bound
+  lifted). With the bound lifted, 3 of 1,657 inbound snoops are answered after more than 64 cycles
+  (longest 67).
+- `top_fabric_random_faults`: stops at the request watchdog at cycle 3,328 (bound 2,512), for the
+  reason given for `top_random_calm`. On the same-line change alone it met the bound. The fault
+  environment's changes, merged with it, change its traffic, and its longest request with the bound
+  lifted was not measured on the merged design.
+- `top_fabric_contended_faults`: stops at the request watchdog at cycle 2,816 for the same reason.
+  On the design before the same-line change, with the bound lifted, every response, value and
+  record matched the model (10 request-failing faults, 7 on contended snoops, longest request 8,509
+  cycles).
+- `top_fabric_window_answers`: stops the same way at cycle 2,304 (bound 2,128 at a timeout of 128).
+  On the design before the same-line change, with the bound lifted, it passed (9 answers inside the
+  window, 1 taken and 8 treated as late, longest request 7,527 cycles).
+- `top_fabric_poison_forward`: stops the same way at cycle 2,816. With the bound lifted it passes
+  (longest request 4,718 cycles), and 8 of 2,012 inbound snoops are answered after more than 64
+  cycles (longest 67).
+- `top_fabric_poison_fatal`: stops the same way at cycle 2,816. With the bound lifted it passes
+  (longest request 4,681 cycles), and 5 of 2,058 inbound snoops are answered after more than 64
+  cycles (longest 68).
+- Inbound snoops are answered after more than 64 cycles (65 to 69) in the random tests without
+  backpressure and the memory error tests when their completion bound is lifted, and up to 95 cycles
+  in random runs with backpressure, where the inbound answer check is off.
+- Design review rows C-3 and C-4: a yield to a passed read makes every owned write that is not its
+  port's commit head acquire its line again at the head, one snoop round trip per line, and a yield
+  lets a read's snoop timeout and quarantine delay a write of another port. Either can exceed the
+  completion bound, and no test builds these cases yet. Row C-5: an owned commit head whose burst is
+  not validated yet yields to a passed read and acquires the line again, once per snoop round trip.
+- The completion bound cannot hold against every fabric the specification allows. The fabric may
+  answer any snoop just under the timeout, and a strictly ordered chain of writes on lines whose
+  snoops are answered that way waits a multiple of the timeout. The tests use single slow answers.
+- The random tests' `+seed` does not change the generated requests under Verilator, because
+  `$urandom(seed)` in the test's initial block does not reseed the other processes of the
+  testbench. Only `+verilator+seed` does, so the seeds in `dv/tb/tests.txt` mainly vary the
+  reference model's generator.
+- The reference model takes a memory write whose bytes equal the line's value as the refresh while
+  an agent keeps a shared copy. Where no agent holds a copy, a refresh is still matched first to a
+  pending device write with the same bytes, which could cause a false error later. No run showed it.
+- The fault model's candidates for a request-failing fault are every outstanding request of the
+  snoop's kind on the line, without the election order, so a design that failed the wrong one of
+  two contending requests would be accepted. The TIMEOUT record of an answer inside the window is
+  pinned only when one candidate settles alone, the RPOISON upper bound allows one record per
+  poisoned fetch of the line by any read, and poison is taken per line, not per byte.
+- A read fetched with poisoned data and fetched again because it became stale logs no RPOISON
+  record for that first fetch, under either policy. The interface specification's wording ("logs
+  RPOISON for each fetch that returns poisoned data") is looser than this.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint` and by the first step
-  of `make synth`, which reads and elaborates the whole block at full size in 25 minutes.
-- The full block did not finish synthesis (killed after 33 minutes in coarse optimization at 7.5
-  GB), and the full slice with its tracker (`make synth-slice_full`) was stopped after 40 minutes
-  before technology mapping, so block timing stands unit by unit and the tracker and port group
-  units have no figure on the current RTL (`syn/results.rst`).
+  of `make synth`, which reads and elaborates the whole block at full size in 17 minutes.
+- The tracker at full size (`make synth-trk`) misses setup by up to 104.9 ps at 784 endpoints. Its
+  paths run from the table state through the wide free, need and read-ready arbiters into the
+  admission quota, issue and read return registers, and the registers that would split them were
+  not added (`syn/results.rst`). The one-hot grant encode of the round-robin arbiter was changed
+  after that run and was not timed.
+- The full slice with its tracker (`make synth-slice_full`) reached technology mapping and was
+  stopped after 50 minutes in ABC, and the full block (`make synth`) was stopped after 37 minutes in
+  the resource sharing pass at 7.8 GB, when the machine ran out of memory. Block timing stands on
+  the units of `syn/results.rst`.
 - With the clock insertion delay in the minimum input delay, inputs meet hold at the fast corner
   after clock tree synthesis of bhm_err, but 988 inputs miss hold at the slow corner by up to 55 ps,
   because one minimum input delay cannot follow the insertion delay from corner to corner.
-- The crossbar (290,334 cells) and the port group (329,126) are still above the flow's 40,000-cell
-  size for layout. Most crossbar cells hold the 16 write queues' lines, and most port group cells are
-  the indexed reads, range masks and compares of the 256-entry tables of bhm_ord and bhm_dat.
+- The crossbar (299,400 cells) and the port group (322,561) are still above the flow's 40,000-cell
+  size for layout. Most crossbar cells hold the 16 write queues' lines. A register file per port for
+  the queued lines halved the crossbar but lowered the write rate by two to four percent, because
+  one refill per port and cycle slows the drain after a commit stall, so it was not kept.
 - Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
-- `top_fabric_random_faults`: random traffic with about one fabric fault per 100 snoops exceeds the
-  completion bound (5,204 cycles with the bound lifted), and the same traffic without faults exceeds
-  it too (2,652 cycles at the watchdog), for the reason given for `top_random_calm`. With the bound
-  lifted every response, value and record matched the model.
-- The fabric model puts a fault that fails a request (CLEAN on SRI or SI, a missing, late or
-  data-less answer) only on a snoop whose line has a single outstanding request of that snoop's
-  kind in the model, so random runs never fail a request on a contended line.
-- The fabric model sends no answer between T and T + 256 cycles after a snoop, where the slice may
-  take it or treat it as late, and the model does not predict the RPOISON record of poisoned snoop
-  data returned to a read.
-- The agent write-back test (`top_r2_writeback_cancel`) runs write-backs on both sides of the
-  bridge's snoop, but its fabric keeps fabric rule 1, so the failing case of design review row R2-3 (a write-back accepted
-  after its MODIFIED answer) is never produced.
-- `top_uc4_strict`: the use case 4 acceptance test stops at the request watchdog at cycle 5,120
-  (bound 2,512, timeout 512 plus 2,000), before its record matching, data checks and fault counts
-  are reached, for the reason given for `top_p2_cam_back_to_back`. `top_uc4_fatal` passes on its
-  seed, with 15 port and fabric faults and 9 memory errors in 2,000 requests.
-- `top_uc4_ro`: stops the same way at cycle 3,840.
-- `top_uc4_ro_ido`: stops the same way at cycle 3,072 (bound 2,256 at a timeout of 256).
 - Coverage and formal proofs are not built yet.
-- The message model's longer runs take 82 to 125 seconds, and up to 240 seconds under a heavier load,
-  so they stay close to the five-minute limit. The read-behind-write run (`bhm_msg_v1`) did not finish within it after reads began to
-  leave their line at MISS or CLEAN, so its agents request only its shared line.
+- The message and pipeline model runs took 62 to 148 seconds under a load average near 19, close to
+  the five-minute limit, so each pipeline program runs on its own. The read-behind-write run
+  (`bhm_msg_v1`) did not finish within the limit after reads began to leave their line at MISS or
+  CLEAN, so its agents request only its shared line.
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
   the design answers an inbound snoop MISS in that state, as the interface specification states, and
   makes sure the MISS reaches the fabric ahead of the snoop. The models do not cover that choice.
