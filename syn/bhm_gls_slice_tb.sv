@@ -15,7 +15,7 @@ module bhm_gls_slice_tb;
   logic [3:0] wq_pop;
   logic [3:0] rq_pop;
   logic wcpl_valid;
-  logic rrdy_valid;
+  logic place_valid;
   logic pull_ready;
   logic pdata_valid;
   logic evt_valid;
@@ -46,9 +46,9 @@ module bhm_gls_slice_tb;
       .o_wcpl_valid   (wcpl_valid),
       .i_wcpl_ready   (1'b1),
       .o_wcpl         (),
-      .o_rrdy_valid   (rrdy_valid),
-      .i_rrdy_ready   (1'b1),
-      .o_rrdy         (),
+      .o_place_valid  (place_valid),
+      .i_place_ready  (1'b1),
+      .o_place        (),
       .i_pull_valid   (1'b0),
       .o_pull_ready   (pull_ready),
       .i_pull         ('x),
@@ -119,7 +119,7 @@ module bhm_gls_slice_tb;
     wq_pop,
     rq_pop,
     wcpl_valid,
-    rrdy_valid,
+    place_valid,
     pull_ready,
     pdata_valid,
     evt_valid,
