@@ -78,7 +78,9 @@ pd-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 	mkdir -p $(PD)
 
-# synthesis and setup timing of one block at the slow corner
+# synthesis and setup timing of one block at the slow corner. SYNTH_HIERARCHICAL=1 on the command
+# line maps every module on its own, without optimization across unit boundaries, which lets the
+# full slice finish in technology mapping
 $(addprefix synth-,top slice slice_full $(PD_UNITS)): synth-%: pd-flow
 	$(PD_FLOW) BHM_BLOCK=$* $(call pd_results,$*)/1_2_yosys.v
 	BHM_TOP=bhm_$(*:_full=) BHM_NAME=bhm_$* BHM_NETLIST=$(call pd_results,$*)/1_2_yosys.v \
@@ -87,8 +89,10 @@ $(addprefix synth-,top slice slice_full $(PD_UNITS)): synth-%: pd-flow
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(PD)/bhm_$*_sta.log
 	{ echo "== bhm_$* at the slow corner, before placement"; \
 	  grep -h "^Elapsed time" $(addprefix $(call pd_logs,$*)/,1_1_yosys_canonicalize.log 1_2_yosys.log); \
-	  grep -m1 -iE "cells" $(call pd_reports,$*)/synth_stat.txt; \
-	  grep -m1 -i "chip area" $(call pd_reports,$*)/synth_stat.txt; \
+	  sed -n '/=== design hierarchy ===/,$$p' $(call pd_reports,$*)/synth_stat.txt | grep -m1 -E "cells$$" || \
+	    grep -m1 -iE "cells" $(call pd_reports,$*)/synth_stat.txt; \
+	  grep -m1 -i "chip area for top module" $(call pd_reports,$*)/synth_stat.txt || \
+	    grep -m1 -i "chip area" $(call pd_reports,$*)/synth_stat.txt; \
 	  cat $(PD)/bhm_$*_timing.txt; echo; } > $(PD)/bhm_$*_summary.txt
 
 synth: synth-top
