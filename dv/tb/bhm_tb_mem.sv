@@ -63,6 +63,9 @@ module bhm_tb_mem
   // W held back while this line is addressed, for as long as hold_w is set
   bit     hold_w = 1'b0;
   longint hold_line = -1;
+  // R and B answers held back while set, the requests still accepted
+  bit     hold_r = 1'b0;
+  bit     hold_b = 1'b0;
   // error injection: every n-th read or write answers with the code, 0 is off
   int     rd_err_every = 0;
   int     wr_err_every = 0;
@@ -154,7 +157,7 @@ module bhm_tb_mem
       o_wready  <= aw_q.size() > 0 && !chance(w_stall) && !(hold_w && aw_q[0].line == hold_line);
       o_arready <= !chance(ar_stall);
       if (!(o_bvalid && !i_bready)) begin
-        if (b_q.size() > 0 && b_q[0].due <= i_cycle + 1) begin
+        if (!hold_b && b_q.size() > 0 && b_q[0].due <= i_cycle + 1) begin
           o_bvalid <= 1'b1;
           o_bid    <= 8'(b_q[0].id);
           o_bresp  <= 2'(b_q[0].resp);
@@ -166,7 +169,7 @@ module bhm_tb_mem
         automatic int pick = -1;
         for (int i = 0; i < r_q.size(); i++)
           if (r_q[i].due <= i_cycle + 1 && (pick < 0 || r_q[i].due < r_q[pick].due)) pick = i;
-        if (pick >= 0) begin
+        if (pick >= 0 && !hold_r) begin
           r_cur = pick;
           o_rvalid <= 1'b1;
           o_rid    <= 8'(r_q[pick].id);

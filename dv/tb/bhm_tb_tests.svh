@@ -1219,6 +1219,7 @@
   `include "bhm_tb_tests_sameline.svh"
   `include "bhm_tb_tests_accept.svh"
   `include "bhm_tb_tests_bound.svh"
+  `include "bhm_tb_tests_occupancy.svh"
 
   initial begin
     int seed = 1;
@@ -1285,6 +1286,9 @@
       "ido_tail_wrap": t_ido_tail_wrap();
       "bound_nonhead_owner": t_bound_nonhead_owner();
       "bound_two_lines": t_bound_two_lines();
+      "occ_reads": t_occ_reads();
+      "occ_writes": t_occ_writes();
+      "occ_no_leak": t_occ_no_leak();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
