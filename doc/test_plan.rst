@@ -357,6 +357,55 @@ fault must cause. The request watchdog follows the completion bound of the progr
      - Use case 4 in RO mode with each fabric fault that fails a request placed on the first snoop
        of its slice that several requests of the model could have issued.
 
+Tracker occupancy
+-----------------
+
+These tests fill the trackers of slice 0 and count them where the interface shows them. A memory
+read is outstanding from its AR handshake to its R beat, and its ARID is the read tracker index, so
+the reads of slice 0 held at the home node are the read trackers in use. A write snoop is
+outstanding from its handshake to its combined response, and bits 7:0 of its tag are the write
+tracker index. Writes are counted there and not at the memory master, because every memory write
+carries AWID 0 and the interface does not tie a write tracker to its memory write. The port of a
+request is known from its address.
+
+In every cycle of a fill the testbench checks that slice 0 holds at most 128 reads and 64 write
+snoops, that no port holds more than 64 reads or 24 write snoops, and that no tracker index has two
+write snoops outstanding. The home node model checks that every ARID is below 128 and has at most
+one read outstanding. The expected share of each port follows from the caps and reserves of the
+interface specification (Requests that meet): a port takes a free tracker below its cap unless
+that would leave another port short of its reserve. A fill that stops short waits until nothing has
+changed for 150 cycles (reads) or 40 to 60 cycles (write snoops) and then fails on the count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 6 60
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_occ_reads_memory_held
+     - 2
+     - The home node takes every read of slice 0 and holds its R beats. Ports 0 to 3 in turn each
+       send 48 coherent two-line read bursts whose lines all belong to slice 0. After each port
+       has arrived the ports must hold exactly 64, 56, 4 and 4 reads, with all 128 ARIDs distinct.
+       The R beats are then released and every read completes with the model's data.
+   * - top_occ_writes_memory_held
+     - 1
+     - The home node holds every B of slice 0 and the fabric answers every snoop 440 cycles after
+       its handshake, inside the 512-cycle timeout. Ports 0 to 3 in turn each send 40 one-line
+       writes to slice 0, a quarter of them partial. The ports must hold exactly 24, 24, 15 and 1
+       write snoops, all 64 on distinct tracker indices. After the release every write completes
+       and every line is written to memory exactly once.
+   * - top_occ_no_leak_after_random
+     - 1, 2, 4
+     - 150 random requests per port over 1,024 lines in the modes of top_uc4_ro, with the
+       backpressure of use case 4, the fabric faults of top_fabric_random_faults and memory errors
+       on slices 0 and 1 (refresh writes included), drained and its records matched. After 2,000
+       idle cycles, 48 non-snooped reads from every port against held R beats must reach exactly
+       128 outstanding reads with distinct ARIDs and at least 4 per port, and 40 writes from every
+       port with delayed answers exactly 64 write snoops and at least 1 per port. A tracker lost in
+       the random phase shows as a short count.
+
 Random traffic
 --------------
 

@@ -275,10 +275,12 @@
     pass();
   endtask
 
-  // random traffic with fabric faults and memory errors, then every tracker of slice 0 filled
+  // random traffic with fabric faults and memory errors, then every tracker of slice 0 filled. the
+  // traffic and backpressure are those of use case 4, which meet the completion bound, so that the
+  // fill is reached
   task automatic t_occ_no_leak();
     int per_port = 150;
-    int pool_lines = 48;
+    int pool_lines = 1024;
     int fill_reads = 48;
     int fill_writes = 40;
     longint lines[NPORT][$];
@@ -288,12 +290,13 @@
              per_port, pool_lines);
 
     // random phase
-    port_pressure(20, 15, 20, 25, 25);
-    mem_pressure(15, 15, 15, 40);
-    u_fabric.snp_jitter = 30;
+    port_pressure(20, 15, 20, 0, 0);
+    mem_pressure(10, 10, 10, 0);
+    u_fabric.snp_jitter = 20;
     u_fabric.sdata_delay_max = 3;
-    u_fabric.osnp_stall = 15;
+    u_fabric.osnp_stall = 10;
     u_fabric.isnp_enforce = 1'b0;
+    u_fabric.agent_think = 40;
     g_slice[0].u_mem.rd_err_every = 53;
     g_slice[0].u_mem.wr_err_every = 59;
     g_slice[0].u_mem.refresh_err_every = 7;
@@ -330,7 +333,9 @@
     g_slice[0].u_mem.refresh_err_every = 0;
     g_slice[1].u_mem.rd_err_every = 0;
     g_slice[1].u_mem.wr_err_every = 0;
-    repeat (100) @(posedge clk);
+    // a quarantine keeps its tracker after the failed request has been answered, for at least the
+    // response bound of fabric rule 5 from its snoop, so the fill starts well after that
+    repeat (2000) @(posedge clk);
 
     // non-snooped reads from every port at once
     occ_start();
