@@ -399,12 +399,14 @@ changed for 150 cycles (reads) or 40 to 60 cycles (write snoops) and then fails 
    * - top_occ_no_leak_after_random
      - 1, 2, 4
      - 150 random requests per port over 1,024 lines in the modes of top_uc4_ro, with the
-       backpressure of use case 4, the fabric faults of top_fabric_random_faults and memory errors
-       on slices 0 and 1 (refresh writes included), drained and its records matched. After 2,000
-       idle cycles, 48 non-snooped reads from every port against held R beats must reach exactly
-       128 outstanding reads with distinct ARIDs and at least 4 per port, and 40 writes from every
-       port with delayed answers exactly 64 write snoops and at least 1 per port. A tracker lost in
-       the random phase shows as a short count.
+       backpressure of use case 4, memory errors on slices 0 and 1 (refresh writes included) and
+       every kind of fabric fault. The faults that need a MODIFIED answer (no data, poisoned data)
+       are drawn at 20 per 1,000 snoops because few snoops are answered MODIFIED on so many lines,
+       and the others at 1 or 2 per 1,000. The traffic is drained and its records matched. After
+       2,000 idle cycles, 48 non-snooped reads from every port against held R beats must reach
+       exactly 128 outstanding reads with distinct ARIDs and at least 4 per port, and 40 writes
+       from every port with delayed answers exactly 64 write snoops and at least 1 per port. A
+       tracker lost in the random phase shows as a short count.
 
 Random traffic
 --------------
