@@ -305,6 +305,13 @@
     g_slice[1].u_mem.err_code = 3;
     for (int i = 0; i < pool_lines; i++) u_fabric.pool.push_back(coh_line(i));
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
+
+    // one directed fault of every enabled kind, so that no seed leaves a kind unapplied
+    for (int k = 1; k < F_KINDS + 1; k++)
+      if (u_fabric.fault_rate[0][k] + u_fabric.fault_rate[1][k] + u_fabric.fault_rate[2][k] +
+          u_fabric.fault_rate[3][k] > 0)
+        u_fabric.inject(k, -1, 0, k == F_CLEAN_INV ? 6 : 7, k % NSLICE);
+
     for (int n = 0; n < per_port; n++) begin
       for (int p = 0; p < NPORT; p++) dev(p, rand_req(p, pool_lines, 32'hf_ffff));
       while (queued(0) > 6 || queued(1) > 6 || queued(2) > 6 || queued(3) > 6) @(posedge clk);
