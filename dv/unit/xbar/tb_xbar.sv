@@ -5,6 +5,13 @@ module tb_xbar;
   localparam int MODE_RANDOM = 0;
   localparam int MODE_HOTSPOT = 1;
   localparam int MODE_STREAM = 2;
+  localparam int MODE_DRAIN = 3;
+
+  // drain mode: port 0 fills its four write queues, then the slices pop them as a slice does
+  localparam int DRAIN_PERIOD = 64;
+  localparam int DRAIN_FILL = 40;
+  localparam int DRAIN_LINES = NUM_SLICES * XQ_DEPTH;
+  localparam int DRAIN_BOUND = 7;
 
   localparam int CYCLE_LIMIT = 200_000;
 
@@ -163,6 +170,10 @@ module tb_xbar;
   int port_items;
   int pull_busy_cycles;
   int wq_pop_cycles;
+  int drain_pops;
+  int drain_first;
+  int drain_last;
+  int drain_checks;
 
   // sideband expectations, built from the inputs of the previous cycle
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] exp_evt_valid;
@@ -401,6 +412,11 @@ module tb_xbar;
             delivered++;
             wq_from[p]++;
             wq_pop_cycles++;
+            if (mode == MODE_DRAIN) begin
+              if (drain_pops == 0) drain_first = cycle;
+              drain_last = cycle;
+              drain_pops++;
+            end
           end
           if (rq_pop[s][p]) begin
             if (exp_rq[s][p].size() == 0) fail("read queue holds an item never sent");
@@ -498,6 +514,22 @@ module tb_xbar;
         end
       end
 
+      // a popped queue shows its next line in the following cycle, so a full backlog of one port
+      // drains at the rate of each slice popping its queue every other cycle
+      if (mode == MODE_DRAIN && cycle % DRAIN_PERIOD == DRAIN_PERIOD - 1) begin
+        if (cycle < cycles) begin
+          if (drain_pops != DRAIN_LINES) begin
+            fail($sformatf("drain period popped %0d lines, not %0d", drain_pops, DRAIN_LINES));
+          end
+          if (drain_last - drain_first + 1 > DRAIN_BOUND) begin
+            fail($sformatf("backlog of %0d lines took %0d cycles to drain", DRAIN_LINES,
+                           drain_last - drain_first + 1));
+          end
+          drain_checks++;
+        end
+        drain_pops = 0;
+      end
+
       // sideband: exactly one register stage, routed by port and slice
       if (sideband_armed) begin
         sideband_checks++;
@@ -543,8 +575,19 @@ module tb_xbar;
       // port requests within their credits
       for (int p = 0; p < NUM_PORTS; p++) begin
         int s;
+        bit write_on;
         s = pick_slice(p);
-        if (sending && chance(pct_send) && wcredit[p][s] > 0) begin
+        write_on = sending && chance(pct_send);
+        if (mode == MODE_DRAIN) begin
+          write_on = sending && p == 0 && cycle % DRAIN_PERIOD < DRAIN_FILL;
+          for (int i = 0; i < NUM_SLICES; i++) begin
+            if (wcredit[p][(cycle + i) % NUM_SLICES] > 0) begin
+              s = (cycle + i) % NUM_SLICES;
+              break;
+            end
+          end
+        end
+        if (write_on && wcredit[p][s] > 0) begin
           wline_t item;
           item = new_wline(p, s);
           item_count++;
@@ -557,7 +600,7 @@ module tb_xbar;
           wline_valid[p] <= 1'b0;
         end
         s = pick_slice(p);
-        if (sending && chance(pct_send) && rcredit[p][s] > 0) begin
+        if (sending && mode != MODE_DRAIN && chance(pct_send) && rcredit[p][s] > 0) begin
           rline_t item;
           item = new_rline(p, s);
           item_count++;
@@ -571,11 +614,27 @@ module tb_xbar;
         end
       end
 
-      // slice pops
+      // slice pops. in drain mode a slice picks one shown head per cycle, as its admission does,
+      // and pops it in the next cycle, so a queue is not picked in the cycle of its own pop
       for (int s = 0; s < NUM_SLICES; s++) begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          wq_pop_en[s][p] <= chance(pct_pop);
-          rq_pop_en[s][p] <= chance(pct_pop);
+        if (mode == MODE_DRAIN) begin
+          wq_pop_en[s] <= '0;
+          rq_pop_en[s] <= '0;
+          if (cycle % DRAIN_PERIOD >= DRAIN_FILL || cycle >= cycles) begin
+            for (int i = 0; i < NUM_PORTS; i++) begin
+              int p;
+              p = (cycle + i) % NUM_PORTS;
+              if (wq_valid[s][p] && !wq_pop[s][p]) begin
+                wq_pop_en[s][p] <= 1'b1;
+                break;
+              end
+            end
+          end
+        end else begin
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            wq_pop_en[s][p] <= chance(pct_pop);
+            rq_pop_en[s][p] <= chance(pct_pop);
+          end
         end
       end
 
@@ -655,6 +714,11 @@ module tb_xbar;
           $display("port %0d pulled %0d of %0d from slice 0", p, pulls_from[p], total);
           if (pulls_from[p] * 5 < total) fail("unfair port arbitration at a slice");
         end
+      end
+      if (mode == MODE_DRAIN) begin
+        $display("%0d backlogs of %0d lines drained within %0d cycles", drain_checks, DRAIN_LINES,
+                 DRAIN_BOUND);
+        if (drain_checks < 100) fail("too few drain periods checked");
       end
       if (mode == MODE_STREAM) begin
         // disjoint routes with no backpressure move one item per cycle on every path
