@@ -611,6 +611,9 @@ Crossbar (bhm_xbar)
      - A reset in mid-traffic.
    * - xbar_backlog
      - The same with the queues kept nearly full by fast senders and slow pops.
+   * - xbar_drain
+     - One port's full write backlog (four lines in each of its four queues), popped as the slices
+       admit lines, drains within seven cycles.
 
 Slice core (bhm_trk, bhm_own, bhm_snp, bhm_mem)
 -----------------------------------------------
