@@ -27,6 +27,7 @@ def read_tests():
             if len(fields) < 2:
                 sys.exit(f"{path.relative_to(ROOT)}:{number}: expected '<test> <build> [plusargs]'")
             tests.append((fields[0], fields[1], fields[2:]))
+            verilator_seed(fields[0], fields[2:])
     names = [name for name, _, _ in tests]
     duplicates = {name for name in names if names.count(name) > 1}
     if duplicates:
@@ -62,14 +63,30 @@ def build(builds, build_dir, jobs):
     return failed
 
 
+def verilator_seed(name, plusargs):
+    """The +verilator+seed to add, or None where the test gives its own.
+
+    Under Verilator the testbench's $urandom(seed) reseeds only the shared generator. The test
+    sequence and the processes it forks draw from their own, seeded by +verilator+seed, so a test
+    with +seed=N also runs with +verilator+seed+N. Seed 0 would make Verilator seed from the system.
+    """
+    if any(arg.startswith("+verilator+seed+") for arg in plusargs):
+        return None
+    seed = "1"
+    for arg in plusargs:
+        if arg.startswith("+seed="):
+            seed = arg[len("+seed="):]
+            if not seed.isdigit() or int(seed) == 0:
+                sys.exit(f"{name}: +seed must be a positive decimal number, not '{seed}'")
+            seed = str(int(seed))
+    return seed
+
+
 def run_one(name, build_name, plusargs, build_dir):
     log_dir = ROOT / build_dir / "tests"
     log_dir.mkdir(parents=True, exist_ok=True)
     log = log_dir / f"{name}.log"
-    seed = "1"
-    for arg in plusargs:
-        if arg.startswith("+verilator+seed+"):
-            seed = None
+    seed = verilator_seed(name, plusargs)
     cmd = [str(ROOT / build_dir / "sim" / build_name / "sim"), "+verilator+rand+reset+2"]
     if seed:
         cmd.append(f"+verilator+seed+{seed}")
