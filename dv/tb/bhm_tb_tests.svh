@@ -4,6 +4,15 @@
 
   // with +expect_fault the test passes only when the checks report the planted fault
   bit expect_fault = $test$plusargs("expect_fault");
+  bit inbound_shown;
+
+  // printed by a failing test as well, so that tests with the inbound check off give their figure
+  function automatic void show_inbound();
+    if (inbound_shown) return;
+    inbound_shown = 1'b1;
+    $display("inbound snoops %0d, answered late %0d, longest answer %0d cycles",
+             u_fabric.isnp_count, u_fabric.isnp_late, u_fabric.isnp_max);
+  endfunction
 
   task automatic fail(string why);
     if (!failed && expect_fault) begin
@@ -15,6 +24,7 @@
     if (!failed) begin
       failed = 1'b1;
       m_final();
+      show_inbound();
       $display("TEST FAILED: %s (cycle %0d)", why, cycle);
       $fatal(1, "%s", why);
     end
@@ -250,8 +260,7 @@
     if (m_errors() > 0) fail("reference model mismatch");
     m_final();
     if (m_errors() > 0) fail("end-of-test check failed");
-    $display("inbound snoops %0d, answered late %0d, longest answer %0d cycles",
-             u_fabric.isnp_count, u_fabric.isnp_late, u_fabric.isnp_max);
+    show_inbound();
     if (u_fabric.isnp_enforce && u_fabric.isnp_late > 0)
       fail($sformatf("%0d inbound snoops answered after more than %0d cycles",
                      u_fabric.isnp_late, u_fabric.isnp_limit));
