@@ -770,36 +770,93 @@ cycle, which is not a long stretch, and the design-review tests may not raise it
 at the bound. A test that fails it is listed in the README's known issues with its longest request.
 
 The inbound answer check is turned off where the test delays memory writes or snoop answers on
-purpose, applies backpressure to every channel, or resets the block in mid-traffic, because an
-answer that waits for a write-back or an outbound snoop then waits for the stalled channel.
+purpose, injects fabric faults, applies backpressure to every channel, or resets the block in
+mid-traffic, because an answer that waits for a write-back or an outbound snoop then waits for the
+stalled channel, and one that meets a quarantine waits for its end. Such a test still prints its
+count of inbound snoops, the count answered after more than 64 cycles and its longest answer, also
+when it fails. The longest answer in the table is the one printed by ``make test TESTS=<test>`` at
+the seed of the test list. Where the test stops at the request watchdog (a known issue of the
+README), the figure is the longest answer up to that stop.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 24 46
+   :widths: 30 18 52
 
    * - Test
-     - Limit
+     - Longest answer
      - Reason
-   * - top_random_strict, top_random_ro, top_random_ro_ido
-     - inbound answer check off
+   * - top_random_strict
+     - 92 cycles, up to the stop
      - Port, memory and fabric backpressure on every channel.
+   * - top_random_ro
+     - 89 cycles, up to the stop
+     - The same.
+   * - top_random_ro_ido
+     - 97 cycles, up to the stop
+     - The same.
    * - top_reset_traffic
-     - inbound answer check off
+     - 67 cycles
      - Port backpressure on every channel and a reset in mid-traffic.
    * - top_dr2_dirty_trackers
-     - inbound answer check off
+     - 5 cycles
      - The commit head's snoop answer is held for 400 cycles.
    * - top_dr3_refresh_window
-     - inbound answer check off
+     - 306 cycles
      - The refresh write is held by the home node for 300 cycles.
    * - top_dr4_nonsnooped_flag
-     - inbound answer check off
+     - 56 cycles
      - The data line's memory write is held for 400 cycles.
-   * - top_dr7_late_modified_quarantine, top_r2_quarantine_short_timeout
-     - inbound answer check off
+   * - top_dr7_late_modified_quarantine
+     - 5 cycles
      - An inbound snoop to a line in quarantine is answered only after the quarantine ends, about
-       1,028 cycles after the snoop handshake, as the interface specification states.
+       1,028 cycles after the snoop handshake, as the interface specification states. The test's
+       agents reach each line before its request and after its quarantine, so none of its 8
+       inbound snoops meets a quarantine.
+   * - top_r2_quarantine_short_timeout
+     - 5 cycles
+     - The same at the 64-cycle timeout.
    * - top_r2_spec_read_after_snoop
-     - inbound answer check off
+     - no inbound snoop
      - The outbound snoop handshake is stalled in 70% of the cycles, and an inbound answer waits
-       for the outbound snoop's answer.
+       for the outbound snoop's answer. The test sends no inbound snoop.
+   * - top_fabric_each_fault
+     - 5 cycles
+     - Each fabric fault once, among them missing and late answers.
+   * - top_fabric_window_directed
+     - 5 cycles
+     - Answers that complete up to T + 249 cycles after their snoop.
+   * - top_fabric_random_faults
+     - 66 cycles, up to the stop
+     - Random fabric faults, among them missing and late answers that put lines in quarantine.
+   * - top_fabric_contended_faults
+     - 821 cycles, up to the stop
+     - The same on contended lines.
+   * - top_fabric_window_answers
+     - 656 cycles, up to the stop
+     - Answers inside the declaration window, some of them declared late.
+   * - top_fabric_poison_forward
+     - 66 cycles, up to the stop
+     - Poisoned MODIFIED answers, which are faults of the fabric.
+   * - top_fabric_poison_fatal
+     - 65 cycles, up to the stop
+     - The same.
+   * - top_fabric_poison_fatal_one_line
+     - 58 cycles
+     - The same.
+   * - top_uc4_strict
+     - 80 cycles
+     - Port and memory backpressure, snoop answers spread over 20 cycles, the outbound snoop
+       handshake stalled in 10% of the cycles, and fabric faults, among them late answers.
+   * - top_uc4_ro
+     - 85 cycles
+     - The same.
+   * - top_uc4_ro_ido
+     - 88 cycles
+     - The same.
+   * - top_uc4_fatal
+     - 870 cycles
+     - The same. The longest answer is an inbound READ that met the quarantine after a late answer
+       (984 cycles) and was answered MISS when the quarantine and its refresh had ended.
+   * - top_uc4_contended
+     - 81 cycles
+     - The same.
