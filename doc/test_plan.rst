@@ -12,7 +12,8 @@ bhm_snp and bhm_mem together), with their own models of the neighbouring units.
 
 Every test is one line of ``dv/tb/tests.txt`` or ``dv/unit/<unit>/tests.txt``: a name, a build and
 its plusargs. ``make test TESTS=<glob>`` builds and runs the matching tests with their fixed seeds,
-from a random initial state and with the design's assertions on. A test passes only when it prints
+from a random initial state and with the design's assertions on. A test that gives ``+seed=N`` also
+runs with ``+verilator+seed+N``, which seeds every process of the testbench. A test passes only when it prints
 ``TEST PASSED``. A test that fails and is listed in the README's known issues does not fail the run.
 The mutant table (``dv/mutants/mutants.tsv``) names, for every deliberate one-line fault, the test
 that must catch it.
