@@ -35,6 +35,9 @@ module bhm_ord
   typedef logic [ORD_DEPTH-1:0] vec_t;
   typedef logic [NUM_GROUPS-1:0] group_vec_t;
   typedef logic [NUM_GROUPS-1:0][SUB_W-1:0] group_first_t;
+  typedef logic [GROUP_W-1:0] group_idx_t;
+  typedef logic [CLASS_W-1:0] class_t;
+  typedef logic [SLICE_W-1:0] slice_t;
 
   // what a write waits for before it commits
   typedef enum logic [1:0] {
@@ -69,10 +72,13 @@ module bhm_ord
   // entry attributes and owner
   vec_t                             snoop_r;
   vec_t                             gen_r;
-  wait_e                            wait_r           [ORD_DEPTH];
-  logic         [      CLASS_W-1:0] class_r          [ORD_DEPTH];
-  logic         [      SLICE_W-1:0] slice_r          [ORD_DEPTH];
-  trk_idx_t                         trk_r            [ORD_DEPTH];
+
+  // packed, so that synthesis keeps them as registers rather than memories with a write port
+  // per entry
+  wait_e        [    ORD_DEPTH-1:0] wait_r;
+  class_t       [    ORD_DEPTH-1:0] class_r;
+  slice_t       [    ORD_DEPTH-1:0] slice_r;
+  trk_idx_t     [    ORD_DEPTH-1:0] trk_r;
 
   seq_t                             head_r;
   seq_t                             tail_r;
@@ -134,22 +140,26 @@ module bhm_ord
   group_first_t [  NUM_CLASSES-1:0] lower_first_r;
   seq_t                             snap_head_r;
   seq_t                             snap_tail_r;
+  logic         [  NUM_CLASSES-1:0] upper_group_any;
+  logic         [  NUM_CLASSES-1:0] lower_group_any;
+  group_idx_t   [  NUM_CLASSES-1:0] upper_group;
+  group_idx_t   [  NUM_CLASSES-1:0] lower_group;
   seq_t         [  NUM_CLASSES-1:0] class_head_nxt;
   seq_t         [  NUM_CLASSES-1:0] class_head_r;
 
-  // entries from first on, decoded in two levels of four bits
+  // entries from first on, decoded by group and place in the group
   function automatic vec_t from_index(idx_t first);
-    logic [15:0] above_high;
-    logic [15:0] at_high;
-    logic [15:0] from_low;
-    vec_t        mask;
-    for (int j = 0; j < 16; j++) begin
-      above_high[j] = (4'(j) > first[7:4]);
-      at_high[j]    = (4'(j) == first[7:4]);
-      from_low[j]   = (4'(j) >= first[3:0]);
+    logic [NUM_GROUPS-1:0] above_high;
+    logic [NUM_GROUPS-1:0] at_high;
+    logic [PICK_GROUP-1:0] from_low;
+    vec_t                  mask;
+    for (int j = 0; j < NUM_GROUPS; j++) begin
+      above_high[j] = (GROUP_W'(j) > first[ORD_IDX_W-1:SUB_W]);
+      at_high[j]    = (GROUP_W'(j) == first[ORD_IDX_W-1:SUB_W]);
     end
+    for (int j = 0; j < PICK_GROUP; j++) from_low[j] = (SUB_W'(j) >= first[SUB_W-1:0]);
     for (int i = 0; i < ORD_DEPTH; i++) begin
-      mask[i] = above_high[i/16] || (at_high[i/16] && from_low[i%16]);
+      mask[i] = above_high[i/PICK_GROUP] || (at_high[i/PICK_GROUP] && from_low[i%PICK_GROUP]);
     end
     return mask;
   endfunction
@@ -165,33 +175,14 @@ module bhm_ord
     return (last_excl > first) ? (from_first & ~from_last) : (from_first | ~from_last);
   endfunction
 
-  // lowest set bit of a group, found by halves so the index bits come from a tree of ors
-  function automatic logic [SUB_W-1:0] first_set(logic [PICK_GROUP-1:0] vec);
-    logic [PICK_GROUP-1:0] part;
-    logic [     SUB_W-1:0] idx;
-    logic                  low_any;
-    part = vec;
-    for (int level = SUB_W - 1; level >= 0; level--) begin
-      low_any = 1'b0;
-      for (int b = 0; b < (1 << level); b++) low_any |= part[b];
-      idx[level] = !low_any;
-      for (int b = 0; b < (1 << level); b++) begin
-        if (!low_any) part[b] = part[b+(1<<level)];
-      end
-    end
-    return idx;
-  endfunction
-
-  // one-hot select of an entry, decoded in two levels of four bits
+  // one-hot select of an entry, decoded by group and place in the group
   function automatic vec_t entry_select(idx_t entry);
-    logic [15:0] high;
-    logic [15:0] low;
-    vec_t        sel;
-    for (int j = 0; j < 16; j++) begin
-      high[j] = (entry[7:4] == 4'(j));
-      low[j]  = (entry[3:0] == 4'(j));
-    end
-    for (int i = 0; i < ORD_DEPTH; i++) sel[i] = high[i/16] && low[i%16];
+    logic [NUM_GROUPS-1:0] high;
+    logic [PICK_GROUP-1:0] low;
+    vec_t                  sel;
+    for (int j = 0; j < NUM_GROUPS; j++) high[j] = (entry[ORD_IDX_W-1:SUB_W] == GROUP_W'(j));
+    for (int j = 0; j < PICK_GROUP; j++) low[j] = (entry[SUB_W-1:0] == SUB_W'(j));
+    for (int i = 0; i < ORD_DEPTH; i++) sel[i] = high[i/PICK_GROUP] && low[i%PICK_GROUP];
     return sel;
   endfunction
 
@@ -389,34 +380,63 @@ module bhm_ord
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_search
-    always_comb begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [PICK_GROUP-1:0] upper_match;
-        logic [PICK_GROUP-1:0] lower_match;
+    for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+      logic [PICK_GROUP-1:0] upper_match;
+      logic [PICK_GROUP-1:0] lower_match;
+
+      always_comb begin
         for (int j = 0; j < PICK_GROUP; j++) begin
           upper_match[j] = pending[g*PICK_GROUP+j] && class_r[g*PICK_GROUP+j] == CLASS_W'(c) &&
                            upper[g*PICK_GROUP+j];
           lower_match[j] = pending[g*PICK_GROUP+j] && class_r[g*PICK_GROUP+j] == CLASS_W'(c) &&
                            !upper[g*PICK_GROUP+j];
         end
-        upper_any_nxt[c][g]   = (upper_match != '0);
-        lower_any_nxt[c][g]   = (lower_match != '0);
-        upper_first_nxt[c][g] = first_set(upper_match);
-        lower_first_nxt[c][g] = first_set(lower_match);
       end
+
+      bhm_ord_first #(
+          .WIDTH(PICK_GROUP)
+      ) u_upper (
+          .i_vec(upper_match),
+          .o_any(upper_any_nxt[c][g]),
+          .o_idx(upper_first_nxt[c][g])
+      );
+
+      bhm_ord_first #(
+          .WIDTH(PICK_GROUP)
+      ) u_lower (
+          .i_vec(lower_match),
+          .o_any(lower_any_nxt[c][g]),
+          .o_idx(lower_first_nxt[c][g])
+      );
     end
+
+    bhm_ord_first #(
+        .WIDTH(NUM_GROUPS)
+    ) u_upper_group (
+        .i_vec(upper_any_r[c]),
+        .o_any(upper_group_any[c]),
+        .o_idx(upper_group[c])
+    );
+
+    bhm_ord_first #(
+        .WIDTH(NUM_GROUPS)
+    ) u_lower_group (
+        .i_vec(lower_any_r[c]),
+        .o_any(lower_group_any[c]),
+        .o_idx(lower_group[c])
+    );
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      logic [GROUP_W-1:0] upper_group;
-      logic [GROUP_W-1:0] lower_group;
-      upper_group = first_set(upper_any_r[c]);
-      lower_group = first_set(lower_any_r[c]);
-      if (upper_any_r[c] != '0) begin
-        class_head_nxt[c] = {snap_head_r[ORD_IDX_W], upper_group, upper_first_r[c][upper_group]};
-      end else if (lower_any_r[c] != '0) begin
-        class_head_nxt[c] = {!snap_head_r[ORD_IDX_W], lower_group, lower_first_r[c][lower_group]};
+      if (upper_group_any[c]) begin
+        class_head_nxt[c] = {
+          snap_head_r[ORD_IDX_W], upper_group[c], upper_first_r[c][upper_group[c]]
+        };
+      end else if (lower_group_any[c]) begin
+        class_head_nxt[c] = {
+          !snap_head_r[ORD_IDX_W], lower_group[c], lower_first_r[c][lower_group[c]]
+        };
       end else begin
         class_head_nxt[c] = snap_tail_r;
       end
@@ -466,6 +486,12 @@ module bhm_ord
       o_rel_rsp[s].trk     <= i_rel[s].trk;
       o_rel_rsp[s].granted <= rel_grant[s];
     end
+  end
+
+  // the head engine and the class heads split an index into a group and a place in it
+  if ((1 << ORD_IDX_W) != ORD_DEPTH || (1 << SUB_W) != PICK_GROUP || NUM_GROUPS < 2)
+  begin : g_size_check
+    $error("the ordering window must fill two or more groups of a power of two");
   end
 
 `ifndef SYNTHESIS

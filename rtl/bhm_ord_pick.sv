@@ -34,23 +34,6 @@ module bhm_ord_pick #(
   logic [         N-1:0]            pick_mask;
   logic [         N-1:0]            req_masked;
 
-  // lowest set bit of a group, found by halves so the index bits come from a tree of ors
-  function automatic logic [SUB_W-1:0] first_set(logic [GROUP-1:0] vec);
-    logic [GROUP-1:0] part;
-    logic [SUB_W-1:0] idx;
-    logic             low_any;
-    part = vec;
-    for (int level = SUB_W - 1; level >= 0; level--) begin
-      low_any = 1'b0;
-      for (int b = 0; b < (1 << level); b++) low_any |= part[b];
-      idx[level] = !low_any;
-      for (int b = 0; b < (1 << level); b++) begin
-        if (!low_any) part[b] = part[b+(1<<level)];
-      end
-    end
-    return idx;
-  endfunction
-
   function automatic logic [NUM_GROUPS-1:0] first_group(logic [NUM_GROUPS-1:0] vec);
     return vec & ~(vec - 1'b1);
   endfunction
@@ -73,17 +56,24 @@ module bhm_ord_pick #(
 
   // stage one
   always_comb begin
-    hold_mask = '0;
-    pick_mask = '0;
-    if (o_valid) hold_mask[o_idx] = 1'b1;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (pick_onehot[g]) pick_mask[g*GROUP+int'(grp_first_r[g])] = 1'b1;
+      for (int j = 0; j < GROUP; j++) begin
+        hold_mask[g*GROUP+j] = o_valid && o_idx[IDX_W-1-:GROUP_W] == GROUP_W'(g) &&
+                               o_idx[SUB_W-1:0] == SUB_W'(j);
+        pick_mask[g*GROUP+j] = pick_onehot[g] && grp_first_r[g] == SUB_W'(j);
+      end
     end
     req_masked = i_req & ~hold_mask & ~pick_mask;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      grp_any_nxt[g]   = (req_masked[g*GROUP+:GROUP] != '0);
-      grp_first_nxt[g] = first_set(req_masked[g*GROUP+:GROUP]);
-    end
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    bhm_ord_first #(
+        .WIDTH(GROUP)
+    ) u_first (
+        .i_vec(req_masked[g*GROUP+:GROUP]),
+        .o_any(grp_any_nxt[g]),
+        .o_idx(grp_first_nxt[g])
+    );
   end
 
   always_ff @(posedge i_clk) begin
@@ -101,13 +91,16 @@ module bhm_ord_pick #(
     if (load && pick_valid) o_idx <= {pick_group, grp_first_r[pick_group]};
   end
 
+  // the entry index is built from the group and the place in it
+  if (GROUP < 2 || (1 << SUB_W) != GROUP || NUM_GROUPS < 2 || NUM_GROUPS * GROUP != N)
+  begin : g_size_check
+    $error("entries must fill two or more groups, of a power of two each");
+  end
+
 `ifndef SYNTHESIS
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick_onehot))
   else $error("group pick not one-hot");
-  a_group_size :
-  assert property (@(posedge i_clk) NUM_GROUPS * GROUP == N)
-  else $error("entry count must be a multiple of the group size");
 `endif
 
 endmodule
