@@ -36,11 +36,16 @@ module bhm_dat
   localparam int SWEEP_PHASES = RD_LINES / SWEEP_LANES;
   localparam int SWEEP_W = $clog2(SWEEP_PHASES);
   localparam int PICK_GROUP = 16;
-  localparam int PICK_GROUP_W = $clog2(RD_LINES / PICK_GROUP);
+  localparam int NUM_PICK_GROUPS = RD_LINES / PICK_GROUP;
+  localparam int PICK_GROUP_W = $clog2(NUM_PICK_GROUPS);
+  localparam int PICK_SUB_W = $clog2(PICK_GROUP);
 
   typedef logic [RD_IDX_W-1:0] idx_t;
   typedef logic [RD_LINES-1:0] vec_t;
   typedef logic [AXI_ID_W-1:0] id_t;
+  typedef seq_t [SWEEP_LANES-1:0] lane_point_t;
+  typedef logic [SWEEP_LANES-1:0] lane_ido_t;
+  typedef logic [SWEEP_LANES-1:0][CLASS_W-1:0] lane_class_t;
 
   // line state
   vec_t                                        valid_r;
@@ -117,6 +122,9 @@ module bhm_dat
   logic        [ SWEEP_LANES-1:0]              sweep_ido;
   logic        [ SWEEP_LANES-1:0][CLASS_W-1:0] sweep_class;
   logic        [ SWEEP_LANES-1:0]              lane_hit;
+  lane_point_t [SWEEP_PHASES-1:0]              phase_point;
+  lane_ido_t   [SWEEP_PHASES-1:0]              phase_ido;
+  lane_class_t [SWEEP_PHASES-1:0]              phase_class;
 
   // return buffer slots
   logic        [       SLOTS-1:0]              slot_busy_r;
@@ -221,16 +229,16 @@ module bhm_dat
     return slot;
   endfunction
 
-  // one-hot select of a table line, decoded in two levels of four bits
+  // one-hot select of a table line, decoded by group and place in the group
   function automatic vec_t line_select(idx_t line);
-    logic [15:0] high;
-    logic [15:0] low;
-    vec_t        sel;
-    for (int j = 0; j < 16; j++) begin
-      high[j] = (line[7:4] == 4'(j));
-      low[j]  = (line[3:0] == 4'(j));
+    logic [NUM_PICK_GROUPS-1:0] high;
+    logic [     PICK_GROUP-1:0] low;
+    vec_t                       sel;
+    for (int j = 0; j < NUM_PICK_GROUPS; j++) begin
+      high[j] = (line[RD_IDX_W-1:PICK_SUB_W] == PICK_GROUP_W'(j));
     end
-    for (int i = 0; i < RD_LINES; i++) sel[i] = high[i/16] && low[i%16];
+    for (int j = 0; j < PICK_GROUP; j++) low[j] = (line[PICK_SUB_W-1:0] == PICK_SUB_W'(j));
+    for (int i = 0; i < RD_LINES; i++) sel[i] = high[i/PICK_GROUP] && low[i%PICK_GROUP];
     return sel;
   endfunction
 
@@ -553,11 +561,18 @@ module bhm_dat
   // ordering points: a quarter of the table is compared against the heads every cycle,
   // so a head can move at most a few entries between two looks at one line
   always_comb begin
+    for (int p = 0; p < SWEEP_PHASES; p++) begin
+      for (int k = 0; k < SWEEP_LANES; k++) begin
+        phase_point[p][k] = point_r[p*SWEEP_LANES+k];
+        phase_ido[p][k]   = ido_r[p*SWEEP_LANES+k];
+        phase_class[p][k] = class_r[p*SWEEP_LANES+k];
+      end
+    end
+    sweep_point = phase_point[sweep_r];
+    sweep_ido   = phase_ido[sweep_r];
+    sweep_class = phase_class[sweep_r];
     for (int k = 0; k < SWEEP_LANES; k++) begin
-      sweep_point[k] = point_r[int'(sweep_r)*SWEEP_LANES+k];
-      sweep_ido[k]   = ido_r[int'(sweep_r)*SWEEP_LANES+k];
-      sweep_class[k] = class_r[int'(sweep_r)*SWEEP_LANES+k];
-      lane_hit[k]    = point_reached(i_heads, sweep_point[k], sweep_ido[k], sweep_class[k]);
+      lane_hit[k] = point_reached(i_heads, sweep_point[k], sweep_ido[k], sweep_class[k]);
     end
     for (int i = 0; i < RD_LINES; i++) begin
       sweep_hit[i] = (sweep_r == SWEEP_W'(i / SWEEP_LANES)) && lane_hit[i%SWEEP_LANES];
