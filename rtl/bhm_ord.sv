@@ -36,6 +36,8 @@ module bhm_ord
   typedef logic [NUM_GROUPS-1:0] group_vec_t;
   typedef logic [NUM_GROUPS-1:0][SUB_W-1:0] group_first_t;
   typedef logic [GROUP_W-1:0] group_idx_t;
+  typedef logic [SUB_W-1:0] sub_idx_t;
+  typedef logic [NUM_GROUPS-1:0][PICK_GROUP-1:0] group_match_t;
   typedef logic [CLASS_W-1:0] class_t;
   typedef logic [SLICE_W-1:0] slice_t;
 
@@ -130,14 +132,18 @@ module bhm_ord
   // class heads
   vec_t                             pending;
   vec_t                             upper;
+  logic         [   PICK_GROUP-1:0] head_upper;
+  group_match_t [  NUM_CLASSES-1:0] group_match;
   group_vec_t   [  NUM_CLASSES-1:0] upper_any_nxt;
   group_vec_t   [  NUM_CLASSES-1:0] lower_any_nxt;
-  group_first_t [  NUM_CLASSES-1:0] upper_first_nxt;
-  group_first_t [  NUM_CLASSES-1:0] lower_first_nxt;
+  group_first_t [  NUM_CLASSES-1:0] first_nxt;
+  logic         [  NUM_CLASSES-1:0] head_any_nxt;
+  sub_idx_t     [  NUM_CLASSES-1:0] head_first_nxt;
   group_vec_t   [  NUM_CLASSES-1:0] upper_any_r;
   group_vec_t   [  NUM_CLASSES-1:0] lower_any_r;
-  group_first_t [  NUM_CLASSES-1:0] upper_first_r;
-  group_first_t [  NUM_CLASSES-1:0] lower_first_r;
+  group_first_t [  NUM_CLASSES-1:0] first_r;
+  logic         [  NUM_CLASSES-1:0] head_any_r;
+  sub_idx_t     [  NUM_CLASSES-1:0] head_first_r;
   seq_t                             snap_head_r;
   seq_t                             snap_tail_r;
   logic         [  NUM_CLASSES-1:0] upper_group_any;
@@ -377,38 +383,41 @@ module bhm_ord
       pending[i] = alloc_r[i] && !counted_r[i];
       upper[i]   = (idx_t'(i) >= head_r[ORD_IDX_W-1:0]);
     end
+    for (int j = 0; j < PICK_GROUP; j++) head_upper[j] = (SUB_W'(j) >= head_r[SUB_W-1:0]);
   end
 
+  // one first-set search per group serves both sides of the head, because a group below the
+  // head holds only lower entries, a group above it only upper ones, and in the head group the
+  // lower entries come first. only the upper part of the head group is searched on its own
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_search
     for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-      logic [PICK_GROUP-1:0] upper_match;
-      logic [PICK_GROUP-1:0] lower_match;
-
       always_comb begin
         for (int j = 0; j < PICK_GROUP; j++) begin
-          upper_match[j] = pending[g*PICK_GROUP+j] && class_r[g*PICK_GROUP+j] == CLASS_W'(c) &&
-                           upper[g*PICK_GROUP+j];
-          lower_match[j] = pending[g*PICK_GROUP+j] && class_r[g*PICK_GROUP+j] == CLASS_W'(c) &&
-                           !upper[g*PICK_GROUP+j];
+          group_match[c][g][j] = pending[g*PICK_GROUP+j] && class_r[g*PICK_GROUP+j] == CLASS_W'(c);
         end
+        upper_any_nxt[c][g] = (group_match[c][g] & upper[g*PICK_GROUP+:PICK_GROUP]) != '0;
+        lower_any_nxt[c][g] = (group_match[c][g] & ~upper[g*PICK_GROUP+:PICK_GROUP]) != '0;
       end
 
       bhm_ord_first #(
           .WIDTH(PICK_GROUP)
-      ) u_upper (
-          .i_vec(upper_match),
-          .o_any(upper_any_nxt[c][g]),
-          .o_idx(upper_first_nxt[c][g])
-      );
-
-      bhm_ord_first #(
-          .WIDTH(PICK_GROUP)
-      ) u_lower (
-          .i_vec(lower_match),
-          .o_any(lower_any_nxt[c][g]),
-          .o_idx(lower_first_nxt[c][g])
+      ) u_first (
+          .i_vec(group_match[c][g]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          // the group flags above split the entries at the head
+          .o_any(),
+          /* verilator lint_on PINCONNECTEMPTY */
+          .o_idx(first_nxt[c][g])
       );
     end
+
+    bhm_ord_first #(
+        .WIDTH(PICK_GROUP)
+    ) u_head (
+        .i_vec(group_match[c][head_r[ORD_IDX_W-1-:GROUP_W]] & head_upper),
+        .o_any(head_any_nxt[c]),
+        .o_idx(head_first_nxt[c])
+    );
 
     bhm_ord_first #(
         .WIDTH(NUM_GROUPS)
@@ -427,16 +436,17 @@ module bhm_ord
     );
   end
 
+  // an upper entry in the head group makes it the first upper group
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (upper_group_any[c]) begin
         class_head_nxt[c] = {
-          snap_head_r[ORD_IDX_W], upper_group[c], upper_first_r[c][upper_group[c]]
+          snap_head_r[ORD_IDX_W],
+          upper_group[c],
+          head_any_r[c] ? head_first_r[c] : first_r[c][upper_group[c]]
         };
       end else if (lower_group_any[c]) begin
-        class_head_nxt[c] = {
-          !snap_head_r[ORD_IDX_W], lower_group[c], lower_first_r[c][lower_group[c]]
-        };
+        class_head_nxt[c] = {!snap_head_r[ORD_IDX_W], lower_group[c], first_r[c][lower_group[c]]};
       end else begin
         class_head_nxt[c] = snap_tail_r;
       end
@@ -447,12 +457,14 @@ module bhm_ord
     if (!i_rst_n) begin
       upper_any_r  <= '0;
       lower_any_r  <= '0;
+      head_any_r   <= '0;
       snap_head_r  <= '0;
       snap_tail_r  <= '0;
       class_head_r <= '0;
     end else begin
       upper_any_r  <= upper_any_nxt;
       lower_any_r  <= lower_any_nxt;
+      head_any_r   <= head_any_nxt;
       snap_head_r  <= head_r;
       snap_tail_r  <= tail_r;
       class_head_r <= class_head_nxt;
@@ -460,8 +472,8 @@ module bhm_ord
   end
 
   always_ff @(posedge i_clk) begin
-    upper_first_r <= upper_first_nxt;
-    lower_first_r <= lower_first_nxt;
+    first_r      <= first_nxt;
+    head_first_r <= head_first_nxt;
   end
 
   assign o_heads.head       = head_r;
