@@ -8,6 +8,7 @@ rtl/bhm_err.sv
 rtl/bhm_fifo.sv
 rtl/bhm_mem.sv
 rtl/bhm_mem_ramq.sv
+rtl/bhm_ord_first.sv
 rtl/bhm_ord.sv
 rtl/bhm_ord_pick.sv
 rtl/bhm_own.sv
