@@ -94,9 +94,8 @@ module bhm_trk
   // admission and request search
   logic                                   s0_new;
   logic                                   s0_new_wr;
-  logic                                   s0_rejoin;
   logic       [ PORT_W-1:0]               s0_port;
-  logic       [   RI_W-1:0]               rj_idx;
+  logic       [ RD_TRK-1:0]               rj_sel;
   trk_alloc_t                             alloc;
   logic       [  IDX_W-1:0]               alloc_idx;
   line_addr_t                             alloc_addr;
@@ -117,12 +116,10 @@ module bhm_trk
   logic       [     NT-1:0]               joined_set;
 
   // snoop search and election
-  logic                                   take_vec;
-  logic       [  IDX_W-1:0]               take_pick;
-  logic                                   take_mark;
-  logic       [  IDX_W-1:0]               mark_pick;
-  logic                                   take_wake;
-  logic       [  IDX_W-1:0]               wake_pick;
+  logic       [     NT-1:0]               take_sel;
+  logic       [     NT-1:0]               ychk_sel;
+  logic       [     NT-1:0]               mark_sel;
+  logic       [     NT-1:0]               wake_sel;
   logic                                   p1_valid;
   line_addr_t                             p1_addr;
   logic                                   p1_wake;
@@ -142,23 +139,18 @@ module bhm_trk
   logic       [     NT-1:0]               e_line;
 
   // issue
-  logic                                   snp_load;
-  logic       [  IDX_W-1:0]               snp_pick;
+  logic       [     NT-1:0]               snp_sel;
   logic                                   snp_fast;
   logic                                   mrd_fast_ok;
-  logic                                   mrd_load;
-  logic       [   RI_W-1:0]               mrd_pick;
-  logic                                   rrf_load;
-  logic       [   RI_W-1:0]               rrf_pick;
+  logic       [ RD_TRK-1:0]               mrd_sel;
+  logic       [ RD_TRK-1:0]               rrf_sel;
   logic                                   mrd_fast;
   logic       [   RI_W-1:0]               mrd_fast_idx;
 
   // read return
-  logic                                   rrdy_load;
-  logic       [   RI_W-1:0]               rrdy_pick;
+  logic       [ RD_TRK-1:0]               rrdy_sel;
   logic                                   rrdy_fail;
-  logic                                   pull_take;
-  logic       [   RI_W-1:0]               pull_trk;
+  logic       [ RD_TRK-1:0]               pull_sel;
 
   // table state
   logic       [     NT-1:0]               is_free;
@@ -252,9 +244,8 @@ module bhm_trk
       .i_p1_idx         (p1_idx),
       .o_s0_new         (s0_new),
       .o_s0_new_wr      (s0_new_wr),
-      .o_s0_rejoin      (s0_rejoin),
       .o_s0_port        (s0_port),
-      .o_rj_idx         (rj_idx),
+      .o_rj_sel         (rj_sel),
       .o_alloc          (alloc),
       .o_alloc_idx      (alloc_idx),
       .o_alloc_addr     (alloc_addr),
@@ -313,12 +304,10 @@ module bhm_trk
       .o_p1_wake      (p1_wake),
       .o_p1_idx       (p1_idx),
       .i_snp_match    (snp_match),
-      .o_take_vec     (take_vec),
-      .o_take_pick    (take_pick),
-      .o_take_mark    (take_mark),
-      .o_mark_pick    (mark_pick),
-      .o_take_wake    (take_wake),
-      .o_wake_pick    (wake_pick),
+      .o_take_sel     (take_sel),
+      .o_ychk_sel     (ychk_sel),
+      .o_mark_sel     (mark_sel),
+      .o_wake_sel     (wake_sel),
       .o_p2_insnp     (p2_insnp),
       .o_p2_mark      (p2_mark),
       .o_p2_idx       (p2_idx),
@@ -345,9 +334,8 @@ module bhm_trk
       .i_heads           (i_heads),
       .i_s0_new          (s0_new),
       .i_s0_new_wr       (s0_new_wr),
-      .i_s0_rejoin       (s0_rejoin),
       .i_s0_port         (s0_port),
-      .i_rj_idx          (rj_idx),
+      .i_rj_sel          (rj_sel),
       .i_alloc           (alloc),
       .i_alloc_idx       (alloc_idx),
       .i_nf_rd           (nf_rd),
@@ -364,12 +352,10 @@ module bhm_trk
       .i_waiters_set     (waiters_set),
       .i_joined_set      (joined_set),
       .i_req_match       (req_match),
-      .i_take_vec        (take_vec),
-      .i_take_pick       (take_pick),
-      .i_take_mark       (take_mark),
-      .i_mark_pick       (mark_pick),
-      .i_take_wake       (take_wake),
-      .i_wake_pick       (wake_pick),
+      .i_take_sel        (take_sel),
+      .i_ychk_sel        (ychk_sel),
+      .i_mark_sel        (mark_sel),
+      .i_wake_sel        (wake_sel),
       .i_p2_insnp        (p2_insnp),
       .i_p2_mark         (p2_mark),
       .i_p2_idx          (p2_idx),
@@ -383,21 +369,16 @@ module bhm_trk
       .i_e_win_valid     (e_win_valid),
       .i_e_win           (e_win),
       .i_e_line          (e_line),
-      .i_snp_load        (snp_load),
-      .i_snp_pick        (snp_pick),
+      .i_snp_sel         (snp_sel),
       .i_snp_fast        (snp_fast),
       .i_mrd_fast_ok     (mrd_fast_ok),
-      .i_mrd_load        (mrd_load),
-      .i_mrd_pick        (mrd_pick),
-      .i_rrf_load        (rrf_load),
-      .i_rrf_pick        (rrf_pick),
+      .i_mrd_sel         (mrd_sel),
+      .i_rrf_sel         (rrf_sel),
       .o_mrd_fast        (mrd_fast),
       .o_mrd_fast_idx    (mrd_fast_idx),
-      .i_rrdy_load       (rrdy_load),
-      .i_rrdy_pick       (rrdy_pick),
+      .i_rrdy_sel        (rrdy_sel),
       .i_rrdy_fail       (rrdy_fail),
-      .i_pull_take       (pull_take),
-      .i_pull_trk        (pull_trk),
+      .i_pull_sel        (pull_sel),
       .i_snp_rsp_valid   (i_snp_rsp_valid),
       .i_snp_rsp         (i_snp_rsp),
       .i_snp_issued_valid(i_snp_issued_valid),
@@ -482,16 +463,14 @@ module bhm_trk
       .i_s2_activate (s2_activate),
       .i_s2_defer    (s2_defer),
       .i_s2_idx      (s2_idx),
+      .i_s2_onehot   (s2_onehot),
       .i_mrd_fast    (mrd_fast),
       .i_mrd_fast_idx(mrd_fast_idx),
-      .o_snp_load    (snp_load),
-      .o_snp_pick    (snp_pick),
+      .o_snp_sel     (snp_sel),
       .o_snp_fast    (snp_fast),
       .o_mrd_fast_ok (mrd_fast_ok),
-      .o_mrd_load    (mrd_load),
-      .o_mrd_pick    (mrd_pick),
-      .o_rrf_load    (rrf_load),
-      .o_rrf_pick    (rrf_pick),
+      .o_mrd_sel     (mrd_sel),
+      .o_rrf_sel     (rrf_sel),
       .o_snp_valid   (o_snp_valid),
       .i_snp_ready   (i_snp_ready),
       .o_snp         (o_snp),
@@ -522,11 +501,9 @@ module bhm_trk
       .i_key          (keys[RD_TRK-1:0]),
       .i_mrd_rsp_valid(i_mrd_rsp_valid),
       .i_mrd_rsp      (i_mrd_rsp),
-      .o_rrdy_load    (rrdy_load),
-      .o_rrdy_pick    (rrdy_pick),
+      .o_rrdy_sel     (rrdy_sel),
       .o_rrdy_fail    (rrdy_fail),
-      .o_pull_take    (pull_take),
-      .o_pull_trk     (pull_trk),
+      .o_pull_sel     (pull_sel),
       .o_place_valid  (o_place_valid),
       .i_place_ready  (i_place_ready),
       .o_place        (o_place),

@@ -43,9 +43,8 @@ module bhm_trk_adm
     // allocation and rejoin
     output logic                     o_s0_new,
     output logic                     o_s0_new_wr,
-    output logic                     o_s0_rejoin,
     output logic       [ PORT_W-1:0] o_s0_port,
-    output logic       [   RI_W-1:0] o_rj_idx,
+    output logic       [ RD_TRK-1:0] o_rj_sel,
     output trk_alloc_t               o_alloc,
     output logic       [  IDX_W-1:0] o_alloc_idx,
     output line_addr_t               o_alloc_addr,
@@ -78,11 +77,12 @@ module bhm_trk_adm
 
   localparam int AQ = 2 * NUM_PORTS;
 
-  // the one-hot grants are not needed where the index is used
+  // the one-hot grant is not needed where the index is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic [AQ-1:0] arb_grant;
-  logic [RD_TRK-1:0] rj_grant;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [RD_TRK-1:0] rj_grant;
+  line_addr_t rj_key;
   logic [AQ-1:0] arb_req;
   logic [$clog2(AQ)-1:0] arb_idx;
   logic arb_valid;
@@ -266,10 +266,15 @@ module bhm_trk_adm
     end
   end
 
+  always_comb begin
+    rj_key = '0;
+    for (int i = 0; i < RD_TRK; i++) rj_key |= rj_grant[i] ? i_keys[i] : '0;
+  end
+
   always_ff @(posedge i_clk) begin
     s1_new_r  <= s0_new;
     s1_idx_r  <= s0_rejoin ? IDX_W'(rj_idx_w) : cam_wr_idx;
-    s1_addr_r <= s0_rejoin ? i_keys[rj_idx_w] : cam_wr_addr;
+    s1_addr_r <= s0_rejoin ? rj_key : cam_wr_addr;
     s2_new_r  <= s1_new_r;
     s2_idx_r  <= s1_idx_r;
   end
@@ -320,9 +325,8 @@ module bhm_trk_adm
 
   assign o_s0_new = s0_new;
   assign o_s0_new_wr = s0_new_wr;
-  assign o_s0_rejoin = s0_rejoin;
   assign o_s0_port = s0_port;
-  assign o_rj_idx = rj_idx_w;
+  assign o_rj_sel = rj_grant;
   assign o_alloc_idx = cam_wr_idx;
   assign o_alloc_addr = cam_wr_addr;
   assign o_nf_rd = nf_rd_r;

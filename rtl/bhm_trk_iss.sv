@@ -6,8 +6,7 @@ module bhm_trk_iss
     parameter int WR_TRK = NUM_WR_TRK,
     localparam int NT = RD_TRK + WR_TRK,
     localparam int IDX_W = $clog2(NT),
-    localparam int RI_W = $clog2(RD_TRK),
-    localparam int WI_W = $clog2(WR_TRK)
+    localparam int RI_W = $clog2(RD_TRK)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -33,20 +32,18 @@ module bhm_trk_iss
     input logic             i_s2_activate,
     input logic             i_s2_defer,
     input logic [IDX_W-1:0] i_s2_idx,
+    input logic [   NT-1:0] i_s2_onehot,
 
     // memory read started by the table in this cycle
     input logic            i_mrd_fast,
     input logic [RI_W-1:0] i_mrd_fast_idx,
 
     // loads taken
-    output logic             o_snp_load,
-    output logic [IDX_W-1:0] o_snp_pick,
-    output logic             o_snp_fast,
-    output logic             o_mrd_fast_ok,
-    output logic             o_mrd_load,
-    output logic [ RI_W-1:0] o_mrd_pick,
-    output logic             o_rrf_load,
-    output logic [ RI_W-1:0] o_rrf_pick,
+    output logic [    NT-1:0] o_snp_sel,
+    output logic              o_snp_fast,
+    output logic              o_mrd_fast_ok,
+    output logic [RD_TRK-1:0] o_mrd_sel,
+    output logic [RD_TRK-1:0] o_rrf_sel,
 
     // snoop unit
     output logic     o_snp_valid,
@@ -64,28 +61,35 @@ module bhm_trk_iss
     output mwr_cmd_t o_rrf
 );
 
-  // the one-hot grants are not needed where the index is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [    NT-1:0] sn_grant;
-  logic [RD_TRK-1:0] mr_grant;
-  logic [RD_TRK-1:0] rf_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ IDX_W-1:0] sn_pick;
-  logic              sn_pick_v;
-  logic [  RI_W-1:0] mr_pick;
-  logic              mr_pick_v;
-  logic [  RI_W-1:0] rf_pick;
-  logic              rf_pick_v;
-  logic              snp_hold;
-  logic              snp_load;
-  logic              snp_fast;
-  logic              snp_go;
-  logic [ IDX_W-1:0] snp_sel;
-  logic              mrd_load;
-  logic              mrd_fast_ok;
-  logic              mrd_go;
-  logic [  RI_W-1:0] mrd_sel;
-  logic              rrf_load;
+  logic       [    NT-1:0] sn_grant;
+  logic       [RD_TRK-1:0] mr_grant;
+  logic       [RD_TRK-1:0] rf_grant;
+  logic       [ IDX_W-1:0] sn_pick;
+  logic                    sn_pick_v;
+  logic       [  RI_W-1:0] mr_pick;
+  logic                    mr_pick_v;
+  logic       [  RI_W-1:0] rf_pick;
+  logic                    rf_pick_v;
+  logic                    snp_hold;
+  logic                    snp_load;
+  logic                    snp_fast;
+  logic                    snp_go;
+  logic       [ IDX_W-1:0] snp_sel;
+  logic                    mrd_load;
+  logic                    mrd_fast_ok;
+  logic                    mrd_go;
+  logic       [  RI_W-1:0] mrd_sel;
+  logic                    rrf_load;
+  logic       [    NT-1:0] snp_onehot;
+  logic       [RD_TRK-1:0] mrd_fast_onehot;
+  logic       [RD_TRK-1:0] mrd_onehot;
+  line_addr_t              snp_addr;
+  timeout_t                snp_tmo;
+  logic                    snp_full;
+  logic                    snp_spec;
+  line_addr_t              mrd_addr;
+  line_addr_t              rrf_addr;
+  logic                    rrf_urgent;
 
   bhm_rr_arb #(
       .N(NT)
@@ -126,7 +130,7 @@ module bhm_trk_iss
   // output register loads
   // a snoop answered MISS in this cycle because its line's snoop has not gone out yet must not
   // go out in the same cycle as that answer
-  assign snp_hold = i_p2_insnp && i_snp_match[sn_pick] && i_tok[sn_pick];
+  assign snp_hold = i_p2_insnp && (sn_grant & i_snp_match & i_tok) != '0;
   assign snp_load = sn_pick_v && (!o_snp_valid || i_snp_ready) && !snp_hold;
   assign mrd_load = mr_pick_v && (!o_mrd_valid || i_mrd_ready);
 
@@ -140,14 +144,37 @@ module bhm_trk_iss
   assign mrd_sel = i_mrd_fast ? i_mrd_fast_idx : mr_pick;
   assign rrf_load = rf_pick_v && (!o_rrf_valid || i_rrf_ready);
 
-  assign o_snp_load = snp_load;
-  assign o_snp_pick = sn_pick;
+  assign o_snp_sel = snp_load ? sn_grant : '0;
   assign o_snp_fast = snp_fast;
   assign o_mrd_fast_ok = mrd_fast_ok;
-  assign o_mrd_load = mrd_load;
-  assign o_mrd_pick = mr_pick;
-  assign o_rrf_load = rrf_load;
-  assign o_rrf_pick = rf_pick;
+  assign o_mrd_sel = mrd_load ? mr_grant : '0;
+  assign o_rrf_sel = rrf_load ? rf_grant : '0;
+
+  // fields of the picked trackers, selected by the one-hot grants
+  always_comb begin
+    snp_onehot                      = snp_fast ? i_s2_onehot : sn_grant;
+    mrd_fast_onehot                 = '0;
+    mrd_fast_onehot[i_mrd_fast_idx] = 1'b1;
+    mrd_onehot                      = i_mrd_fast ? mrd_fast_onehot : mr_grant;
+    snp_addr                        = '0;
+    snp_tmo                         = '0;
+    snp_full                        = 1'b0;
+    snp_spec                        = 1'b0;
+    mrd_addr                        = '0;
+    rrf_addr                        = '0;
+    rrf_urgent                      = 1'b0;
+    for (int i = 0; i < NT; i++) begin
+      snp_addr |= snp_onehot[i] ? i_keys[i] : '0;
+      snp_tmo |= snp_onehot[i] ? i_tmo[i] : '0;
+    end
+    for (int w = 0; w < WR_TRK; w++) snp_full |= snp_onehot[RD_TRK+w] && i_full[w];
+    for (int i = 0; i < RD_TRK; i++) begin
+      snp_spec |= snp_onehot[i] && i_spec[i];
+      mrd_addr |= mrd_onehot[i] ? i_keys[i] : '0;
+      rrf_addr |= rf_grant[i] ? i_keys[i] : '0;
+      rrf_urgent |= rf_grant[i] && i_iwait[i];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -167,29 +194,34 @@ module bhm_trk_iss
   always_ff @(posedge i_clk) begin
     if (snp_go) begin
       o_snp.trk <= trk_idx_t'(snp_sel);
-      o_snp.kind <= (snp_sel < IDX_W'(RD_TRK)) ? SNP_SR :
-          i_full[WI_W'(snp_sel-IDX_W'(RD_TRK))] ? SNP_SI : SNP_SRI;
-      o_snp.addr <= i_keys[snp_sel];
-      o_snp.timeout <= i_tmo[snp_sel];
-      o_snp.spec <= (snp_sel < IDX_W'(RD_TRK)) && i_spec[RI_W'(snp_sel)];
+      o_snp.kind <= (snp_sel < IDX_W'(RD_TRK)) ? SNP_SR : snp_full ? SNP_SI : SNP_SRI;
+      o_snp.addr <= snp_addr;
+      o_snp.timeout <= snp_tmo;
+      o_snp.spec <= snp_spec;
     end
     if (mrd_go) begin
       o_mrd.trk  <= trk_idx_t'(mrd_sel);
-      o_mrd.addr <= i_keys[IDX_W'(mrd_sel)];
+      o_mrd.addr <= mrd_addr;
     end
     if (rrf_load) begin
       o_rrf.trk    <= trk_idx_t'(rf_pick);
       o_rrf.src    <= MSRC_RBUF;
       o_rrf.kind   <= MWR_REFRESH;
-      o_rrf.urgent <= i_iwait[IDX_W'(rf_pick)];
+      o_rrf.urgent <= rrf_urgent;
       o_rrf.full   <= 1'b1;
       o_rrf.held   <= 1'b0;
       o_rrf.poison <= 1'b0;
-      o_rrf.addr   <= i_keys[IDX_W'(rf_pick)];
+      o_rrf.addr   <= rrf_addr;
     end
   end
 
 `ifndef SYNTHESIS
+  a_snp_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_go |-> $onehot(snp_onehot))
+  else $error("snoop fields selected from no tracker or from two");
+  a_mrd_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mrd_go |-> $onehot(mrd_onehot))
+  else $error("memory read fields selected from no tracker or from two");
   a_snp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_snp_valid && !i_snp_ready |=> o_snp_valid && $stable(

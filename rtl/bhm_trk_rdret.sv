@@ -29,11 +29,9 @@ module bhm_trk_rdret
     /* verilator lint_on UNUSEDSIGNAL */
 
     // result delivered, and the pull that took it
-    output logic            o_rrdy_load,
-    output logic [RI_W-1:0] o_rrdy_pick,
-    output logic            o_rrdy_fail,
-    output logic            o_pull_take,
-    output logic [RI_W-1:0] o_pull_trk,
+    output logic [RD_TRK-1:0] o_rrdy_sel,
+    output logic              o_rrdy_fail,
+    output logic [RD_TRK-1:0] o_pull_sel,
 
     // read return
     output logic   o_place_valid,
@@ -59,39 +57,48 @@ module bhm_trk_rdret
 
   // the one-hot grants are not needed where the index is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [RD_TRK-1:0] ans_grant;
-  logic      [RD_TRK-1:0] place_grant;
+  logic      [  RD_TRK-1:0] place_grant;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic      [    RI_W-1:0] ans_pick;
+  logic      [  RD_TRK-1:0] ans_grant;
 
   // placement and waiting pulls
-  logic      [RD_TRK-1:0] placed_r;
-  logic      [RD_TRK-1:0] pull_wait_r;
-  logic      [RD_TRK-1:0] place_req;
-  logic      [  RI_W-1:0] place_pick;
-  logic                   place_pick_v;
-  logic                   place_load;
-  logic                   pull_in;
-  logic      [  RI_W-1:0] pull_r;
+  logic      [  RD_TRK-1:0] placed_r;
+  logic      [  RD_TRK-1:0] pull_wait_r;
+  logic      [  RD_TRK-1:0] place_req;
+  logic      [    RI_W-1:0] place_pick;
+  logic                     place_pick_v;
+  logic                     place_load;
+  logic                     pull_in;
+  logic      [    RI_W-1:0] pull_r;
 
   // answers
-  logic      [  RI_W-1:0] ans_pick;
-  logic                   ans_pick_v;
-  logic                   ans_load;
-  axi_resp_e              ans_resp;
-  logic                   ans_poison;
-  logic                   ans_refetch;
-  logic                   direct;
-  logic      [  RI_W-1:0] direct_r;
-  logic                   direct_poison;
-  logic      [       1:0] pd_cred_r;
-  logic                   pull_ready_r;
+  logic                     ans_pick_v;
+  logic                     ans_load;
+  logic      [  RD_TRK-1:0] ans_okay;
+  logic      [  RD_TRK-1:0] ans_refetch;
+  logic      [  RD_TRK-1:0] ans_err;
+  logic                     ans_okay_any;
+  logic                     ans_refetch_any;
+  logic                     ans_err_any;
+  axi_resp_e                ans_resp;
+  logic      [         1:0] ans_resp_bits;
+  logic      [  PORT_W-1:0] sel_port;
+  logic      [RD_IDX_W-1:0] sel_rd_idx;
+  logic      [  RD_TRK-1:0] sel;
+  logic                     rrdy_load;
+  logic      [  RD_TRK-1:0] direct_onehot;
+  logic                     direct;
+  logic      [    RI_W-1:0] direct_r;
+  logic                     direct_poison;
+  logic      [         1:0] pd_cred_r;
+  logic                     pull_ready_r;
 
   // poison events
-  logic                   err_push;
-  logic                   err_full;
-  logic                   err_empty;
-  logic      [  RI_W-1:0] err_r;
-  err_evt_t               err_in;
+  logic                     err_push;
+  logic                     err_full;
+  logic                     err_empty;
+  err_evt_t                 err_in;
 
   // placement: every allocated read tracker reports its line once
   assign place_req = ~i_free & ~placed_r;
@@ -157,22 +164,38 @@ module bhm_trk_rdret
       .o_valid    (ans_pick_v)
   );
 
+  // answer of every read worked out ahead of the pick, so the grant only selects
   always_comb begin
-    ans_resp    = i_resp[ans_pick];
-    ans_poison  = i_poisoned[ans_pick] && i_resp[ans_pick] == RESP_OKAY;
-    ans_refetch = i_ready[ans_pick] && ans_resp == RESP_OKAY && i_stale[ans_pick];
-    if (ans_poison && !ans_refetch && i_poison_fatal[ans_pick]) ans_resp = RESP_SLVERR;
+    for (int i = 0; i < RD_TRK; i++) begin
+      ans_refetch[i] = i_ready[i] && i_resp[i] == RESP_OKAY && i_stale[i];
+      ans_err[i]     = i_poisoned[i] && i_resp[i] == RESP_OKAY && !ans_refetch[i];
+      ans_okay[i]    = i_resp[i] == RESP_OKAY && !(ans_err[i] && i_poison_fatal[i]);
+    end
+    ans_okay_any    = (ans_grant & ans_okay) != '0;
+    ans_refetch_any = (ans_grant & ans_refetch) != '0;
+    ans_err_any     = (ans_grant & ans_err) != '0;
+    ans_resp_bits   = '0;
+    for (int i = 0; i < RD_TRK; i++) begin
+      ans_resp_bits |= !ans_grant[i] ? 2'b00 :
+                       ans_err[i] && i_poison_fatal[i] ? 2'(RESP_SLVERR) : 2'(i_resp[i]);
+    end
+    ans_resp = axi_resp_e'(ans_resp_bits);
   end
 
   assign ans_load = ans_pick_v && !direct && pd_cred_r != '0 && !i_rbuf_busy &&
-                    !(ans_poison && !ans_refetch && err_full);
+                    !(ans_err_any && err_full);
 
   // the table sees an answer as the result delivered and, for a ready read, its pull taken
-  assign o_rrdy_load = direct || ans_load;
-  assign o_rrdy_pick = direct ? direct_r : ans_pick;
-  assign o_rrdy_fail = !direct && ans_resp != RESP_OKAY;
-  assign o_pull_take = direct || (ans_load && i_ready[ans_pick] && ans_resp == RESP_OKAY);
-  assign o_pull_trk = o_rrdy_pick;
+  always_comb begin
+    direct_onehot           = '0;
+    direct_onehot[direct_r] = 1'b1;
+  end
+
+  assign sel         = direct ? direct_onehot : ans_grant;
+  assign rrdy_load   = direct || ans_load;
+  assign o_rrdy_sel  = rrdy_load ? sel : '0;
+  assign o_rrdy_fail = !direct && !ans_okay_any;
+  assign o_pull_sel  = direct ? direct_onehot : ans_load ? ans_grant & i_ready & ans_okay : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,22 +203,32 @@ module bhm_trk_rdret
       pull_wait_r <= '0;
     end else begin
       placed_r <= (placed_r & ~i_free) | (place_load ? (RD_TRK'(1) << place_pick) : '0);
-      pull_wait_r <= (pull_wait_r & ~(o_rrdy_load ? (RD_TRK'(1) << o_rrdy_pick) : '0)) |
-                     (pull_in ? (RD_TRK'(1) << pull_r) : '0);
+      pull_wait_r <= (pull_wait_r & ~o_rrdy_sel) | (pull_in ? (RD_TRK'(1) << pull_r) : '0);
     end
   end
 
   // poisoned read data event, logged when the line is answered with its data
-  assign err_push = (direct && direct_poison) || (ans_load && ans_poison && !ans_refetch);
-  assign err_r    = direct ? direct_r : ans_pick;
+  assign err_push = (direct && direct_poison) || (ans_load && ans_err_any);
 
   always_comb begin
     err_in       = '0;
     err_in.code  = ERR_RPOISON;
-    err_in.fatal = i_poison_fatal[err_r];
+    err_in.fatal = (sel & i_poison_fatal) != '0;
     err_in.src   = ESRC_SLICE;
     err_in.unit  = 2'(SLICE);
-    err_in.addr  = {i_key[err_r], LINE_OFFSET_W'(0)};
+    for (int i = 0; i < RD_TRK; i++) begin
+      err_in.addr |= sel[i] ? {i_key[i], LINE_OFFSET_W'(0)} : '0;
+    end
+  end
+
+  // fields of the answered read
+  always_comb begin
+    sel_port   = '0;
+    sel_rd_idx = '0;
+    for (int i = 0; i < RD_TRK; i++) begin
+      sel_port |= sel[i] ? i_port[i] : '0;
+      sel_rd_idx |= sel[i] ? i_rd_idx[i] : '0;
+    end
   end
 
   bhm_fifo #(
@@ -224,15 +257,15 @@ module bhm_trk_rdret
       o_perf_refetch <= 1'b0;
     end else begin
       o_pd_valid     <= direct || ans_load;
-      o_perf_refetch <= !direct && ans_load && ans_refetch;
+      o_perf_refetch <= !direct && ans_load && ans_refetch_any;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_pd.r       <= RD_TRK_W'(o_rrdy_pick);
-    o_pd.port    <= i_port[o_rrdy_pick];
-    o_pd.rd_idx  <= i_rd_idx[o_rrdy_pick];
-    o_pd.refetch <= !direct && ans_refetch;
+    o_pd.r       <= RD_TRK_W'(direct ? direct_r : ans_pick);
+    o_pd.port    <= sel_port;
+    o_pd.rd_idx  <= sel_rd_idx;
+    o_pd.refetch <= !direct && ans_refetch_any;
     o_pd.resp    <= direct ? RESP_OKAY : ans_resp;
     o_pd.direct  <= direct;
   end
@@ -260,8 +293,23 @@ module bhm_trk_rdret
   else $error("pull of a read that is not placed, or pulled twice");
   a_answer_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ans_load |-> i_rrdy_pend[ans_pick] && pull_wait_r[ans_pick])
+    ans_load |-> (ans_grant & i_rrdy_pend & pull_wait_r) != '0)
   else $error("pull answered before its result");
+  axi_resp_e ans_resp_chk;
+
+  always_comb begin
+    ans_resp_chk = i_resp[ans_pick];
+    if (i_poisoned[ans_pick] && i_resp[ans_pick] == RESP_OKAY && !ans_refetch[ans_pick] &&
+        i_poison_fatal[ans_pick]) begin
+      ans_resp_chk = RESP_SLVERR;
+    end
+  end
+
+  a_answer_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_pick_v |-> $onehot(
+      ans_grant
+  ) && ans_grant[ans_pick] && ans_resp == ans_resp_chk)
+  else $error("answer fields selected from the wrong read");
   a_refetch_okay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pd_valid && o_pd.refetch |-> o_pd.resp == RESP_OKAY && !o_pd.direct)

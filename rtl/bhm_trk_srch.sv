@@ -47,12 +47,10 @@ module bhm_trk_srch
     input  logic       [   NT-1:0] i_snp_match,
 
     // requests taken
-    output logic             o_take_vec,
-    output logic [IDX_W-1:0] o_take_pick,
-    output logic             o_take_mark,
-    output logic [IDX_W-1:0] o_mark_pick,
-    output logic             o_take_wake,
-    output logic [IDX_W-1:0] o_wake_pick,
+    output logic [NT-1:0] o_take_sel,
+    output logic [NT-1:0] o_ychk_sel,
+    output logic [NT-1:0] o_mark_sel,
+    output logic [NT-1:0] o_wake_sel,
 
     // stage two
     output logic                     o_p2_insnp,
@@ -81,13 +79,15 @@ module bhm_trk_srch
     P2_INSNP = 2'd3
   } p2_op_e;
 
-  // the one-hot grants are not needed where the index is used
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NT-1:0] p2_grant;
   logic [NT-1:0] yc_grant;
   logic [NT-1:0] mk_grant;
   logic [NT-1:0] wk_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NT-1:0] vec_grant;
+  logic [NT-1:0] p0_sel;
+  line_addr_t p0_key;
+  logic [INSNP_W-1:0] wake_entry;
+  isnp_type_e wake_kind;
   logic [IDX_W-1:0] p2_pick, p2_hi, yc_pick, mk_pick, wk_pick;
   logic p2_pick_v, p2_hi_v, yc_pick_v, mk_pick_v, wk_pick_v;
   logic p0_take_vec, p0_take_ilk, p0_take_wake, p0_take_mark;
@@ -196,6 +196,7 @@ module bhm_trk_srch
 
   assign p2_pick_v = p2_hi_v || yc_pick_v;
   assign p2_pick   = p2_hi_v ? p2_hi : yc_pick;
+  assign vec_grant = p2_hi_v ? p2_grant : yc_grant;
 
   always_comb begin
     // a woken inbound snoop looks its line up again at once, ahead of the other requests, so
@@ -232,26 +233,42 @@ module bhm_trk_srch
     end
   end
 
+  // tracker taken, one-hot, and its line
+  assign o_take_sel = p0_take_vec ? vec_grant : '0;
+  assign o_ychk_sel = p0_take_vec && !p2_hi_v ? yc_grant : '0;
+  assign o_mark_sel = p0_take_mark ? mk_grant : '0;
+  assign o_wake_sel = p0_take_wake ? wk_grant : '0;
+  assign p0_sel     = o_take_sel | o_mark_sel | o_wake_sel;
+
+  always_comb begin
+    p0_key     = '0;
+    wake_entry = '0;
+    wake_kind  = isnp_type_e'(0);
+    for (int i = 0; i < NT; i++) begin
+      p0_key |= p0_sel[i] ? i_keys[i] : '0;
+      wake_entry |= wk_grant[i] ? i_iwait_entry[i] : '0;
+      wake_kind = isnp_type_e'(wake_kind | (wk_grant[i] ? i_iwait_kind[i] : isnp_type_e'(0)));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (p0_take_mark) begin
-      p1_op_r   <= P2_MARK;
-      p1_idx_r  <= mk_pick;
-      p1_addr_r <= i_keys[mk_pick];
+      p1_op_r  <= P2_MARK;
+      p1_idx_r <= mk_pick;
     end else if (p0_take_vec) begin
-      p1_op_r   <= i_elect_pend[p2_pick] ? P2_ELECT : P2_YCHK;
-      p1_idx_r  <= p2_pick;
-      p1_addr_r <= i_keys[p2_pick];
+      // an election request wins over a yield check, so the op follows the request kind
+      p1_op_r  <= p2_hi_v ? P2_ELECT : P2_YCHK;
+      p1_idx_r <= p2_pick;
     end else if (p0_take_wake) begin
-      p1_op_r   <= P2_INSNP;
-      p1_idx_r  <= wk_pick;
-      p1_addr_r <= i_keys[wk_pick];
+      p1_op_r  <= P2_INSNP;
+      p1_idx_r <= wk_pick;
     end else begin
-      p1_op_r   <= P2_INSNP;
-      p1_idx_r  <= '0;
-      p1_addr_r <= ilk_head.addr;
+      p1_op_r  <= P2_INSNP;
+      p1_idx_r <= '0;
     end
-    p1_entry_r <= p0_take_wake ? i_iwait_entry[wk_pick] : ilk_head.entry;
-    p1_kind_r  <= p0_take_wake ? i_iwait_kind[wk_pick] : ilk_head.kind;
+    p1_addr_r  <= p0_take_mark || p0_take_vec || p0_take_wake ? p0_key : ilk_head.addr;
+    p1_entry_r <= p0_take_wake ? wake_entry : ilk_head.entry;
+    p1_kind_r  <= p0_take_wake ? wake_kind : ilk_head.kind;
     p2_op_r    <= p1_op_r;
     p2_idx_r   <= p1_idx_r;
     p2_entry_r <= p1_entry_r;
@@ -356,12 +373,6 @@ module bhm_trk_srch
   assign o_p1_addr = p1_addr_r;
   assign o_p1_wake = p1_wake_r;
   assign o_p1_idx = p1_idx_r;
-  assign o_take_vec = p0_take_vec;
-  assign o_take_pick = p2_pick;
-  assign o_take_mark = p0_take_mark;
-  assign o_mark_pick = mk_pick;
-  assign o_take_wake = p0_take_wake;
-  assign o_wake_pick = wk_pick;
   assign o_p2_insnp = p2_v_r && p2_op_r == P2_INSNP;
   assign o_p2_mark = p2_v_r && p2_op_r == P2_MARK;
   assign o_p2_idx = p2_idx_r;
@@ -373,6 +384,13 @@ module bhm_trk_srch
   assign o_busy = p1_v_r || p2_v_r || e_in_v_r || !ilk_empty;
 
 `ifndef SYNTHESIS
+  a_take_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(p0_sel))
+  else $error("search port took two trackers in one cycle");
+  a_take_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p0_take_vec |-> i_elect_pend[p2_pick] == p2_hi_v)
+  else $error("election and yield check requests confused");
   a_ilk_rsp_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     p2_v_r && p2_op_r == P2_INSNP |-> $onehot0(

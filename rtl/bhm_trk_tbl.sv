@@ -16,9 +16,8 @@ module bhm_trk_tbl
     // allocation and rejoin
     input logic                     i_s0_new,
     input logic                     i_s0_new_wr,
-    input logic                     i_s0_rejoin,
     input logic       [ PORT_W-1:0] i_s0_port,
-    input logic       [   RI_W-1:0] i_rj_idx,
+    input logic       [ RD_TRK-1:0] i_rj_sel,
     input trk_alloc_t               i_alloc,
     input logic       [  IDX_W-1:0] i_alloc_idx,
     input logic       [   RI_W-1:0] i_nf_rd,
@@ -39,12 +38,10 @@ module bhm_trk_tbl
     input logic [   NT-1:0] i_req_match,
 
     // snoop search port
-    input logic                     i_take_vec,
-    input logic       [  IDX_W-1:0] i_take_pick,
-    input logic                     i_take_mark,
-    input logic       [  IDX_W-1:0] i_mark_pick,
-    input logic                     i_take_wake,
-    input logic       [  IDX_W-1:0] i_wake_pick,
+    input logic       [     NT-1:0] i_take_sel,
+    input logic       [     NT-1:0] i_ychk_sel,
+    input logic       [     NT-1:0] i_mark_sel,
+    input logic       [     NT-1:0] i_wake_sel,
     input logic                     i_p2_insnp,
     input logic                     i_p2_mark,
     input logic       [  IDX_W-1:0] i_p2_idx,
@@ -60,23 +57,18 @@ module bhm_trk_tbl
     input logic       [     NT-1:0] i_e_line,
 
     // issue
-    input  logic             i_snp_load,
-    input  logic [IDX_W-1:0] i_snp_pick,
-    input  logic             i_snp_fast,
-    input  logic             i_mrd_fast_ok,
-    input  logic             i_mrd_load,
-    input  logic [ RI_W-1:0] i_mrd_pick,
-    input  logic             i_rrf_load,
-    input  logic [ RI_W-1:0] i_rrf_pick,
-    output logic             o_mrd_fast,
-    output logic [ RI_W-1:0] o_mrd_fast_idx,
+    input  logic [    NT-1:0] i_snp_sel,
+    input  logic              i_snp_fast,
+    input  logic              i_mrd_fast_ok,
+    input  logic [RD_TRK-1:0] i_mrd_sel,
+    input  logic [RD_TRK-1:0] i_rrf_sel,
+    output logic              o_mrd_fast,
+    output logic [  RI_W-1:0] o_mrd_fast_idx,
 
     // read return
-    input logic            i_rrdy_load,
-    input logic [RI_W-1:0] i_rrdy_pick,
-    input logic            i_rrdy_fail,
-    input logic            i_pull_take,
-    input logic [RI_W-1:0] i_pull_trk,
+    input logic [RD_TRK-1:0] i_rrdy_sel,
+    input logic              i_rrdy_fail,
+    input logic [RD_TRK-1:0] i_pull_sel,
 
     // snoop and memory results
     input logic     i_snp_rsp_valid,
@@ -220,15 +212,17 @@ module bhm_trk_tbl
   logic [NT-1:0] owning_vec;
   logic [WR_TRK-1:0] owned_nxt, failed_nxt, qdone_pulse_nxt;
 
-  // the one-hot grants are not needed where the index is used
+  // the free picks are used one-hot
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RD_TRK-1:0] fr_req, fr_grant;
-  logic [WR_TRK-1:0] fw_req, fw_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [RI_W-1:0] fr_pick;
-  logic            fr_pick_v;
   logic [WI_W-1:0] fw_pick;
-  logic            fw_pick_v;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RD_TRK-1:0] fr_req_r, fr_req_nxt, fr_grant;
+  logic [WR_TRK-1:0] fw_req_r, fw_req_nxt, fw_grant;
+  logic fr_pick_v;
+  logic fw_pick_v;
+  logic [NT-1:0] wake_req_r, wake_req_nxt;
+  logic [NT-1:0] free_r, free_nxt;
 
   // state class vectors
   always_comb begin
@@ -273,52 +267,54 @@ module bhm_trk_tbl
       .RD_TRK(RD_TRK),
       .WR_TRK(WR_TRK)
   ) u_yield (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_heads     (i_heads),
-      .i_s0_new    (i_s0_new),
-      .i_s0_new_wr (i_s0_new_wr),
-      .i_seq       (i_alloc.seq),
-      .i_point     (i_alloc.point),
-      .i_nf_rd     (i_nf_rd),
-      .i_nf_wr     (i_nf_wr),
-      .i_used      (used_vec),
-      .i_wait      (wait_vec),
-      .i_tok       (tok_r),
-      .i_elect_pend(elect_pend_r),
-      .i_port      (port_vec),
-      .i_owned     (owned_nxt),
-      .i_requeue   (i_wrequeue),
-      .i_take_vec  (i_take_vec),
-      .i_take_pick (i_take_pick),
-      .o_head      (is_head_r),
-      .o_passed    (passed_r),
-      .o_ychk_req  (o_ychk_req)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_heads    (i_heads),
+      .i_s0_new   (i_s0_new),
+      .i_s0_new_wr(i_s0_new_wr),
+      .i_seq      (i_alloc.seq),
+      .i_point    (i_alloc.point),
+      .i_nf_rd    (i_nf_rd),
+      .i_nf_wr    (i_nf_wr),
+      .i_used     (used_vec),
+      .i_wait     (wait_vec),
+      .i_tok      (tok_r),
+      .i_port     (port_vec),
+      .i_owned    (owned_nxt),
+      .i_requeue  (i_wrequeue),
+      .i_ychk_sel (i_ychk_sel),
+      .o_head     (is_head_r),
+      .o_passed   (passed_r),
+      .o_ychk_req (o_ychk_req)
   );
 
-  // inbound waits end when the holder changes state or gives up the line
+  // the wake, free and pool requests are worked out from the next table state and held in
+  // registers, so the wide arbiters behind them start from flops. each equals its expression on
+  // the table registers in every cycle
   always_comb begin
     for (int i = 0; i < NT; i++) begin
-      o_wake_req[i] = iwait_r[i] && (state_r[i] != iwait_st_r[i] || !tok_r[i]);
+      // inbound waits end when the holder changes state or gives up the line
+      wake_req_nxt[i] = iwait_nxt[i] && (state_nxt[i] != iwait_st_nxt[i] || !tok_nxt[i]);
+      free_nxt[i]     = state_nxt[i] == TS_FREE;
+    end
+
+    // one read and one write tracker return to the pool per cycle
+    for (int i = 0; i < RD_TRK; i++) begin
+      fr_req_nxt[i] = state_nxt[i] == TS_DONE && !tok_nxt[i] && !iwait_nxt[i];
+    end
+    for (int w = 0; w < WR_TRK; w++) begin
+      fw_req_nxt[w] = state_nxt[RD_TRK+w] == TS_DONE && !tok_nxt[RD_TRK+w] && !iwait_nxt[RD_TRK+w];
     end
   end
 
-  // one read and one write tracker return to the pool per cycle
-  always_comb begin
-    for (int i = 0; i < RD_TRK; i++) begin
-      fr_req[i] = state_r[i] == TS_DONE && !tok_r[i] && !iwait_r[i];
-    end
-    for (int w = 0; w < WR_TRK; w++) begin
-      fw_req[w] = state_r[RD_TRK+w] == TS_DONE && !tok_r[RD_TRK+w] && !iwait_r[RD_TRK+w];
-    end
-  end
+  assign o_wake_req = wake_req_r;
 
   bhm_rr_arb #(
       .N(RD_TRK)
   ) u_free_rd_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (fr_req),
+      .i_req      (fr_req_r),
       .i_advance  (1'b1),
       .o_grant    (fr_grant),
       .o_grant_idx(fr_pick),
@@ -330,7 +326,7 @@ module bhm_trk_tbl
   ) u_free_wr_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (fw_req),
+      .i_req      (fw_req_r),
       .i_advance  (1'b1),
       .o_grant    (fw_grant),
       .o_grant_idx(fw_pick),
@@ -463,7 +459,7 @@ module bhm_trk_tbl
         iwait_k_nxt[i]  = i_p2_kind;
         iwait_st_nxt[i] = state_r[i];
       end
-      if (i_take_wake && i_wake_pick == IDX_W'(i)) iwait_nxt[i] = 1'b0;
+      if (i_wake_sel[i]) iwait_nxt[i] = 1'b0;
 
       if (is_rd(i)) begin
         // memory read data
@@ -568,7 +564,7 @@ module bhm_trk_tbl
         if (handover && ho_state == TS_READY) rrdy_pend_nxt[i] = 1'b1;
 
         // ready notification sent
-        if (i_rrdy_load && i_rrdy_pick == RI_W'(i)) begin
+        if (i_rrdy_sel[i]) begin
           rrdy_pend_nxt[i] = 1'b0;
           if (state_r[i] == TS_READY && i_rrdy_fail) begin
             if (mrd_out_nxt[i]) begin
@@ -584,7 +580,7 @@ module bhm_trk_tbl
         end
 
         // pull, atomic with the invalidation watch
-        if (i_pull_take && i_pull_trk == RI_W'(i)) begin
+        if (i_pull_sel[i]) begin
           if (stale_r[i]) begin
             watch_nxt[i] = 1'b0;
             stale_nxt[i] = 1'b0;
@@ -605,8 +601,8 @@ module bhm_trk_tbl
           end
         end
 
-        if (i_s0_rejoin && i_rj_idx == RI_W'(i)) rejoin_pend_nxt[i] = 1'b0;
-        if (i_mrd_load && i_mrd_pick == RI_W'(i)) begin
+        if (i_rj_sel[i]) rejoin_pend_nxt[i] = 1'b0;
+        if (i_mrd_sel[i]) begin
           need_mrd_nxt[i] = 1'b0;
           // a read without a snoop leaves its line once its memory read is issued
           if (state_r[i] == TS_MEMWAIT && tok_r[i] && !hov_r[i]) begin
@@ -614,7 +610,7 @@ module bhm_trk_tbl
             ho_state = TS_MEMWAIT;
           end
         end
-        if (i_rrf_load && i_rrf_pick == RI_W'(i)) need_rrf_nxt[i] = 1'b0;
+        if (i_rrf_sel[i]) need_rrf_nxt[i] = 1'b0;
       end else begin
         // write trackers
         if (i_snp_rsp_valid && i_snp_rsp.trk == trk_idx_t'(i)) begin
@@ -658,7 +654,7 @@ module bhm_trk_tbl
       end
 
       // snoop handed to the snoop unit
-      if (i_snp_load && i_snp_pick == IDX_W'(i)) begin
+      if (i_snp_sel[i]) begin
         need_snp_nxt[i] = 1'b0;
         state_nxt[i]    = TS_SNOOP;
       end
@@ -683,8 +679,8 @@ module bhm_trk_tbl
         defer_nxt[i] = iwait_r[e_h] || i_iwait_set[e_h];
       end
 
-      if (i_take_vec && i_take_pick == IDX_W'(i)) elect_pend_nxt[i] = 1'b0;
-      if (i_take_mark && i_mark_pick == IDX_W'(i)) mark_pend_nxt[i] = 1'b0;
+      if (i_take_sel[i]) elect_pend_nxt[i] = 1'b0;
+      if (i_mark_sel[i]) mark_pend_nxt[i] = 1'b0;
 
       // the holder leaves the line to its waiters
       if (handover) begin
@@ -711,7 +707,7 @@ module bhm_trk_tbl
           qdone_nxt[i]    = 1'b0;
           poisoned_nxt[i] = 1'b0;
           resp_nxt[i]     = RESP_OKAY;
-          if (snoop_nxt[i] && i_snp_fast && i_s2_idx == IDX_W'(i)) begin
+          if (snoop_nxt[i] && i_snp_fast && i_s2_onehot[i]) begin
             state_nxt[i] = TS_SNOOP;
           end else if (snoop_nxt[i]) begin
             state_nxt[i]    = TS_ISSUE;
@@ -721,7 +717,7 @@ module bhm_trk_tbl
             need_mrd_nxt[i] = 1'b1;
             mrd_out_nxt[i]  = 1'b1;
           end
-        end else if (snoop_nxt[i] && i_snp_fast && i_s2_idx == IDX_W'(i)) begin
+        end else if (snoop_nxt[i] && i_snp_fast && i_s2_onehot[i]) begin
           state_nxt[i] = TS_SNOOP;
         end else if (snoop_nxt[i]) begin
           state_nxt[i]    = TS_ISSUE;
@@ -737,13 +733,17 @@ module bhm_trk_tbl
     end
 
     // return to the pool
-    if (fr_pick_v) begin
-      state_nxt[IDX_W'(fr_pick)] = TS_FREE;
-      o_cam_clr[IDX_W'(fr_pick)] = 1'b1;
+    for (int i = 0; i < RD_TRK; i++) begin
+      if (fr_grant[i]) begin
+        state_nxt[i] = TS_FREE;
+        o_cam_clr[i] = 1'b1;
+      end
     end
-    if (fw_pick_v) begin
-      state_nxt[RD_TRK+int'(fw_pick)] = TS_FREE;
-      o_cam_clr[RD_TRK+int'(fw_pick)] = 1'b1;
+    for (int w = 0; w < WR_TRK; w++) begin
+      if (fw_grant[w]) begin
+        state_nxt[RD_TRK+w] = TS_FREE;
+        o_cam_clr[RD_TRK+w] = 1'b1;
+      end
     end
   end
 
@@ -777,6 +777,10 @@ module bhm_trk_tbl
       rrdy_pend_r    <= '0;
       rejoin_pend_r  <= '0;
       rd_seen_r      <= '0;
+      fr_req_r       <= '0;
+      fw_req_r       <= '0;
+      wake_req_r     <= '0;
+      free_r         <= '1;
     end else begin
       state_r        <= state_nxt;
       iwait_st_r     <= iwait_st_nxt;
@@ -802,6 +806,10 @@ module bhm_trk_tbl
       rrdy_pend_r    <= rrdy_pend_nxt;
       rejoin_pend_r  <= rejoin_pend_nxt;
       rd_seen_r      <= rd_seen_nxt;
+      fr_req_r       <= fr_req_nxt;
+      fw_req_r       <= fw_req_nxt;
+      wake_req_r     <= wake_req_nxt;
+      free_r         <= free_nxt;
     end
   end
 
@@ -851,7 +859,7 @@ module bhm_trk_tbl
   // table state seen by the other stages
   always_comb begin
     for (int i = 0; i < NT; i++) begin
-      o_is_free[i]     = state_r[i] == TS_FREE;
+      o_is_free[i]     = free_r[i];
       o_is_alloc[i]    = state_r[i] == TS_ALLOC;
       o_iwait_entry[i] = iwait_e_r[i];
       o_iwait_kind[i]  = iwait_k_r[i];
@@ -889,9 +897,15 @@ module bhm_trk_tbl
   assign o_rejoin_pend = rejoin_pend_r;
   assign o_full = full_r;
   assign o_rd_free = fr_pick_v;
-  assign o_rd_free_port = port_r[IDX_W'(fr_pick)];
   assign o_wr_free = fw_pick_v;
-  assign o_wr_free_port = port_r[RD_TRK+int'(fw_pick)];
+
+  // port of the returned trackers
+  always_comb begin
+    o_rd_free_port = '0;
+    o_wr_free_port = '0;
+    for (int i = 0; i < RD_TRK; i++) o_rd_free_port |= fr_grant[i] ? port_r[i] : '0;
+    for (int w = 0; w < WR_TRK; w++) o_wr_free_port |= fw_grant[w] ? port_r[RD_TRK+w] : '0;
+  end
   assign o_rrdy_pend = rrdy_pend_r;
   assign o_stale = stale_r;
   assign o_poisoned = poisoned_r;
@@ -903,6 +917,34 @@ module bhm_trk_tbl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wfree != '0 || i_wrequeue != '0 |-> (i_wfree & i_wrequeue) == '0)
   else $error("write freed and requeued at once");
+  logic [NT-1:0] wake_req_chk;
+  logic [NT-1:0] free_chk;
+  logic [RD_TRK-1:0] fr_req_chk;
+  logic [WR_TRK-1:0] fw_req_chk;
+
+  always_comb begin
+    for (int i = 0; i < NT; i++) begin
+      wake_req_chk[i] = iwait_r[i] && (state_r[i] != iwait_st_r[i] || !tok_r[i]);
+      free_chk[i]     = state_r[i] == TS_FREE;
+    end
+    for (int i = 0; i < RD_TRK; i++) begin
+      fr_req_chk[i] = state_r[i] == TS_DONE && !tok_r[i] && !iwait_r[i];
+    end
+    for (int w = 0; w < WR_TRK; w++) begin
+      fw_req_chk[w] = state_r[RD_TRK+w] == TS_DONE && !tok_r[RD_TRK+w] && !iwait_r[RD_TRK+w];
+    end
+  end
+
+  // a request register that lags the table would free a tracker twice or wake a snoop late
+  a_early_requests :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wake_req_r == wake_req_chk && free_r == free_chk && fr_req_r == fr_req_chk &&
+    fw_req_r == fw_req_chk)
+  else $error("request register differs from the table state");
+  a_free_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fr_grant & ~fr_req_chk) == '0 && (fw_grant & ~fw_req_chk) == '0)
+  else $error("tracker returned to the pool before it is done");
   a_token_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tok_r & o_is_free) == '0)
   else $error("free tracker holds its line");

@@ -5,7 +5,6 @@ module bhm_trk_yield
     parameter int RD_TRK = NUM_RD_TRK,
     parameter int WR_TRK = NUM_WR_TRK,
     localparam int NT = RD_TRK + WR_TRK,
-    localparam int IDX_W = $clog2(NT),
     localparam int RI_W = $clog2(RD_TRK),
     localparam int WI_W = $clog2(WR_TRK)
 ) (
@@ -25,14 +24,12 @@ module bhm_trk_yield
     input logic [NT-1:0]             i_used,
     input logic [NT-1:0]             i_wait,
     input logic [NT-1:0]             i_tok,
-    input logic [NT-1:0]             i_elect_pend,
     input logic [NT-1:0][PORT_W-1:0] i_port,
 
     // events of the cycle
     input logic [WR_TRK-1:0] i_owned,
     input logic [WR_TRK-1:0] i_requeue,
-    input logic              i_take_vec,
-    input logic [ IDX_W-1:0] i_take_pick,
+    input logic [    NT-1:0] i_ychk_sel,
 
     output logic [WR_TRK-1:0] o_head,
     output logic [RD_TRK-1:0] o_passed,
@@ -64,10 +61,8 @@ module bhm_trk_yield
     rd_done_nxt = rd_done_r & passed_r & i_wait[RD_TRK-1:0];
     if (i_s0_new && i_s0_new_wr) wr_done_nxt[i_nf_wr] = 1'b0;
     wr_done_nxt = wr_done_nxt & ~i_requeue;
-    if (i_take_vec && !i_elect_pend[i_take_pick]) begin
-      if (i_take_pick >= IDX_W'(RD_TRK)) wr_done_nxt[WI_W'(i_take_pick-IDX_W'(RD_TRK))] = 1'b1;
-      else rd_done_nxt[RI_W'(i_take_pick)] = 1'b1;
-    end
+    wr_done_nxt = wr_done_nxt | i_ychk_sel[NT-1:RD_TRK];
+    rd_done_nxt = rd_done_nxt | i_ychk_sel[RD_TRK-1:0];
     if (i_owned != '0) begin
       wr_done_nxt = '0;
       rd_done_nxt = '0;
