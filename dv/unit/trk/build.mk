@@ -15,3 +15,9 @@ slice_full_TOP    := tb_slice
 slice_full_SRCS   := $(SLICE_CORE_SRCS) dv/unit/trk/tb_slice.sv
 slice_full_CSRCS  :=
 slice_full_VFLAGS := -Idv/unit/trk -GRD_TRK=128 -GWR_TRK=64
+
+BUILDS += quota
+quota_TOP    := tb_quota
+quota_SRCS   := rtl/bhm_pkg.sv rtl/bhm_trk_pkg.sv rtl/bhm_trk_quota.sv dv/unit/trk/tb_quota.sv
+quota_CSRCS  :=
+quota_VFLAGS :=
