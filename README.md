@@ -71,69 +71,77 @@ targets, with the elaboration beside the others.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.740, 0.772, 0.779 and 0.756 (missed on ports 0 and 3) | `make test TESTS=top_perf_write_rate` |
+| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.732, 0.750, 0.719 and 0.747 (missed on every port) | `make test TESTS=top_perf_write_rate` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
-| inbound snoop answer under the write streams | at most 64 cycles | longest 61 of 2,937 | `make test TESTS=top_perf_write_rate` |
+| inbound snoop answer under the write streams | at most 64 cycles | longest 60 of 3,172 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +4.9 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +1 ps, bhm_snp +116 ps and bhm_mem +1,013 ps (the last three on their previous RTL), bhm_trk -104.9 ps at 784 endpoints (missed); the full slice and the whole block have no figure | `make synth-<block>` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps; bhm_trk @@TRKREADME@@ (missed); the full slice @@SLICEREADME@@ (missed); the whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
 ## Known issues
 
-- `top_perf_write_rate`: ports 1 and 2 sustain 0.772 and 0.779 lines per cycle, but ports 0 and 3
-  reach only 0.740 and 0.756 against 0.76. The write trackers of a slice are held close to their
-  budget of 84 cycles, and about 20 of those cycles are the wait for commit, which grows with
-  releases of owned lines to the agents' loads and with the backlog behind each such stall, drained
-  at one commit per cycle.
+- `top_perf_write_rate`: ports 0 to 3 sustain 0.732, 0.750, 0.719 and 0.747 lines per cycle against
+  0.76. The figures listed before (0.740 to 0.779) were not measured again on the design they came
+  from, and the design before and after the tracker rework gives the same figures. The write
+  trackers of a slice are held close to their budget of 84 cycles, and about 20 of those cycles are
+  the wait for commit, which grows with releases of owned lines to the agents' loads and with the
+  backlog behind each such stall, drained at one commit per cycle.
 - `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request
   exceeds the completion bound of the snoop timeout plus 2,000 cycles (3,546 cycles with the bound
   lifted). Every write of a line issues its own SRI or SI after the previous write's write-back, so
   each write holds the line about 72 cycles (47 of them the snoop), and strict ordering chains the
   12 writes per line across the test's lines. Handing ownership from a committed write to the next
   write of the line without a new snoop would remove most of it and has not been built.
-- `top_random_calm`: exceeds the completion bound (4,982 cycles with the bound lifted). A strictly
+- `top_random_calm`: exceeds the completion bound (4,910 cycles with the bound lifted). A strictly
   ordered read waits for every older write of its port, and a port commits only about one write per
   43 cycles, because most commit heads reach the head still waiting for their line and must acquire
-  it with a snoop. With the bound lifted, 5 of 2,568 inbound snoops are answered after more than 64
-  cycles (longest 68).
+  it with a snoop. With the bound lifted, 2 of 2,731 inbound snoops are answered after more than 64
+  cycles (longest 66).
 - `top_random_strict`: stops at the request watchdog at cycle 2,816 (bound 2,512), for the reason
-  given for `top_random_calm` (5,627 cycles with the bound lifted).
-- `top_random_ro`: stops the same way at cycle 2,816 (5,701 cycles with the bound lifted). An earlier
+  given for `top_random_calm` (5,778 cycles with the bound lifted).
+- `top_random_ro`: stops the same way at cycle 2,816 (5,379 cycles with the bound lifted). An earlier
   run, with the watchdog raised on an earlier design, failed with the model error "device write
   lands on line 0x400025 while agent 5 holds a shared copy" at the refresh write of a read answered
   MODIFIED. The model could produce that error on a correct design, because it matched such a refresh
   to a pending device write with the same bytes, and it now takes such a write as the refresh. The
-  error was not seen again in this test or in 66 further random runs with the bound lifted, but the
-  earlier event was not reproduced, so its cause is not proven.
-- `top_random_ro_ido`: stops the same way at cycle 2,816 (5,356 cycles with the bound lifted).
+  error was not seen again, but the earlier event was not reproduced, so its cause is not proven.
+- `top_random_ro_ido`: stops the same way at cycle 2,816 (5,328 cycles with the bound lifted).
 - `top_inbound_release`: exceeds the completion bound while eight agents contend for 16 lines
   (5,141 cycles with the bound lifted), for the reason given for `top_random_calm`, with a commit
   every 66 to 79 cycles per port. With the bound lifted, 10 of 1,261 inbound snoops are answered
   after more than 64 cycles (longest 67).
-- `top_memory_errors`: exceeds the completion bound for the same reason (4,765 cycles with the bound
-  lifted). With the bound lifted, 3 of 1,657 inbound snoops are answered after more than 64 cycles
+- `top_memory_errors`: exceeds the completion bound for the same reason (4,649 cycles with the bound
+  lifted). With the bound lifted, 5 of 1,666 inbound snoops are answered after more than 64 cycles
   (longest 67).
-- `top_fabric_random_faults`: stops at the request watchdog at cycle 3,328 (bound 2,512), for the
-  reason given for `top_random_calm`. On the same-line change alone it met the bound. The fault
-  environment's changes, merged with it, change its traffic, and its longest request with the bound
-  lifted was not measured on the merged design.
+- `top_fabric_random_faults`: stops at the request watchdog at cycle 3,584 (bound 2,512), for the
+  reason given for `top_random_calm`. With the bound lifted it stops at its own check that every
+  enabled fault kind was applied ("no fabric fault of kind 3 was applied"), because at one fault
+  per 1,000 snoops no missing answer is drawn at this seed.
 - `top_fabric_contended_faults`: stops at the request watchdog at cycle 2,816 for the same reason.
-  On the design before the same-line change, with the bound lifted, every response, value and
-  record matched the model (10 request-failing faults, 7 on contended snoops, longest request 8,509
-  cycles).
+  With the bound lifted every request completes (longest 6,175 cycles) and the test stops at "no
+  fabric fault of kind 7 was applied". @@HUNT@@
 - `top_fabric_window_answers`: stops the same way at cycle 2,304 (bound 2,128 at a timeout of 128).
-  On the design before the same-line change, with the bound lifted, it passed (9 answers inside the
-  window, 1 taken and 8 treated as late, longest request 7,527 cycles).
+  With the bound lifted it passes (longest request 5,437 cycles), and 18 of 1,838 inbound snoops are
+  answered after more than 64 cycles, the longest after 1,051 while its line was in quarantine.
 - `top_fabric_poison_forward`: stops the same way at cycle 2,816. With the bound lifted it passes
-  (longest request 4,718 cycles), and 8 of 2,012 inbound snoops are answered after more than 64
-  cycles (longest 67).
+  (longest request 5,300 cycles), and 2 of 2,160 inbound snoops are answered after more than 64
+  cycles (longest 66).
 - `top_fabric_poison_fatal`: stops the same way at cycle 2,816. With the bound lifted it passes
-  (longest request 4,681 cycles), and 5 of 2,058 inbound snoops are answered after more than 64
-  cycles (longest 68).
-- Inbound snoops are answered after more than 64 cycles (65 to 69) in the random tests without
-  backpressure and the memory error tests when their completion bound is lifted, and up to 95 cycles
-  in random runs with backpressure, where the inbound answer check is off.
+  (longest request 4,669 cycles), and 4 of 2,079 inbound snoops are answered after more than 64
+  cycles (longest 67).
+- Inbound snoops are answered after more than 64 cycles (65 to 67) in the random tests without
+  backpressure and the memory error tests when their completion bound is lifted, and up to 97 cycles
+  in random runs with backpressure, where the inbound answer check is off. The test plan gives the
+  longest answer of every test that runs with that check off.
+- `top_dr7_late_modified_quarantine`, `top_r2_quarantine_short_timeout` and
+  `top_r2_spec_read_after_snoop` run with the inbound answer check off for a case they never
+  produce (no inbound snoop meets a quarantine, or none is sent). An inbound snoop that waits for a
+  quarantine is reached only by random traffic (870 cycles in `top_uc4_fatal`).
+- The random fabric fault tests check that every enabled fault kind was applied, and at one fault
+  per 1,000 snoops whether a kind is drawn at all depends on the seed. The occupancy test
+  `top_occ_no_leak_after_random` queues one directed fault of every kind ahead of its random phase
+  for this reason; the other random fabric tests do not yet.
 - Design review rows C-3 and C-4: a yield to a passed read makes every owned write that is not its
   port's commit head acquire its line again at the head, one snoop round trip per line, and a yield
   lets a read's snoop timeout and quarantine delay a write of another port. Either can exceed the
@@ -142,10 +150,13 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The completion bound cannot hold against every fabric the specification allows. The fabric may
   answer any snoop just under the timeout, and a strictly ordered chain of writes on lines whose
   snoops are answered that way waits a multiple of the timeout. The tests use single slow answers.
-- The random tests' `+seed` does not change the generated requests under Verilator, because
-  `$urandom(seed)` in the test's initial block does not reseed the other processes of the
-  testbench. Only `+verilator+seed` does, so the seeds in `dv/tb/tests.txt` mainly vary the
-  reference model's generator.
+- A hand run of the top testbench with `+seed=N` alone draws the test sequence and the processes it
+  forks from `+verilator+seed`, because `$urandom(seed)` reseeds only Verilator's shared generator.
+  The runner adds `+verilator+seed+N`, and the first line of each test's log is the command that
+  repeats the run.
+- The tracker occupancy tests fill slice 0 only, and count write trackers on the outbound snoop
+  channel, because memory writes carry AWID 0 and the interface does not tie a write tracker to its
+  memory write. Their exact per-port shares are checked for one arrival order of the ports.
 - The reference model takes a memory write whose bytes equal the line's value as the refresh while
   an agent keeps a shared copy. Where no agent holds a copy, a refresh is still matched first to a
   pending device write with the same bytes, which could cause a false error later. No run showed it.
