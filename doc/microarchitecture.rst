@@ -331,7 +331,14 @@ a tracker when it is below its cap, a tracker is free, and taking it leaves enou
 the reserves of the other ports. One read and one write tracker return to the pool per cycle.
 The free count of each kind and, per port, the reserve still owed to the other ports are kept as
 registers. Each moves by at most one in a cycle, so the test for the next cycle is one increment
-and one compare away from the registers, and the port counts are never summed.
+and one compare away from the registers, and the port counts are never summed. The quota works out
+that test for every port a tracker could be returned from in the cycle, and the return only selects
+the result, so a returned tracker can be taken again in the next cycle.
+
+Every pick of the table (free tracker, snoop and memory read issue, read refresh, the search ports,
+rejoin and read answer) reaches the table as a one-hot grant, and the picked entry's fields are
+selected with the grant rather than by an index. The free, pool return and wake vectors are
+registers loaded from the table's next state, so they are exact rather than a cycle late.
 
 A second search port serves the other lookups of a line, with the same two CAM stages. In order of
 priority they are: the marking of fetched reads as stale when a write gains ownership, a repeated
