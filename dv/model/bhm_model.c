@@ -786,12 +786,10 @@ void m_fab_window(int slice, int kind, long long line_in, int modified) {
   if (modified && kind == SNP_SR) get_line((uint64_t)line_in)->refresh_due++;
 }
 
-/* an open candidate shown to have failed must not land later */
+/* an open candidate shown to have failed must not land later, and its burst answers SLVERR */
 static void open_write_failed(wline_t *w) {
   if (w->fstate != FS_OPEN) return;
-  w->lands = 0;
-  w->visible_due = 0;
-  w->fstate = FS_FAILED;
+  fail_write(w);
 }
 
 /* augmenting paths over faults and candidates */
