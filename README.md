@@ -120,7 +120,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   per 1,000 snoops no missing answer is drawn at this seed.
 - `top_fabric_contended_faults`: stops at the request watchdog at cycle 2,816 for the same reason.
   With the bound lifted every request completes (longest 6,175 cycles) and the test stops at "no
-  fabric fault of kind 7 was applied". @@HUNT@@
+  fabric fault of kind 7 was applied". At `+verilator+seed+1` with the bound lifted, a run of its
+  traffic found a reference model error: a write that was one of several candidates of a faulted
+  snoop, and was later shown to have failed, kept expecting OKAY for its burst while the design
+  correctly answered SLVERR. The model is fixed, and that run now passes (10 request-failing faults,
+  all on contended snoops, longest request 5,339 cycles, 11 of 1,999 inbound snoops answered after
+  more than 64 cycles, the longest after 1,039, not examined).
 - `top_fabric_window_answers`: stops the same way at cycle 2,304 (bound 2,128 at a timeout of 128).
   With the bound lifted it passes (longest request 5,437 cycles), and 18 of 1,838 inbound snoops are
   answered after more than 64 cycles, the longest after 1,051 while its line was in quarantine.
