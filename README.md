@@ -73,7 +73,7 @@ targets, with the elaboration beside the others.
 |---|---|---|---|
 | write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.732, 0.750, 0.719 and 0.747 (missed on every port) | `make test TESTS=top_perf_write_rate` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
-| inbound snoop answer under the write streams | at most 64 cycles | longest 60 of 3,172 | `make test TESTS=top_perf_write_rate` |
+| inbound snoop answer under the write streams | at most 64 cycles | longest 60 of 3,187 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
 | setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps; bhm_trk @@TRKREADME@@ (missed); the full slice @@SLICEREADME@@ (missed); the whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
 
