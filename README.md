@@ -176,23 +176,34 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint` and by the first step
   of `make synth`, which reads and elaborates the whole block at full size in 17 minutes.
-- The tracker at full size (`make synth-trk`) misses setup by up to 104.9 ps at 784 endpoints. Its
-  paths run from the table state through the wide free, need and read-ready arbiters into the
-  admission quota, issue and read return registers, and the registers that would split them were
-  not added (`syn/results.rst`). The one-hot grant encode of the round-robin arbiter was changed
-  after that run and was not timed.
-- The full slice with its tracker (`make synth-slice_full`) reached technology mapping and was
-  stopped after 50 minutes in ABC, and the full block (`make synth`) was stopped after 37 minutes in
-  the resource sharing pass at 7.8 GB, when the machine ran out of memory. Block timing stands on
-  the units of `syn/results.rst`.
+- The tracker misses setup at 575 MHz after its second attempt. @@TRKKI@@ The remaining paths run
+  from the allocation through the yield check's done bits, from the read return's pull wait into
+  the wake request register (a new register loaded from the table's next state), and through the
+  192-wide round-robin mask of the snoop issue arbiter. Proposed next steps, not built: clear the
+  allocated tracker's seen bit after the per-entry loop instead of before it, compute the wake
+  request one cycle late with the taken entry masked, and a two-level pick in `bhm_rr_arb`.
+- The full slice does not finish flat on this machine (`make synth-slice_full`, stopped after about
+  42 minutes in ABC, the third time). Hierarchical (`make synth-slice_full SYNTH_HIERARCHICAL=1`)
+  it finishes, without optimization across unit boundaries, and misses setup. @@SLICEKI@@
+- The whole block (`make synth`) does not finish on this machine. @@TOPKI@@ Block timing stands on
+  the units of `syn/results.rst` and their boundary constraints.
 - With the clock insertion delay in the minimum input delay, inputs meet hold at the fast corner
   after clock tree synthesis of bhm_err, but 988 inputs miss hold at the slow corner by up to 55 ps,
-  because one minimum input delay cannot follow the insertion delay from corner to corner.
-- The crossbar (299,400 cells) and the port group (322,561) are still above the flow's 40,000-cell
-  size for layout. Most crossbar cells hold the 16 write queues' lines. A register file per port for
-  the queued lines halved the crossbar but lowered the write rate by two to four percent, because
-  one refill per port and cycle slows the drain after a commit stall, so it was not kept.
-- Layout (`make pnr`) and the gate-level check (`make gls`) have not been run to completion.
+  because one minimum input delay cannot follow the insertion delay from corner to corner. The
+  insertion delay is taken from the error unit's clock tree, not from a tree of the whole block.
+- The crossbar (299,400 cells) and the port group (321,464) are still above the flow's 40,000-cell
+  size for layout. Most crossbar cells hold the 16 write queues' lines. Register files for the
+  queued lines cut the crossbar to 163,430 cells (one per port) or 177,819 (two per port), but each
+  lowered the write rate of at least one port, so neither was kept. A head and a next register per
+  queue with the rest in register files has not been built.
+- The port group change that merged the first-set searches was checked for equivalence only in
+  part: `bhm_ord_pick` is equivalent (123 of 123 partitions), `bhm_ord` before the class-search
+  change proved 91 of 102 partitions (the 11 open ones are the repacked tables and their readers),
+  and neither the read return unit nor the class-search change was checked formally. They rest on
+  the unit and top-level tests. The ordering unit's generated simulation model grew from 3.2 to 5.4
+  MB with the per-group mask decodes.
+- Layout (`make pnr`) has not been run on the current RTL. The gate-level reset check passes for the
+  reduced slice on the RTL before the tracker rework and for the port group on the current RTL.
 - Coverage and formal proofs are not built yet.
 - The message and pipeline model runs took 62 to 148 seconds under a load average near 19, close to
   the five-minute limit, so each pipeline program runs on its own. The read-behind-write run
