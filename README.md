@@ -75,7 +75,7 @@ targets, with the elaboration beside the others.
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 60 of 3,187 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps; bhm_trk @@TRKREADME@@ (missed); the full slice @@SLICEREADME@@ (missed); the whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints, both mapped hierarchically. The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
@@ -176,7 +176,11 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint` and by the first step
   of `make synth`, which reads and elaborates the whole block at full size in 17 minutes.
-- The tracker misses setup at 575 MHz after its second attempt. @@TRKKI@@ The remaining paths run
+- The tracker misses setup at 575 MHz after its second attempt. Synthesized alone and hierarchical (`make synth-trk
+  SYNTH_HIERARCHICAL=1`), it misses by 87.4 ps at 226 endpoints, against 104.9 ps at 784 endpoints
+  for the first attempt mapped flat, and inside the hierarchical full slice by 25.6 ps at 180
+  endpoints. The flat `make synth-trk` run of the reworked RTL had not left technology mapping
+  after @@TRKFLATTIME@@. The remaining paths run
   from the allocation through the yield check's done bits, from the read return's pull wait into
   the wake request register (a new register loaded from the table's next state), and through the
   192-wide round-robin mask of the snoop issue arbiter. Proposed next steps, not built: clear the
@@ -184,7 +188,10 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   request one cycle late with the taken entry masked, and a two-level pick in `bhm_rr_arb`.
 - The full slice does not finish flat on this machine (`make synth-slice_full`, stopped after about
   42 minutes in ABC, the third time). Hierarchical (`make synth-slice_full SYNTH_HIERARCHICAL=1`)
-  it finishes, without optimization across unit boundaries, and misses setup. @@SLICEKI@@
+  it finishes, without optimization across unit boundaries, and misses setup. With the reworked tracker it maps to 568,910 cells and misses by
+  112.5 ps at 191 endpoints: 180 in the tracker (up to 25.6 ps) and 11 from the commit input
+  through the own unit into its inbound snoop answer register (112.5 ps), a path that meets setup
+  by 83.2 ps when the own unit is mapped flat.
 - The whole block (`make synth`) does not finish on this machine. @@TOPKI@@ Block timing stands on
   the units of `syn/results.rst` and their boundary constraints.
 - With the clock insertion delay in the minimum input delay, inputs meet hold at the fast corner
