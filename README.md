@@ -146,7 +146,7 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The random fabric fault tests check that every enabled fault kind was applied, and at one fault
   per 1,000 snoops whether a kind is drawn at all depends on the seed. The occupancy test
   `top_occ_no_leak_after_random` queues one directed fault of every kind ahead of its random phase
-  for this reason; the other random fabric tests do not yet.
+  for this reason. The other random fabric tests do not yet.
 - Design review rows C-3 and C-4: a yield to a passed read makes every owned write that is not its
   port's commit head acquire its line again at the head, one snoop round trip per line, and a yield
   lets a read's snoop timeout and quarantine delay a write of another port. Either can exceed the
@@ -176,22 +176,22 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint` and by the first step
   of `make synth`, which reads and elaborates the whole block at full size in 17 minutes.
-- The tracker misses setup at 575 MHz after its second attempt. Synthesized alone and hierarchical (`make synth-trk
-  SYNTH_HIERARCHICAL=1`), it misses by 87.4 ps at 226 endpoints, against 104.9 ps at 784 endpoints
-  for the first attempt mapped flat, and inside the hierarchical full slice by 25.6 ps at 180
-  endpoints. The flat `make synth-trk` run of the reworked RTL had not left technology mapping
-  after @@TRKFLATTIME@@. The remaining paths run
-  from the allocation through the yield check's done bits, from the read return's pull wait into
-  the wake request register (a new register loaded from the table's next state), and through the
-  192-wide round-robin mask of the snoop issue arbiter. Proposed next steps, not built: clear the
-  allocated tracker's seen bit after the per-entry loop instead of before it, compute the wake
-  request one cycle late with the taken entry masked, and a two-level pick in `bhm_rr_arb`.
+- The tracker misses setup at 575 MHz after its second attempt. Synthesized alone and hierarchical
+  (`make synth-trk SYNTH_HIERARCHICAL=1`), it misses by 87.4 ps at 226 endpoints, against 104.9 ps
+  at 784 endpoints for the first attempt mapped flat, and inside the hierarchical full slice by 25.6
+  ps at 180 endpoints. The flat `make synth-trk` run of the reworked RTL ended without a result
+  after at least 36 minutes in ABC. The remaining paths run from the allocation through the yield
+  check's done bits, from the read return's pull wait into the wake request register (a new register
+  loaded from the table's next state), and through the 192-wide round-robin mask of the snoop issue
+  arbiter. Proposed next steps, not built: clear the allocated tracker's seen bit after the
+  per-entry loop instead of before it, compute the wake request one cycle late with the taken entry
+  masked, and a two-level pick in `bhm_rr_arb`.
 - The full slice does not finish flat on this machine (`make synth-slice_full`, stopped after about
-  42 minutes in ABC, the third time). Hierarchical (`make synth-slice_full SYNTH_HIERARCHICAL=1`)
-  it finishes, without optimization across unit boundaries, and misses setup. With the reworked tracker it maps to 568,910 cells and misses by
-  112.5 ps at 191 endpoints: 180 in the tracker (up to 25.6 ps) and 11 from the commit input
-  through the own unit into its inbound snoop answer register (112.5 ps), a path that meets setup
-  by 83.2 ps when the own unit is mapped flat.
+  42 minutes in ABC, the third time). Hierarchical (`make synth-slice_full SYNTH_HIERARCHICAL=1`) it
+  finishes, without optimization across unit boundaries, and misses setup. With the reworked tracker
+  it maps to 568,910 cells and misses by 112.5 ps at 191 endpoints: 180 in the tracker (up to 25.6
+  ps) and 11 from the commit input through the own unit into its inbound snoop answer register
+  (112.5 ps), a path that meets setup by 83.2 ps when the own unit is mapped flat.
 - The whole block (`make synth`) does not finish on this machine. @@TOPKI@@ Block timing stands on
   the units of `syn/results.rst` and their boundary constraints.
 - With the clock insertion delay in the minimum input delay, inputs meet hold at the fast corner
