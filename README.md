@@ -192,8 +192,10 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   it maps to 568,910 cells and misses by 112.5 ps at 191 endpoints: 180 in the tracker (up to 25.6
   ps) and 11 from the commit input through the own unit into its inbound snoop answer register
   (112.5 ps), a path that meets setup by 83.2 ps when the own unit is mapped flat.
-- The whole block (`make synth`) does not finish on this machine. @@TOPKI@@ Block timing stands on
-  the units of `syn/results.rst` and their boundary constraints.
+- The whole block (`make synth`) does not finish on this machine. It read and elaborated in 17
+  minutes at 3.2 GB, passed the coarse optimization and was stopped after 1 hour 31 minutes of
+  synthesis in fine optimization at 8.6 GB, ahead of technology mapping. Block timing stands on the
+  units of `syn/results.rst` and their boundary constraints.
 - With the clock insertion delay in the minimum input delay, inputs meet hold at the fast corner
   after clock tree synthesis of bhm_err, but 988 inputs miss hold at the slow corner by up to 55 ps,
   because one minimum input delay cannot follow the insertion delay from corner to corner. The
