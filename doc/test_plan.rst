@@ -686,6 +686,11 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
    * - slice_elect_age
      - A released write rejoins its line's waiters with its age and is elected ahead of a younger
        waiting write when neither is its port's commit head.
+   * - trk_quota
+     - The admission quotas of both kinds, at full and reduced tracker counts, against a reference
+       count of the reserve and cap rule under random takes and returns. Each quota must reach its
+       cap where it can, hold a port back for the others' reserves, and admit some ports while
+       refusing others.
 
 In every slice test a release request must name a write that has reported OWNED and has not been
 released since.
