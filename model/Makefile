@@ -5,7 +5,7 @@ CC ?= cc
 CFLAGS_MODEL = -O2 -mcx16
 
 # each model runs once per port program, so each run stays well inside the time limit
-MSG_RUNS = bhm_msg_v0 bhm_msg_v1 bhm_msg_v2 bhm_msg_v3 bhm_msg_v4
+MSG_RUNS = bhm_msg_v0 bhm_msg_v1 bhm_msg_v2 bhm_msg_v3 bhm_msg_v4 bhm_msg_v5
 PIPE_RUNS = bhm_pipe_v0 bhm_pipe_v1 bhm_pipe_v2
 RUNS = $(MSG_RUNS) $(PIPE_RUNS)
 
@@ -49,10 +49,17 @@ $(RUNS): %: $(BUILD)/%
 	[ -n "$$states" ] || { echo "$*: no state count in the verifier output" >&2; exit 1; }; \
 	echo "$*: pass, $$states states, $$((end - start)) s"
 
-# each fabric rule and bypass switched off must produce a counterexample
-MSG_RULES = RULE_SNOOP_FIRST RULE_IN_ORDER RULE_CANCEL_WB RULE_SAMPLE_AFTER RULE_READ_KEEPS_SHARER
-PIPE_RULES = FWD_ALLOC MASK_LEFT FWD_INBOUND HOLD_FOR_ANSWER REJOIN_CAM
+# each fabric rule and bypass switched off must produce a counterexample; an entry is
+# CONSTANT=VALUE[,CONSTANT=VALUE] with an optional :PROGRAM
+MSG_ABLATIONS = RULE_SNOOP_FIRST=false RULE_IN_ORDER=false RULE_CANCEL_WB=false \
+  RULE_SAMPLE_AFTER=false RULE_READ_KEEPS_SHARER=false \
+  HANDOVER_WAITS_INBOUND=false:5 HOLD_SNOOPED_ONLY=false:5 ELECT_AFTER_ANSWER=0:4 \
+  ELECT_AFTER_ANSWER=1:5 ELECT_PAST_READS=false:5 ELECT_PAST_READS=false,BYPASS_AGE_CHECK=false:4
+PIPE_ABLATIONS = FWD_ALLOC=false MASK_LEFT=false FWD_INBOUND=false HOLD_FOR_ANSWER=false \
+  REJOIN_CAM=false HANDOVER_WAITS_INBOUND=false:0
 
 counterexamples: check-tool
-	@for c in $(MSG_RULES); do sh ./ablate.sh bhm_msg.m $$c false $(BUILD)/ablate off || exit 1; done
-	@for c in $(PIPE_RULES); do sh ./ablate.sh bhm_pipe.m $$c false $(BUILD)/ablate stuttering || exit 1; done
+	@for c in $(MSG_ABLATIONS); do \
+	  sh ./ablate.sh bhm_msg.m $${c%%:*} $(BUILD)/ablate off $$(echo $$c | sed -n 's/.*://p') || exit 1; done
+	@for c in $(PIPE_ABLATIONS); do \
+	  sh ./ablate.sh bhm_pipe.m $${c%%:*} $(BUILD)/ablate stuttering $$(echo $$c | sed -n 's/.*://p') || exit 1; done

@@ -1,18 +1,28 @@
 #!/bin/sh
-# run a model with one constant changed; exit 0 only if the verifier reports an error
-# usage: ablate.sh MODEL CONSTANT VALUE BUILD [DEADLOCK-MODE]
+# run a model with constants changed; exit 0 only if the verifier reports an error
+# usage: ablate.sh MODEL CONSTANT=VALUE[,CONSTANT=VALUE] BUILD [DEADLOCK-MODE] [PROGRAM]
 set -u
 model=$1
-constant=$2
-value=$3
-build=$4
-deadlock=${5:-off}
-name=$(basename "$model" .m)_$(echo "$constant" | tr 'A-Z' 'a-z')
+settings=$2
+build=$3
+deadlock=${4:-off}
+variant=${5:-}
+name=$(basename "$model" .m)_$(echo "$settings" | tr 'A-Z,=' 'a-z__')${variant:+_v$variant}
 mkdir -p "$build"
-sed "s/^  $constant: [a-z0-9]*;/  $constant: $value;/" "$model" > "$build/$name.m"
-if cmp -s "$model" "$build/$name.m"; then
-  echo "$name: constant $constant not found" >&2
-  exit 2
+cp "$model" "$build/$name.m"
+for setting in $(echo "$settings" | tr , ' '); do
+  constant=${setting%%=*}
+  value=${setting#*=}
+  cp "$build/$name.m" "$build/$name.prev"
+  sed -i "s/^  $constant: [a-z0-9]*;/  $constant: $value;/" "$build/$name.m"
+  if cmp -s "$build/$name.prev" "$build/$name.m"; then
+    echo "$name: constant $constant not found or unchanged" >&2
+    exit 2
+  fi
+done
+if [ -n "$variant" ]; then
+  sed -i "s/^ruleset v: variant_t do/ruleset v: $variant..$variant do/" "$build/$name.m"
+  grep -q "^ruleset v: $variant\.\.$variant do" "$build/$name.m" || { echo "$name: program selection not found" >&2; exit 2; }
 fi
 rumur --threads 2 --pack-state off --deadlock-detection "$deadlock" "$build/$name.m" -o "$build/$name.c" > /dev/null || exit 2
 cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread || exit 2

@@ -6,11 +6,18 @@ const
   NREQ: 4;
   NLINE: 2;
   NAGENT: 3;
-  NVARIANT: 5;
+  NVARIANT: 6;
   STORES: 1;
   AREQS: 2;
   CMAX: 6;
   QMAX: 4;
+  -- elections of other requests that a read past the yield limit may see before its own
+  BYPASS_MAX: 6;
+  -- only older requests may be elected ahead of a read past the yield limit (switched off only
+  -- to let a counterexample reach the bound above)
+  BYPASS_AGE_CHECK: true;
+  -- injected CLEAN answers, to the SRI of the first write of the handover program only
+  FAULTS: 1;
 
   -- fabric rules proposed by the second review
   RULE_SNOOP_FIRST: true;
@@ -21,11 +28,19 @@ const
 
   -- owned writes yield to a waiting commit head
   YIELD: true;
-  -- owned writes also yield to a waiting read whose ordering point has passed
+  -- owned writes also yield to a waiting read whose ordering point has passed and that has
+  -- waited past the yield limit
   YIELD_READ: true;
 
-  -- waiter election: oldest of reads and commit-head writes
-  ELECT_OLDEST: true;
+  -- waiter election: reads past the yield limit rank with the commit heads
+  ELECT_PAST_READS: true;
+  -- elections wait for queued RELEASED answers: 0 never, 1 the released write waits for its own
+  -- answer, 2 the line elects nobody while an answer to it waits to be sent
+  ELECT_AFTER_ANSWER: 2;
+  -- no handover while an inbound snoop to the line is open at the bridge
+  HANDOVER_WAITS_INBOUND: true;
+  -- a hold begins only at MISS or MODIFIED, so a failed write passes none
+  HOLD_SNOOPED_ONLY: true;
   -- a write that gains a line marks only the fetched reads whose ordering point is ahead
   STALE_AHEAD_ONLY: true;
 
@@ -73,6 +88,10 @@ type
     lowv: boolean;
     lowp: count_t;
     lowc: cver_t;
+    hold: boolean;
+    past: boolean;
+    bypass: 0..BYPASS_MAX;
+    relwait: boolean;
   end;
 
   msg_kind_t: enum {M_SNOOP, M_INRSP};
@@ -126,6 +145,10 @@ var
   mem: array[line_t] of val_t;
   stores: 0..STORES;
   areqs: 0..AREQS;
+  faults: 0..FAULTS;
+  lhold: array[line_t] of boolean;
+  ans_pend: array[line_t] of boolean;
+  failed: array[req_t] of boolean;
 
   -- reference state
   gv: array[line_t] of val_t;
@@ -161,6 +184,9 @@ begin
   elsif variant = 4 then
     if r = 2 then return K_READ; end;
     return K_PART;
+  elsif variant = 5 then
+    if r = 2 then return K_READ; end;
+    return K_PART;
   else
     if r = 1 | r = 3 then return K_READ; end;
     return K_PART;
@@ -181,17 +207,31 @@ begin
   elsif variant = 4 then
     if r = 1 | r = 2 then return 0; end;
     return 1;
+  elsif variant = 5 then
+    return 0;
   else
     if r = 2 then return 1; end;
     return 0;
   end;
 end;
 
--- in the read-behind-write and yield-to-read programs agents request only line A, so that the
--- runs stay inside the time limit
+-- in the read-behind-write, yield-to-read and handover programs agents request only line A, so
+-- that the runs stay inside the time limit
 function agent_may_request(l: line_t): boolean;
 begin
-  return (variant != 1 & variant != 4) | l = 0;
+  return (variant != 1 & variant != 4 & variant != 5) | l = 0;
+end;
+
+function faults_allowed(): boolean;
+begin
+  return variant = 5;
+end;
+
+-- the first four programs take every waiting read as past the yield limit at once, so that their
+-- runs stay inside the time limit
+function limit_at_once(): boolean;
+begin
+  return variant < 4;
 end;
 
 -- in the last program the read of port 0 has IDO set and a requester class of its own, so the
@@ -253,16 +293,25 @@ end;
 function yield_cause(o: req_t): boolean;
 begin
   return trk[o].st = T_WAIT &
-         (is_head(o) | (YIELD_READ & !is_write(o) & older_writes_done(o)));
+         (is_head(o) | (YIELD_READ & !is_write(o) & older_writes_done(o) & trk[o].past));
 end;
 
-function elect_candidate(r: req_t): boolean;
+function eligible(r: req_t): boolean;
 begin
-  if ELECT_OLDEST then
-    return !is_write(r) | is_head(r);
-  else
-    return is_head(r);
-  end;
+  return trk[r].st = T_WAIT & !(ELECT_AFTER_ANSWER >= 1 & trk[r].relwait) &
+         !(ELECT_AFTER_ANSWER >= 2 & ans_pend[line_of(r)]);
+end;
+
+function elect_first(r: req_t): boolean;
+begin
+  return is_head(r) | (ELECT_PAST_READS & !is_write(r) & trk[r].past);
+end;
+
+-- the bridge has an inbound snoop of the line that it has not answered, or whose answer it has
+-- not yet sent
+function inbound_open(l: line_t): boolean;
+begin
+  return inb[l].valid | ans_pend[l];
 end;
 
 procedure clear_trk(r: req_t);
@@ -280,6 +329,9 @@ begin
   trk[r].lowv := false;
   undefine trk[r].lowp;
   undefine trk[r].lowc;
+  trk[r].hold := false;
+  trk[r].past := false;
+  undefine trk[r].bypass;
 end;
 
 procedure send(m: msg_t);
@@ -289,7 +341,7 @@ begin
   qn := qn + 1;
 end;
 
-procedure answer_inbound(l: line_t; a: inr_t);
+procedure send_answer(l: line_t; a: inr_t);
 var m: msg_t;
 begin
   undefine m;
@@ -297,8 +349,35 @@ begin
   m.line := l;
   m.inr := a;
   send(m);
+end;
+
+-- an answer ends the bridge's hold of the line; RELEASED waits in the answer queue behind the
+-- answers to other lines for any time, MISS is sent at once
+procedure answer_inbound(l: line_t; a: inr_t);
+begin
+  if a = IR_RELEASED then
+    ans_pend[l] := true;
+  else
+    send_answer(l, a);
+  end;
   inb[l].valid := false;
   undefine inb[l].k;
+  lhold[l] := false;
+  for r: req_t do
+    if line_of(r) = l then
+      trk[r].hold := false;
+    end;
+  end;
+end;
+
+-- a freed write that holds its line passes the hold to the next election of the line
+procedure free_write(r: req_t);
+var l: line_t;
+begin
+  l := line_of(r);
+  lhold[l] := trk[r].hold & exists o: req_t do line_of(o) = l & trk[o].st = T_WAIT end;
+  trk[r].st := T_DONE;
+  clear_trk(r);
 end;
 
 -- an inbound INVALIDATE marks every watched read of the line; a write that gains the line marks
@@ -320,7 +399,7 @@ procedure observe(a: agent_t; l: line_t; v: val_t);
 begin
   assert v.d = gv[l].d & v.c = gv[l].c "agent reads a value that is not the line's current value";
   for r: req_t do
-    if is_write(r) & line_of(r) = l & op_of(r) + 1 < seen[a][port_of(r)] then
+    if is_write(r) & !failed[r] & line_of(r) = l & op_of(r) + 1 < seen[a][port_of(r)] then
       assert pos[r] != 0 & v.d != 0 "agent misses an earlier write of a port (flag-after-data)";
       assert pos[v.d - 1] >= pos[r] "agent sees a line older than an earlier write of a port";
     end;
@@ -468,8 +547,15 @@ ruleset v: variant_t do
       trk[r].age := 0;
       trk[r].watch := false;
       trk[r].stale := false;
+      trk[r].relwait := false;
       clear_trk(r);
       pos[r] := 0;
+      failed[r] := false;
+    end;
+    faults := FAULTS;
+    -- the handover program gives port 1 only its read, so that the run stays inside the time limit
+    if variant = 5 then
+      trk[3].st := T_DONE;
     end;
     nissued := 0;
     undefine q;
@@ -478,6 +564,8 @@ ruleset v: variant_t do
       inb[l].valid := false;
       undefine inb[l].k;
       holder[l] := H_NONE;
+      lhold[l] := false;
+      ans_pend[l] := false;
       busy[l].st := B_IDLE;
       undefine busy[l].agent;
       undefine busy[l].getm;
@@ -517,6 +605,10 @@ ruleset r: req_t do
     trk[r].st := T_WAIT;
     trk[r].watch := kind_of(r) = K_READ;
     trk[r].stale := false;
+    if limit_at_once() & kind_of(r) = K_READ then
+      trk[r].past := true;
+      trk[r].bypass := 0;
+    end;
   end;
 end;
 
@@ -524,7 +616,7 @@ end;
 
 ruleset l: line_t do
   rule "waiter set elects active tracker"
-    !line_active(l) & exists r: req_t do line_of(r) = l & trk[r].st = T_WAIT end
+    !line_active(l) & exists r: req_t do line_of(r) = l & eligible(r) end
   ==>
   var best: count_t; pick: req_t; any: boolean;
   begin
@@ -532,7 +624,7 @@ ruleset l: line_t do
     best := 0;
     undefine pick;
     for r: req_t do
-      if line_of(r) = l & trk[r].st = T_WAIT & elect_candidate(r) & (!any | trk[r].age < best) then
+      if line_of(r) = l & eligible(r) & elect_first(r) & (!any | trk[r].age < best) then
         any := true;
         best := trk[r].age;
         pick := r;
@@ -540,14 +632,60 @@ ruleset l: line_t do
     end;
     if !any then
       for r: req_t do
-        if line_of(r) = l & trk[r].st = T_WAIT & (!any | trk[r].age < best) then
+        if line_of(r) = l & eligible(r) & (!any | trk[r].age < best) then
           any := true;
           best := trk[r].age;
           pick := r;
         end;
       end;
     end;
-    issue_snoop(pick);
+
+    -- bounded wait of reads past the yield limit
+    for o: req_t do
+      if o != pick & line_of(o) = l & trk[o].st = T_WAIT & trk[o].past then
+        assert !BYPASS_AGE_CHECK | trk[pick].age < trk[o].age
+          "younger request elected ahead of a read past the yield limit";
+        assert trk[o].bypass < BYPASS_MAX "read past the yield limit passed over without bound";
+        trk[o].bypass := trk[o].bypass + 1;
+      end;
+    end;
+    trk[pick].past := false;
+    undefine trk[pick].bypass;
+
+    -- handover from a freed write that held the line
+    if lhold[l] & is_write(pick) & (!HANDOVER_WAITS_INBOUND | !inbound_open(l)) then
+      trk[pick].st := T_OWNED;
+      trk[pick].hold := true;
+      mark_stale(l, false);
+    else
+      issue_snoop(pick);
+    end;
+    lhold[l] := false;
+  end;
+
+  rule "read waits past the yield limit"
+    !limit_at_once() & exists r: req_t do line_of(r) = l & trk[r].st = T_WAIT & !is_write(r) & !trk[r].past end
+  ==>
+  begin
+    for r: req_t do
+      if line_of(r) = l & trk[r].st = T_WAIT & !is_write(r) & !trk[r].past then
+        trk[r].past := true;
+        trk[r].bypass := 0;
+      end;
+    end;
+  end;
+
+  rule "slice sends queued RELEASED"
+    ans_pend[l] & qn < QMAX
+  ==>
+  begin
+    send_answer(l, IR_RELEASED);
+    ans_pend[l] := false;
+    for r: req_t do
+      if line_of(r) = l then
+        trk[r].relwait := false;
+      end;
+    end;
   end;
 end;
 
@@ -587,15 +725,21 @@ ruleset r: req_t do
       else
         trk[r].st := T_MEMWAIT;
       end;
-    else
-      if rsp = CLEAN then
+    elsif rsp = CLEAN then
+      -- an injected fault: the line fails unwritten and is freed
+      if !faults_allowed() then
         error "CLEAN answer to SRI or SI";
       end;
+      failed[r] := true;
+      trk[r].hold := !HOLD_SNOOPED_ONLY;
+      free_write(r);
+    else
       if rsp = MODIFIED then
         trk[r].buf_valid := true;
         trk[r].buf := data;
       end;
       trk[r].st := T_OWNED;
+      trk[r].hold := true;
       mark_stale(l, false);
     end;
   end;
@@ -642,6 +786,10 @@ ruleset r: req_t do
       trk[r].st := T_DONE;
     end;
     clear_trk(r);
+    if trk[r].st = T_WAIT & limit_at_once() then
+      trk[r].past := true;
+      trk[r].bypass := 0;
+    end;
   end;
 
   -- commit and write-back
@@ -685,7 +833,7 @@ ruleset r: req_t do
   rule "write-back data handshake"
     trk[r].st = T_COMMIT
   ==>
-  var l: line_t;
+  var l: line_t; keep: boolean;
   begin
     l := line_of(r);
     if trk[r].strobe then
@@ -693,8 +841,15 @@ ruleset r: req_t do
     else
       mem[l] := trk[r].wval;
     end;
-    trk[r].st := T_DONE;
-    clear_trk(r);
+    keep := trk[r].hold;
+    if inb[l].valid then
+      answer_inbound(l, IR_RELEASED);
+    end;
+    -- as first written, the hold passed on whatever inbound snoop waited on the freed write
+    if !HANDOVER_WAITS_INBOUND then
+      trk[r].hold := keep;
+    end;
+    free_write(r);
   end;
 
   rule "released line write-back data handshake"
@@ -710,6 +865,7 @@ ruleset r: req_t do
     clear_trk(r);
     if inb[l].valid then
       answer_inbound(l, IR_RELEASED);
+      trk[r].relwait := true;
     end;
   end;
 
@@ -718,6 +874,7 @@ ruleset r: req_t do
     exists o: req_t do o != r & line_of(o) = line_of(r) & yield_cause(o) end
   ==>
   begin
+    trk[r].hold := false;
     if trk[r].buf_valid then
       trk[r].st := T_WBREL;
     else
@@ -747,12 +904,14 @@ ruleset l: line_t do
       inb[l].valid & line_of(r) = l & trk[r].st = T_OWNED & !committable(r)
     ==>
     begin
+      trk[r].hold := false;
       if trk[r].buf_valid then
         trk[r].st := T_WBREL;
       else
         trk[r].st := T_WAIT;
         clear_trk(r);
         answer_inbound(l, IR_RELEASED);
+        trk[r].relwait := true;
       end;
     end;
   end;
@@ -790,6 +949,29 @@ ruleset i: 0..QMAX-1 do
       end;
       busy[m.line].st := B_GRANT;
     end;
+  end;
+
+  -- an injected fault: the fabric answers an SRI with CLEAN and leaves every agent copy in place
+  rule "fabric answers SRI with CLEAN"
+    faults_allowed() & faults > 0 & i < qn & (!RULE_IN_ORDER | i = 0) & q[i].kind = M_SNOOP &
+    q[i].snp = SRI & q[i].trk = 0 & (busy[q[i].line].st = B_IDLE | (RULE_SNOOP_FIRST & busy[q[i].line].st = B_WAIT_IN)) &
+    !exists a: agent_t do cache[a][q[i].line].st = C_M | wb[a][q[i].line].valid end
+  ==>
+  var m: msg_t;
+  begin
+    m := q[i];
+    for j: 0..QMAX-2 do
+      if j >= i & j + 1 < qn then
+        q[j] := q[j + 1];
+      end;
+    end;
+    qn := qn - 1;
+    undefine q[qn];
+    faults := faults - 1;
+    assert !trk[m.trk].rsp_valid "second response for one snoop";
+    trk[m.trk].ordered := true;
+    trk[m.trk].rsp_valid := true;
+    trk[m.trk].rsp := CLEAN;
   end;
 end;
 
@@ -953,9 +1135,10 @@ begin
     end;
   end;
   for l: line_t do
-    if !line_active(l) & exists r: req_t do line_of(r) = l & trk[r].st = T_WAIT end then
+    if !line_active(l) & exists r: req_t do line_of(r) = l & eligible(r) end then
       return true;
     end;
+    if ans_pend[l] & qn < QMAX then return true; end;
     if inb[l].valid & !exists r: req_t do line_of(r) = l &
       (trk[r].st = T_SNOOP | trk[r].st = T_REFRESH | trk[r].st = T_OWNED |
        trk[r].st = T_COMMIT | trk[r].st = T_WBREL) end then

@@ -26,6 +26,9 @@ const
   STALE_AHEAD_ONLY: true;
   -- a refetched read rejoins its line through the cam, not straight into the waiter set
   REJOIN_CAM: true;
+  -- no handover while an inbound snoop to the line is in either cam stage, queued, or answered
+  -- and not yet sent
+  HANDOVER_WAITS_INBOUND: true;
 
 type
   port_t: 0..NPORT-1;
@@ -49,6 +52,7 @@ type
     stale: boolean;
     owned_since: boolean;
     relpend: boolean;
+    hold: boolean;
   end;
 
   match_t: array[trk_id_t] of boolean;
@@ -99,6 +103,7 @@ var
   is2: is2_t;
   iq: array[line_t] of iq_t;
   inbounds: 0..INBOUNDS;
+  answer_out: array[line_t] of boolean;
 
   -- ordering units and the messages between them and the slice
   ost: array[req_t] of ost_t;
@@ -260,14 +265,17 @@ begin
   end;
 end;
 
--- the bridge answers an inbound snoop; nothing of the line may be held or being acquired
+-- the bridge answers an inbound snoop; nothing of the line may be held or being acquired, and
+-- the answer leaves the slice in the next cycle
 procedure answer_inbound(l: line_t);
 begin
   for u: trk_id_t do
     if trk[u].st != T_FREE & tline(u) = l then
       assert !holds(u) "inbound snoop answered while a tracker holds or acquires the line";
+      trk[u].hold := false;
     end;
   end;
+  answer_out[l] := true;
 end;
 
 -- the decision for an inbound snoop against the live state; true when answered
@@ -290,7 +298,7 @@ begin
   return false;
 end;
 
-procedure elect(l: line_t);
+procedure elect(l: line_t; handover: boolean);
 var any: boolean; best: rank_t; pick: trk_id_t;
 begin
   for u: trk_id_t do
@@ -317,7 +325,20 @@ begin
     end;
   end;
   if any then
-    trk[pick].st := T_ACT;
+    if handover & kind_of(trk[pick].req) = K_WRITE then
+      -- the freed write's hold passes on: owned at once, without a snoop
+      trk[pick].st := T_OWN;
+      trk[pick].hold := true;
+      owned_msg[trk[pick].req] := true;
+      mark_stale(l, false);
+      for u: trk_id_t do
+        if fetched(u) & tline(u) = l & !older_writes_committed(trk[u].req) then
+          trk[u].owned_since := true;
+        end;
+      end;
+    else
+      trk[pick].st := T_ACT;
+    end;
   end;
 end;
 
@@ -351,6 +372,7 @@ ruleset v: variant_t do
     for l: line_t do
       undefine iq[l];
       iq[l].valid := false;
+      answer_out[l] := false;
     end;
     inbounds := INBOUNDS;
     finished := false;
@@ -386,6 +408,7 @@ ruleset ib: 0..2*NLINE do
     alloc_valid: boolean;
     alloc_trk: trk_id_t;
     vacated: array[line_t] of boolean;
+    passes: array[line_t] of boolean;
     free_before: rank_t;
     best: rank_t;
     m_s1: match_t;
@@ -405,8 +428,21 @@ ruleset ib: 0..2*NLINE do
       relans_msg[r] := A_NONE;
       ost_old[r] := ost[r];
     end;
+    -- answers decided last cycle reach the fabric ahead of this cycle's snoops
+    for x: line_t do
+      if answer_out[x] then
+        for u: trk_id_t do
+          if trk[u].st != T_FREE & tline(u) = x then
+            assert !holds(u) "inbound answer leaves while a tracker holds or acquires the line";
+          end;
+        end;
+        answer_out[x] := false;
+      end;
+    end;
+
     for x: line_t do
       vacated[x] := false;
+      passes[x] := false;
     end;
     free_before := free_count();
 
@@ -480,6 +516,7 @@ ruleset ib: 0..2*NLINE do
             error "release grant in a state that does not expect it";
           end;
           assert ost[trk[t].req] != O_COMMITTED "write both released and committed";
+          trk[t].hold := false;
           if trk[t].dirty then
             trk[t].st := T_WBX;
           else
@@ -515,6 +552,7 @@ ruleset ib: 0..2*NLINE do
         l := tline(pick);
         if kind_of(trk[pick].req) = K_WRITE then
           trk[pick].st := T_OWN;
+          trk[pick].hold := true;
           trk[pick].dirty := rsp_dirty;
           owned_msg[trk[pick].req] := true;
           mark_stale(l, false);
@@ -545,13 +583,14 @@ ruleset ib: 0..2*NLINE do
         l := tline(pick);
         if trk[pick].st = T_CMT then
           done[trk[pick].req] := true;
+          passes[l] := trk[pick].hold;
           free_trk(pick);
-          vacated[l] := true;
           if iq[l].valid then
             answer_inbound(l);
             undefine iq[l];
             iq[l].valid := false;
           end;
+          vacated[l] := true;
         elsif trk[pick].st = T_WBX then
           trk[pick].st := T_WAIT;
           trk[pick].dirty := false;
@@ -657,6 +696,7 @@ ruleset ib: 0..2*NLINE do
         trk[alloc_trk].stale := false;
         trk[alloc_trk].owned_since := false;
         trk[alloc_trk].relpend := false;
+        trk[alloc_trk].hold := false;
       end;
       if any then
         trk[alloc_trk].st := T_WAIT;
@@ -682,7 +722,9 @@ ruleset ib: 0..2*NLINE do
     -- elections on lines whose active tracker left
     for x: line_t do
       if vacated[x] then
-        elect(x);
+        elect(x, passes[x] &
+                 (!HANDOVER_WAITS_INBOUND |
+                  !((is1.valid & is1.line = x) | (is2.valid & is2.line = x) | iq[x].valid | answer_out[x])));
       end;
     end;
 
