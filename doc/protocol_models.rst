@@ -9,14 +9,14 @@ request and inbound-snoop search ports, the tracker table with its waiter sets a
 release and commit exchange with bhm_ord. Both run under ``make model``, outside CI. The make target
 installs nothing, so the Debian package rumur must be present, and a missing tool, a violation or a
 run past 300 seconds fails the target. ``make -C model counterexamples`` reproduces every
-counterexample listed below by switching one rule off at a time.
+counterexample listed below by switching its rule off.
 
 Message model
 -------------
 
 The model holds two root ports, one slice, three CPU agents with MSI caches, a home node with memory,
-and two lines. Each port runs a program of two line requests in strict mode, except for one read
-with IDO set in ``bhm_msg_v3``. The five programs are run as separate checks so that each one stays
+and two lines. Each port runs a program of up to two line requests in strict mode, except for one
+read with IDO set in ``bhm_msg_v3``. The six programs are run as separate checks so that each one stays
 inside the time limit.
 
 .. list-table:: Port programs
@@ -47,7 +47,12 @@ inside the time limit.
      - partial write B, partial write A
      - read A, partial write B
      - an owned write behind its port's commit head yields to a read whose ordering point has
-       passed
+       passed and that has waited past the yield limit, and is released by inbound snoops
+   * - ``bhm_msg_v5``
+     - partial write A, partial write A
+     - read A (no second request)
+     - a chain of two writes to one line with the handover, a read of the line meeting the chain,
+       and one injected CLEAN answer to the first write's SRI
 
 A bridge tracker can be waiting in the line's waiter set, snooping (SR, SRI or SI with the
 speculative memory read on SR), owned, committed with its write-back outstanding, releasing with the
@@ -57,10 +62,21 @@ invalidation watch. The combined response, the inbound snoop and each memory han
 steps, so every interleaving of them is explored. The memory read samples memory when it returns, at
 any time after its snoop is ordered, so it can return a value written after the read left its line.
 The outbound snoops and the inbound answers of the slice travel to the fabric in one queue of four
-entries. The combined responses and the inbound snoops travel to the slice unordered. Agents may
-read, may write once in total, may write a dirty line back, and may start two requests in total. A
-response in a state that does not expect it, a second response, CLEAN on SRI or SI, and an inbound
-answer that the fabric does not wait for are errors.
+entries. A RELEASED answer first waits in the slice for any number of steps, as it would behind
+the answers to other lines, while MISS enters the queue at once. The combined responses and the
+inbound snoops travel to the slice unordered. Agents may read, may write once in total, may write a
+dirty line back, and may start two requests in total. A response in a state that does not expect
+it, a second response, CLEAN on SRI or SI other than the injected one, and an inbound answer that
+the fabric does not wait for are errors.
+
+A write holds its line from the MISS or MODIFIED answer that made it owner until it is released,
+yields, or the slice answers an inbound snoop to the line. A write freed after its commit while it
+holds the line leaves the hold to the line's next election, and a write elected with the hold owns
+the line at once without a snoop. In ``bhm_msg_v4`` and ``bhm_msg_v5`` a waiting read can pass the
+yield limit at any step (one nondeterministic event per line), which stands for YIELD_LIMIT. The
+first four programs take every waiting read as past the limit at once, as the pipeline model does.
+In ``bhm_msg_v5`` the fabric can answer the first write's SRI with CLEAN once, leaving every agent
+copy in place, and the write then fails unwritten.
 
 Line values are abstract. A value holds the last device write to the line and a generation of the
 bytes that CPU agents write (a full-line device write starts a new generation). The model keeps the
@@ -90,6 +106,9 @@ of the CPU generation, so two values can be compared by age.
    * - Progress
      - Every state in which a device request is outstanding has a move that needs no new agent request.
        Those moves cannot repeat without agent work, so every device request completes.
+   * - Bounded wait past the yield limit
+     - While a read waits past the yield limit, every request elected on its line ahead of it is older,
+       and at most six elections on the line pass it over (twice the number of other requests).
 
 Pipeline model
 --------------
@@ -105,7 +124,13 @@ point has passed, is broadcast to the slice through a register. Three programs a
 checks: the crossed writes of ``bhm_msg_v0`` (``bhm_pipe_v0``), the read-behind-write program of
 ``bhm_msg_v1`` (``bhm_pipe_v1``), and in ``bhm_pipe_v2`` port 0 writing B then A and port 1 writing
 B then reading A. In ``bhm_pipe_v2`` the write of A owns its line behind its port's commit head while
-the read of A waits, first with its ordering point ahead and then passed.
+the read of A waits, first with its ordering point ahead and then passed. A write holds its line
+from its snoop answer as in the message model, and a committed write freed by the memory handshake
+passes the hold to the write that the election of that cycle picks, which is owned in that cycle. An
+inbound answer is decided in one cycle and leaves the slice at the start of the next, ahead of the
+snoops issued in that cycle. The pipeline model takes every waiting read as past the yield limit at
+once (a limit of zero cycles), so it checks the cycle timing of the yield and leaves the limit
+itself to the message model.
 
 A cycle is evaluated in a fixed order, and a later step sees the results of an earlier step in the
 same cycle: bhm_ord applies owned reports, commits at most one write per port, then answers release
@@ -131,8 +156,8 @@ and its rank.
      - A granted release never meets a committed write, and every commit and release answer finds the
        tracker in a state that expects it.
    * - Inbound answers
-     - An inbound snoop is never answered while a tracker of its line has a snoop outstanding, owns the
-       line, or has a write-back or refresh outstanding.
+     - An inbound snoop is never answered, and its answer never leaves the slice, while a tracker of
+       its line has a snoop outstanding, owns the line, or has a write-back or refresh outstanding.
    * - Stale mark
      - A watched read is never returned after a write gained its line during the watch at a time when
        the read's ordering point had not passed in bhm_ord.
@@ -185,15 +210,29 @@ finding's counterexample. The other rules were chosen to write the models and we
    * - A read refetched after its ordering point may return the value the line held at its second
        fetch.
      - Refetch carries no watch.
-   * - The waiter set elects the oldest among its reads and its commit-head writes, and the oldest
-       waiter when there is neither. Age is the order of allocation and is kept across refetch, release
-       and yield.
-     - Election with the change for read starvation.
+   * - The waiter set elects the oldest among its commit-head writes and the reads that have waited
+       past the yield limit, and otherwise the oldest eligible waiter. Age is the order of arrival and
+       is kept across refetch, release and yield, so a released or yielded write is elected again as
+       soon as its line has no active request.
+     - Findings SL-2 and SL-3 (``ELECT_PAST_READS``).
    * - An owned write that has not committed yields to a waiting write at its port's commit head,
-       and to a waiting read whose ordering point has passed by the registered head. A waiting read
-       whose ordering point is ahead does not make it yield.
+       and to a waiting read whose ordering point has passed by the registered head and that has
+       waited past the yield limit. A write at its port's commit head never yields to a read. A
+       waiting read whose ordering point is ahead does not make it yield.
      - Keeps a read from waiting for the commit of a write that does not order it. A read fetched
        ahead of its point would be marked stale when the write gains the line again.
+   * - A write begins to hold its line only at MISS or MODIFIED, so a failed write passes no hold.
+     - Finding SL-4 (``HOLD_SNOOPED_ONLY``).
+   * - No handover while an inbound snoop to the line is queued, being looked up, waiting on the freed
+       write, or answered and not yet sent, and an inbound answer ends the hold of every write of the
+       line.
+     - Finding SL-1 (``HANDOVER_WAITS_INBOUND`` in both models).
+   * - A line elects no request while a RELEASED answer to it waits in the slice. The narrower rule,
+       in which only the released write waits for its own answer, is not enough.
+     - Findings SL-5 (``ELECT_AFTER_ANSWER`` 0) and M6 (``ELECT_AFTER_ANSWER`` 1).
+   * - The handover makes the successor owner with no CPU line and counts as gaining the line for the
+       watch of its reads.
+     - Needed for the memory check and the stale mark.
    * - The election runs in the cycle in which the active tracker is freed, is a read answered MISS or
        CLEAN, completes its refresh, or is released, after the allocation of that cycle.
      - A request allocated in that cycle must take part.
@@ -221,9 +260,9 @@ Results
 -------
 
 ``make model`` measured the figures below with two verifier threads on an eight-core machine shared
-with other jobs, so the times vary by about a factor of two with the load. Each run is limited to
-300 seconds. With agents free to request both lines, ``bhm_msg_v1`` had explored more than 3.3
-million states after 356 seconds without finishing, so that run is cut down (see Limits).
+with other jobs, at a load average between 30 and 40, so the times are several times those of an
+idle machine and vary with the load. Each run is limited to 300 seconds, and the whole target took
+971 seconds with the compilation of each model. Every run reported no error.
 
 .. list-table::
    :header-rows: 1
@@ -232,33 +271,34 @@ million states after 356 seconds without finishing, so that run is cut down (see
      - States
      - Time (s)
    * - ``bhm_msg_v0``
-     - 436,919
-     - 70
+     - 567,785
+     - 48
    * - ``bhm_msg_v1``
-     - 957,308
-     - 137
+     - 1,337,474
+     - 124
    * - ``bhm_msg_v2``
-     - 1,403,195
-     - 148
+     - 2,009,369
+     - 187
    * - ``bhm_msg_v3``
-     - 1,490,835
-     - 131
+     - 2,246,502
+     - 219
    * - ``bhm_msg_v4``
-     - 443,798
-     - 62
+     - 709,081
+     - 69
+   * - ``bhm_msg_v5``
+     - 71,319
+     - 6
    * - ``bhm_pipe_v0``
-     - 65,809
-     - 86
+     - 58,819
+     - 41
    * - ``bhm_pipe_v1``
-     - 58,540
-     - 88
+     - 60,844
+     - 50
    * - ``bhm_pipe_v2``
-     - 71,535
-     - 100
+     - 54,282
+     - 40
 
-These times were taken under a heavy load (a load average near 19 on the eight cores). With the
-three pipeline programs in one run, ``bhm_pipe`` explored 195,884 states in 274 seconds under that
-load, too close to the limit, so each program is now a run of its own.
+Three programs are cut down to stay inside the limit (see Limits).
 
 No run of the rules above found a counterexample to the read leaving its line at MISS or CLEAN or to
 the marking of only the reads whose ordering point has not passed. In particular, in ``bhm_msg_v1``
@@ -270,8 +310,8 @@ Counterexamples and directed tests
 ----------------------------------
 
 Each counterexample was found with the rule of the same name switched off
-(``make -C model counterexamples``). The design is fixed by the rule in the table above, and each one is a
-directed top-level test.
+(``make -C model counterexamples``), in the program named with it where there is one. The design
+is fixed by the rule in the table above, and each one is a directed top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -364,32 +404,95 @@ directed top-level test.
        completes within the completion bound with a value the reference model allows
        (``top_p5_refetch_rejoins_idle_line``).
 
+   * - SL-1 (``HANDOVER_WAITS_INBOUND``)
+     - ``bhm_msg_v5``: port 0's first write of A commits, and an agent's store draws an inbound
+       INVALIDATE that waits for its write-back. At the data handshake RELEASED is decided, and the
+       hold passes to the second write, which owns A without a snoop. The fabric takes RELEASED and
+       grants A to the agent for writing while the second write owns it. ``bhm_pipe_v0`` gives the
+       same case cycle by cycle (see Results).
+     - ``top_sl1_handover_inbound_offsets``: two writes of one line, with an agent load timed to
+       wait on the first write's write-back, at every cycle offset around its data handshake.
+       Expected: the second write issues SRI after the answer, and the agent's value and memory
+       match the reference model.
+   * - SL-4 (``HOLD_SNOOPED_ONLY``)
+     - ``bhm_msg_v5``: the fabric answers the first write's SRI with CLEAN, so it never records the
+       bridge as owner of A, and the write fails unwritten. The failed write passes a hold, and the
+       second write owns A without a snoop. An agent's store is then granted A without an inbound
+       snoop while the second write owns it. A run made before port 1's second request was removed
+       from the program found the review's case itself: an agent held A clean and kept its copy
+       after the second write committed.
+     - ``top_sl4_failed_first_of_chain``: CLEAN on SRI, a missing answer and a non-snooped write,
+       each as the first of a two-write chain on one line with an agent holding the line.
+       Expected: the second write snoops, and the agent's copy is invalidated.
+   * - SL-5 (``ELECT_AFTER_ANSWER`` 0)
+     - ``bhm_msg_v4``: port 0's write of A owns A behind its commit head. An agent's store draws an
+       inbound INVALIDATE, the write is released, and RELEASED waits in the slice. The write is
+       elected again and its SRI reaches the fabric first, is answered MISS, and the write owns A.
+       The fabric then takes RELEASED and grants A to the agent for writing.
+     - ``top_sl5_released_answer_queued``: inbound snoops to many owned lines at once, so that
+       answers queue, with the early reacquire on. Expected: on every line RELEASED reaches the
+       fabric before the line's next SRI or SI.
+   * - M6 (``ELECT_AFTER_ANSWER`` 1)
+     - ``bhm_msg_v5``: port 0's first write of A commits, and an agent's store draws an inbound
+       INVALIDATE that waits for its write-back. At the data handshake RELEASED is decided and waits
+       in the slice, and no handover happens. The second write, not the released one, is elected and
+       its SRI reaches the fabric first. It owns A, and the fabric then grants A to the agent for
+       writing.
+     - Planned (``top_m6_successor_behind_queued_answer``): two writes of one line, an agent store
+       timed to wait on the first write's write-back, and inbound snoops to other owned lines of the
+       slice in the same cycles so that the answer queues. Expected: the second write's SRI reaches
+       the fabric after RELEASED, and the agent's value and memory match the reference model.
+   * - SL-3 (``ELECT_PAST_READS``)
+     - ``bhm_msg_v5``: port 1's read of A arrives, then port 0's first write of A, its commit head.
+       The read passes the yield limit, and the election picks the younger commit head. Each
+       further write of a stream would repeat that step, which the two-write program cannot show.
+     - ``top_sl3_head_stream_read``: a long same-line write stream from one port with reads of the
+       line from another port. Expected: every read within the completion bound.
+   * - SL-2 (``ELECT_PAST_READS`` with ``BYPASS_AGE_CHECK`` off)
+     - ``bhm_msg_v4``: port 0's commit head (the write of B) is still snooping. Its write of A owns
+       A, and port 1's younger read of A passes the yield limit, so the write yields. The write is
+       older, is elected again, owns A and yields again, seven times until the bound of the check
+       is reached. With the age check on, the same setting first finds SL-3's case.
+     - ``top_sl2_yielded_write_stuck_head``: a stuck commit head in one slice, its owned lines in
+       another read by a second port. Expected: every read within the completion bound, and the
+       snoops per line counted.
+
 Limits
 ------
 
 The message model checks strict ordering, with one IDO read in ``bhm_msg_v3``. The models leave out
-RO writes and IDO writes, non-snooped windows, speculation switched off, every error path (CLEAN on
-SRI or SI, the snoop timeout and its quarantine, poison, misplaced WLAST and memory errors), tracker
-reservations and per-port caps, the replay queue, the arbiter over the request queues, and the order
-of device responses. The message model gives every request its own tracker and performs each
-agent-to-agent transfer at the home node in one step. In ``bhm_msg_v1`` and ``bhm_msg_v4`` the
-agents request only line A, so agent accesses to line B, which carries device writes there, are left
-out of those runs. Agents meet full-line writes in ``bhm_msg_v2``. The pipeline model carries no line
-data, so it checks the stale mark but not the values of reads, and admits one inbound snoop per run. Neither model
-checks a bound on latency, and neither checks that a request waiting in a waiter set is eventually
-elected while other requests keep arriving (read starvation): the programs are finite.
+RO writes and IDO writes, non-snooped windows, speculation switched off, every error path except
+the one CLEAN answer to an SRI in ``bhm_msg_v5`` (so the snoop timeout and its quarantine, poison,
+misplaced WLAST and aborts, and memory errors are left out), tracker reservations and per-port caps,
+the replay queue, the arbiter over the request queues, and the order of device responses. The
+handover is therefore checked only from a committed write. A write in quarantine, a write that
+skipped its snoop and an aborted write are not modelled, and neither is the handover from an
+aborted write. The message model gives every request its own tracker and performs each
+agent-to-agent transfer at the home node in one step. In ``bhm_msg_v1``, ``bhm_msg_v4`` and
+``bhm_msg_v5`` the agents request only line A, so agent accesses to line B are left out of those
+runs, and in ``bhm_msg_v5`` port 1 sends only its read. Agents meet full-line writes in
+``bhm_msg_v2``. Only RELEASED can wait in the slice, and a MISS is sent at once. The first four
+programs take the yield limit as reached at once, so their reads never wait below the limit.
 
-With the yield switched off (``YIELD``), neither model finds a deadlock at these sizes. With two writes
-per port, a port's head is always allocated before the port's second write, so the crossed ownership
-that the yield breaks is not reached. The yield stays in the design, and a directed test must cover
-it.
+These cuts were made after runs past the limit or close to it. With agents free to request both
+lines, ``bhm_msg_v1`` explored more than 3.3 million states in 356 seconds without finishing. With
+the yield-limit event free in every program, ``bhm_msg_v2`` explored 2.87 million states in 287
+seconds without finishing. With port 1's write of B and a CLEAN answer allowed on either write,
+``bhm_msg_v5`` explored 1,374,285 states in 257 seconds.
 
-The yield to a read whose ordering point has passed shortens waits and is not needed for
-correctness. With it switched off (``YIELD_READ``), ``bhm_msg_v4`` and ``bhm_pipe_v2`` find no
-violation either (434,627 and 68,503 states). With it on, both runs reach the yield to such a read
-(a run with an error placed on that step reports it), and every check holds. The models cannot show that a yielded
-write and a stream of reads do not pass the line back and forth without end, because the programs
-are finite. A read that caused a yield leaves the line at its snoop answer or after its refresh,
-and a waiting write that is not its port's commit head causes no yield, so the line can keep moving
-away from such a write only while new reads of the line keep arriving. Once the write is its port's
-commit head it ranks with the reads by age and commits as soon as it owns the line.
+The pipeline model carries no line data, so it checks the stale mark but not the values of reads,
+and admits one inbound snoop per run. It takes every waiting read as past the yield limit at once,
+so its election is the election of the message model with every read in the first group. Its
+answers always leave in the cycle after their decision, so it does not reach SL-5 or M6, which need
+an answer that waits in the slice.
+
+Neither model checks a bound in cycles. The message model bounds the wait of a read past the yield
+limit by elections (see Checks of the message model), which is what SL-2 and SL-3 break. With two
+requests per port the programs are finite, so a stream of writes longer than two is not built, and
+the checks find a younger request elected ahead of a waiting read rather than a read that waits
+without end.
+
+With the yield switched off (``YIELD``), neither model found a deadlock at these sizes, in runs made
+before the same-line change that were not repeated. With two writes per port, a port's head is always
+allocated before the port's second write, so the crossed ownership that the yield breaks is not
+reached. The yield stays in the design, and a directed test must cover it.
