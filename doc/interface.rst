@@ -397,7 +397,9 @@ Writes
 
 A write line is served as follows:
 
-1. A non-snooped write is owned at once. A full line issues SI and a partial line issues SRI.
+1. A non-snooped write is owned at once. A write that follows a write holding its line is owned at
+   once by handover, without a snoop and with no CPU line held (see Requests that meet). Any other
+   full line issues SI and any other partial line issues SRI.
 2. MISS makes the bridge the owner. MODIFIED makes it the owner and delivers the CPU's line, which
    the bridge keeps with its poison marks. CLEAN is illegal and fails the line (see Errors).
 3. The owned write waits for its commit (see Ordering). A committed write is the line's value for
@@ -418,12 +420,12 @@ CPU line delivered with poison marks is no fault of the device request, so nothi
 it.
 
 An owned write that has not committed can lose its ownership by a release. A release happens when
-an inbound snoop reaches the line, and when the slice has a request of the same line waiting that
-is either a write at its port's commit head or a read whose ordering point has passed (a yield). A
-released write first writes a held CPU line back to memory (a refresh, all strobes), keeps its
-device bytes, and acquires the line again through the waiter set with a new SI or SRI. It stays its
-line's active request until that refresh has completed its data handshake. A write that
-is aborted or fails writes a held CPU line back in the same way before it completes.
+an inbound snoop reaches the line, and when a request of the same line waits that the write must
+yield to (see Requests that meet). A released write first writes a held CPU line back to memory (a
+refresh, all strobes), keeps its device bytes, and acquires the line again through the waiter set
+with a new SI or SRI. It stays its line's active request until that refresh has completed its data
+handshake. A write that is aborted or fails writes a held CPU line back in the same way before it
+completes.
 
 Reads
 -----
@@ -444,8 +446,9 @@ A read line is served as follows:
    from step 1. It keeps its age in the election, and the second fetch is returned without a watch.
 
 The watch fires on an inbound INVALIDATE to the line. It also fires when a bridge write of any port
-gains ownership of the line (a reacquire included) while the read's ordering point has not yet
-passed. A read whose ordering point has passed when a write gains its line is not fetched again.
+gains ownership of the line (a reacquire or a handover included) while the read's ordering point
+has not yet passed. A read whose ordering point has passed when a write gains its line is not
+fetched again.
 The value it fetched, or is still fetching from memory, is a value that the line held at an instant
 after its ordering point, because every change of the line before that instant would have fired the
 watch. The slice may judge the ordering point later than it passes (from a delayed copy of the
@@ -659,6 +662,13 @@ An owned write at its port's commit head that is validated commits at once, so t
 commit head is the only one whose answer waits for the ordering logic. Every other wait is for an
 outbound snoop answer or a memory data handshake.
 
+An answer reaches the fabric before any outbound snoop that the slice sends for the same line after
+deciding it. The line therefore elects no request while an answer to one of its inbound snoops waits
+to be sent, so a released write snoops again only after its RELEASED has been sent. A handover
+waits in the same way for an inbound snoop to its line that is queued, being looked up, waiting on
+the freed write or answered and not yet sent, and the successor then issues SI or SRI (see Requests
+that meet).
+
 Each slice queues up to 16 inbound snoops. o_isnp_ready is low only while the queue is full and
 during reset. Answers are not returned in the order the snoops arrived.
 
@@ -674,8 +684,9 @@ the line fails at once with SLVERR and a TIMEOUT record. A failed write line is 
 
 The request then stays the line's active request in quarantine. The quarantine lasts at least
 until both of these hold: the response bound of fabric rule 5 has passed since the snoop
-handshake, and the speculative memory read, if one was issued, has returned. It therefore does not
-depend on T. During the quarantine a late MODIFIED with its data is written to memory as a refresh
+handshake, and the speculative memory read, if one was issued, has returned. It ends no more than
+16 cycles after the later of the two, so it does not depend on T. During the quarantine a late
+MODIFIED with its data is written to memory as a refresh
 (the CPU line alone, never merged with device bytes), and a late MISS or CLEAN is dropped. Neither
 is logged. An answer after the quarantine is stray.
 
@@ -719,19 +730,79 @@ Requests that meet
 Within a slice the requests to one line are served one at a time. The active request of a line
 leaves it when it is freed, when it is released or yields, and when it is a read whose SR was
 answered MISS or CLEAN or whose refresh after MODIFIED has completed its data handshake. The line's
-waiter set then elects the next one: the oldest among the waiting reads and the waiting writes that
-are their port's commit head, and otherwise the oldest waiting write. Age is the order in which the
-requests reached the slice, and a read that is fetched again, or a write that was released or
-yielded, keeps its age. A read that is fetched again rejoins its line as a new request would, ahead
-of new requests, so it becomes active at once on a line without an active request.
+waiter set then elects the next active request.
 
-An owned write that has not committed yields when a waiter of its line is a write at its port's
-commit head or a read whose ordering point has passed. A waiting read whose ordering point is still
-ahead does not make the write yield, because data fetched before that point would have to be fetched
-again once the write owns the line again. The yielding write rejoins the waiter set with its age.
-It ranks behind the read or commit head that caused the yield, unless it has become its port's
-commit head itself and is the older of the two. A write that is not its port's commit head never
-makes another write yield, so two such writes never take a line from each other.
+Election
+--------
+
+The election takes the oldest request of the first group that has one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Group
+     - Waiting requests
+   * - 1
+     - writes at their port's commit head, and reads that have waited YIELD_LIMIT cycles
+   * - 2
+     - every other waiting request
+
+YIELD_LIMIT is 256 cycles. A read's wait is counted from the cycle it joined the waiter set, and
+starts again when it rejoins after a refetch. Age is the order in which the requests reached the
+slice. A read that is fetched again, and a write that was released or yielded, keeps its age. A
+released or yielded write is elected again as soon as its line has no active request (an early
+reacquire), not only once it is its port's commit head, so its reacquire overlaps its wait for
+commit. A released write takes part only once its RELEASED answer has been sent, and a line elects
+nobody while an answer to one of its inbound snoops waits to be sent (see Inbound snoops). A read
+that is fetched again rejoins its line as a new request would, ahead of new requests, so it becomes
+active at once on a line without an active request.
+
+Yield
+-----
+
+An owned write that has not committed yields (it is released without an inbound snoop) when a
+request of its line waits that is either a write at its port's commit head, or a read whose ordering
+point has passed and that has waited YIELD_LIMIT cycles. A write at its port's commit head never
+yields to a read. A waiting read whose ordering point is still ahead never makes a write yield,
+because data fetched before that point would have to be fetched again once the write owns the line
+again. A write that is not its port's commit head never makes another write yield, so two such
+writes never take a line from each other. A read that caused a yield ranks in group 1 of the
+election, so the yielding write, which is not a commit head, is elected only after that read. A
+port whose commit head is held up therefore keeps the lines it owns ahead of its head until a read
+of one of them has waited YIELD_LIMIT cycles.
+
+Handover
+--------
+
+The bridge stays the holder of a line after the memory data handshake of a committed write until it
+answers an inbound snoop to the line (Fabric rules, rule 3), so ownership passes from write to
+write. A write begins to hold its line when MISS or MODIFIED makes it owner, and its hold ends when
+it is released or yields and when the slice answers an inbound snoop to the line. When a write that
+holds its line is freed after its commit or its abort, and the election picks a write, that write
+owns the line at once, without SI or SRI and with no CPU line held. It then holds the line in the
+same way. A chain of writes to one line therefore costs one snoop, not one per write. A handover
+counts as gaining ownership for the watch of the line's reads (see Line transactions, Reads).
+
+.. list-table:: When no handover happens
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Case
+     - The next request of the line
+   * - the election picks a read
+     - issues SR
+   * - no request of the line waits when the write is freed
+     - snoops when it arrives
+   * - the freed write failed (CLEAN on SRI or SI, or a snoop timeout), was in quarantine, or
+       skipped its snoop
+     - snoops, because such a write never holds its line
+   * - an inbound snoop to the line is queued, being looked up, waiting on the freed write, or
+       answered with its answer not yet sent
+     - issues SI or SRI once the answer has been sent
+
+Outcomes
+--------
 
 .. list-table::
    :header-rows: 1
@@ -753,9 +824,13 @@ makes another write yield, so two such writes never take a line from each other.
      - Free, within the rule that a read returns the line's value at one instant after its
        ordering point.
    * - a read waiting for a line owned by a write that has not committed
-     - If the read's ordering point has passed and the write does not commit first, the write
-       yields and the read is served ahead of it, without its bytes. Otherwise the read waits until
-       the write has completed or lost the line for another reason.
+     - If the read's ordering point has passed, it has waited YIELD_LIMIT cycles, and the write is
+       not its port's commit head and does not commit first, the write yields and the read is
+       served ahead of it, without its bytes. Otherwise the read waits until the write has
+       completed or lost the line for another reason.
+   * - a write freed after its commit while a write of its line waits
+     - The waiting write owns the line by handover unless a case of the table above applies. The
+       two writes take effect in the order of their commits.
    * - inbound snoop while the bridge's outbound snoop to the line is outstanding
      - The bridge answers the inbound snoop after its outbound snoop is answered. The fabric
        answers the outbound snoop first (rule 6).
@@ -874,11 +949,22 @@ the fatal interrupt status. Every other record sets the non-fatal status. When a
 SLVERR or DECERR, its data and poison marks are not used. The record layout, the code values and the
 interrupt registers are given in the register map.
 
-Every request completes within its snoop timeout plus 2,000 cycles: a write from the later of its
-AW handshake and its last W handshake to BVALID, and a read from its AR handshake to the RVALID of
-its last beat. The bound holds when the root port keeps BREADY and RREADY high, the fabric keeps
-its rules, the home node answers reads within 160 cycles and accepts writes without lasting
-backpressure, and faults are no more frequent than one per 100 requests.
+Every request completes within its snoop timeout T plus 2,000 cycles (the completion bound): a
+write from the later of its AW handshake and its last W handshake to BVALID, and a read from its AR
+handshake to the RVALID of its last beat. The bound holds for every request, whatever the traffic
+and however many requests meet on one line, while the root port keeps BREADY and RREADY high, the
+fabric keeps its rules and answers outbound snoops within 40 cycles, the home node answers reads
+within 160 cycles and accepts writes without lasting backpressure, and faults are injected at no
+more than one per 100 requests. These are the planned round trips, and any jitter inside them is
+allowed.
+
+A fabric that answers outbound snoops later than 40 cycles, up to T, is outside the completion
+bound. A request then completes within the completion bound plus N × (T + 64) cycles, where N is
+the number of line acquisitions that it waits behind when it is accepted. N counts the requests of
+the slice ahead of it on its own line, and, when its port's mode orders it after older writes, each
+of those writes that has not committed together with the requests ahead of that write on its line.
+The 64 cycles cover one step of a chain: the owned report and commit, the memory data handshake,
+the election and the issue of the next snoop.
 
 Performance
 ===========
@@ -898,7 +984,24 @@ The block is required to meet these figures:
      - first R beat within 176 cycles of the AR handshake
    * - inbound snoop, outbound snoops answered within 40 cycles, memory writes accepted without
        backpressure, no fault injected
-     - answered within 64 cycles of its handshake
+     - answered within 64 cycles of its handshake, extended by the allowances below
+
+Each allowance below extends the 64 cycles of the inbound answer, and they add up.
+
+.. list-table:: Allowances of the inbound answer
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Condition between the inbound handshake and the answer
+     - Allowance
+   * - the line's active request is in quarantine at any time
+     - the answer comes within 64 cycles after the quarantine ends (see Snoop timeout and
+       quarantine)
+   * - the slice's memory AW or W channel has valid high and ready low
+     - one cycle for every such cycle
+   * - an outbound snoop of the same line is answered later than 40 cycles after its handshake
+     - one cycle for every cycle beyond 40 of that snoop's answer, for every such snoop whose
+       round trip overlaps the wait
 
 Reset
 =====
