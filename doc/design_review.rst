@@ -13,9 +13,12 @@ later change of the architecture for a case that the top-level tests found. Its 
 through the protocol models, and the change was then reviewed from the requirements, the plan and the
 changed sections of the interface specification (Line transactions, Requests that meet, Ordering),
 without the RTL. Rows C-2 to C-6 are the cases that review showed. Resets were not worked through in
-that review. The protocol
-models (see *Protocol models*) found the cases of rows M1 and P1 to P5, and their findings M2 to M5
-repeat rows R2-2, R2-3 and R2-5. A model named in the last column checks the fixed architecture at
+that review. Rows SL-1 to SL-5 come from the review of a later change of the same-line rules (the
+age election with an early reacquire, the yield to a read only after YIELD_LIMIT, and the handover
+of ownership from write to write), which read the requirements, the changed plan, the fabric, line
+transaction, inbound snoop, quarantine, ordering and same-line sections of the interface
+specification and rows C-2 to C-6. The protocol models (see *Protocol models*) found the cases of
+rows M1, M6 and P1 to P5, and their findings M2 to M5 repeat rows R2-2, R2-3 and R2-5. A model named in the last column checks the fixed architecture at
 small size. For the rows with a model finding it also produces the failing case when the fix is
 switched off. A row whose covering test has not been written yet says so and names the planned test.
 
@@ -220,9 +223,9 @@ switched off. A row whose covering test has not been written yet says so and nam
      - data corruption
      - None needed in the design. A released or yielded write leaves its line only after the
        refresh's data handshake (Line transactions, Writes).
-     - top_dr1_full_line_release covers the write-back before a release is answered. No test yet
-       yields to a read with a held CPU line under memory W backpressure (planned:
-       top_c2_yield_refresh_backpressure)
+     - top_dr1_full_line_release covers the write-back before a release is answered.
+       top_c2_yield_refresh_backpressure yields to a read with a held CPU line under memory W
+       backpressure (written this round; result in the known issues and the test plan)
    * - C-3
      - Port 0 in strict mode owns 64 lines early, and other ports keep reading each of them with
        passed reads. Every write that is not the head yields, is elected again only as its port's
@@ -230,9 +233,12 @@ switched off. A row whose covering test has not been written yet says so and nam
        80 cycles a line. The last write completes after 3,800 to 5,100 cycles, where before the
        change the writes kept their lines and committed one a cycle.
      - requirement missed
-     - None yet. A yield only to a read that has waited past a set limit, or an election of a
-       yielded write by its age among the waiting reads, would bound it. Listed in the known issues.
-     - no test yet (planned: top_c3_reads_against_owned_stream)
+     - A write yields to a read only once the read has waited YIELD_LIMIT cycles, and a released or
+       yielded write is elected again by its age as soon as its line has no active request
+       (Requests that meet, Election and Yield).
+     - top_c3_reads_against_owned_stream (written this round; result in the known issues and the
+       test plan). The message model checks the changed election and yield at small size
+       (Protocol models)
    * - C-4
      - With a timeout of 64 cycles, a yielded write of a strict port becomes its head while the read
        it yielded to waits in quarantine for a response that never comes, up to the 1,024-cycle
@@ -240,7 +246,8 @@ switched off. A row whose covering test has not been written yet says so and nam
        port's third write completes after about 2,230 cycles, past the 2,064-cycle bound. Before the
        change neither read would have snooped.
      - requirement missed
-     - None yet. Listed in the known issues.
+     - None yet. The yield now needs a read that has waited YIELD_LIMIT cycles, which makes the case
+       rarer but does not remove it. Listed in the known issues.
      - no test yet (planned: top_c4_yield_quarantine_chain)
    * - C-5
      - A write at its port's commit head that owns its line but whose burst is not yet validated
@@ -248,17 +255,83 @@ switched off. A row whose covering test has not been written yet says so and nam
        snoop round trip until its last W beat arrives. Every reacquire refetches the line's reads
        whose ordering point is ahead.
      - none (snoops wasted, bounded by the burst's validation)
-     - None yet. A write at its port's commit head would not yield to a read.
-     - no test yet
+     - A write at its port's commit head never yields to a read, and a read that has waited
+       YIELD_LIMIT cycles is elected with the commit heads by age (Requests that meet, Yield).
+     - no top-level test yet
    * - C-6
      - A write that is not its port's commit head yields to a passed read and then has its burst
        aborted (WLAST misplaced) while it waits. Reads keep arriving, and a waiting write that is not
        a commit head is elected only when no read waits, so the aborted line could wait forever.
      - none
-     - None needed in the design. An abort is sent only to an owned write, and the commit head
-       cannot pass a line before its abort is sent, so the line becomes its port's commit head, is
-       elected first, acquires the line again and is aborted, at the cost of one snoop.
-     - no test yet of an abort after a yield (planned: top_c6_abort_after_yield)
+     - A yielded write keeps its age and is elected again as soon as its line has no active
+       request, ahead of younger reads that have not waited YIELD_LIMIT cycles, and an abort is
+       sent only to an owned write, so the line is acquired again and aborted at the cost of one
+       snoop (Requests that meet, Election).
+     - top_c6_abort_after_yield (written this round; result in the known issues and the test plan)
+   * - SL-1
+     - Port 0 writes line X twice. The first write W1 has committed and an agent's inbound READ of X
+       waits for its write-back. At that data handshake W1 is freed, W2 takes X by handover, and
+       RELEASED for W1 goes out after it, so the agent gets a copy while W2 owns X. The agent keeps
+       W1's value after W2's B, and after an INVALIDATE its write-back overwrites W2's bytes.
+     - data corruption
+     - No handover while an inbound snoop to the line is queued, being looked up, waiting on the
+       freed write or answered and not yet sent, and a write's hold ends when the slice answers an
+       inbound snoop to its line. The successor then issues SI or SRI after the answer (Requests
+       that meet, Handover, and Inbound snoops).
+     - top_sl1_handover_inbound_offsets (written this round; result in the known issues and the
+       test plan), message and pipeline model runs (Protocol models)
+   * - SL-2
+     - Port 0's commit head waits in another slice. Its write W owns X, and a read R of X from
+       port 1 whose ordering point has passed waits past YIELD_LIMIT, so W yields. W is older,
+       keeps its age, is elected again, reacquires, and yields again, so R is served only when W
+       commits, with an SRI on every turn.
+     - requirement missed (completion bound), snoops wasted
+     - Reads that have waited YIELD_LIMIT cycles are elected with the commit heads, the oldest
+       first, ahead of every other waiter (Requests that meet, Election).
+     - top_sl2_yielded_write_stuck_head (written this round; result in the known issues and the
+       test plan), message model run of the yield-to-read program (Protocol models)
+   * - SL-3
+     - Port 0 streams partial writes to X. Each becomes its port's commit head as its predecessor is
+       freed, is elected first, takes X by handover and commits at once. A read of X from port 1
+       waits while the stream lasts, past the completion bound.
+     - requirement missed (completion bound)
+     - The fix of SL-2.
+     - top_sl3_head_stream_read (written this round; result in the known issues and the test
+       plan), message model run of the handover program (Protocol models)
+   * - SL-4
+     - Agent A holds X clean. W1's SRI is answered CLEAN (an injected fault), W1 fails and is freed
+       unwritten, and W2 took X by handover and wrote memory while A kept its old copy. A W1 whose
+       SRI timed out behaved the same way.
+     - data corruption from one injected fault
+     - A hold begins only when MISS or MODIFIED makes a write owner and passes only from a write
+       freed after its commit or abort. A failed write, a write in quarantine and a write that
+       skipped its snoop hold nothing (Requests that meet, Handover).
+     - top_sl4_failed_first_of_chain (written this round; result in the known issues and the test
+       plan), message model run of the handover program with CLEAN on SRI (Protocol models). The
+       models do not cover the timeout and the non-snooped write
+   * - SL-5
+     - W owns X with no CPU line and is not its port's commit head. An inbound INVALIDATE is granted
+       a release, and RELEASED queues behind answers to other lines. W is elected again at once and
+       its SRI is sent first, so the fabric orders it ahead of the open inbound snoop, answers MISS,
+       and grants X to the agent when RELEASED arrives. There are two writable owners, and W's
+       bytes are lost to the agent's write-back.
+     - data corruption
+     - A released write is eligible for election only after its RELEASED answer has been sent
+       (Requests that meet, Election, and Inbound snoops). Row M6 widens the rule to the whole line.
+     - top_sl5_released_answer_queued (written this round; result in the known issues and the test
+       plan), message model run of the yield-to-read program with RELEASED delayed (Protocol models)
+   * - M6
+     - Port 0 writes line X twice. W1 has committed, and an agent's inbound READ of X waits for its
+       write-back. At the data handshake RELEASED is decided and queues behind answers to other
+       lines, and there is no handover (row SL-1). W2 is elected and its SRI is sent before the
+       RELEASED, so the fabric orders the SRI first and W2 owns and commits X. The fabric then
+       grants the agent a copy of X with W1's value while W2 owns the line.
+     - data corruption
+     - A line elects no request while an answer to one of its inbound snoops waits to be sent, so
+       every answer reaches the fabric before the slice's next snoop of the line (Inbound snoops).
+       This contains the fix of SL-5.
+     - message model run of the handover program (Protocol models). No top-level test yet
+       (planned: top_m6_successor_behind_queued_answer)
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.
