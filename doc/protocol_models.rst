@@ -300,6 +300,55 @@ idle machine and vary with the load. Each run is limited to 300 seconds, and the
 
 Three programs are cut down to stay inside the limit (see Limits).
 
+With its rule switched off, each model produced the counterexample of every finding below, at the
+same load, with the final models (``make -C model counterexamples``). The state count is the
+verifier's when it stopped at the failing check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Setting
+     - Failing check
+     - States
+   * - SL-1
+     - ``HANDOVER_WAITS_INBOUND`` off, ``bhm_msg_v5``
+     - at most one writable owner per line
+     - 7,289
+   * - SL-1
+     - ``HANDOVER_WAITS_INBOUND`` off, ``bhm_pipe_v0``
+     - inbound answers
+     - 1,251
+   * - SL-2
+     - ``ELECT_PAST_READS`` and ``BYPASS_AGE_CHECK`` off, ``bhm_msg_v4``
+     - bounded wait past the yield limit (bound of elections)
+     - 223,022
+   * - SL-3
+     - ``ELECT_PAST_READS`` off, ``bhm_msg_v5``
+     - bounded wait past the yield limit (younger request elected ahead)
+     - 209
+   * - SL-4
+     - ``HOLD_SNOOPED_ONLY`` off, ``bhm_msg_v5``
+     - at most one writable owner per line
+     - 3,292
+   * - SL-5
+     - ``ELECT_AFTER_ANSWER`` 0, ``bhm_msg_v4``
+     - at most one writable owner per line
+     - 59,888
+   * - M6
+     - ``ELECT_AFTER_ANSWER`` 1, ``bhm_msg_v5``
+     - every cached copy holds the current line (an agent reads a stale value)
+     - 3,236
+   * - M1 to M5
+     - each fabric rule off, all programs
+     - port order of reads (M1 and M5), progress (M2), one writable owner (M3), memory (M4)
+     - 3,324,128, 162,371, 255,790, 113,413 and 190,245
+   * - P1 to P5
+     - each rule off, all programs
+     - release and commit exclusive (P1), one active tracker (P2), waiter sets (P3 and P5),
+       inbound answers (P4)
+     - 23,848, 420, 11,304, 890 and 11,461
+
 No run of the rules above found a counterexample to the read leaving its line at MISS or CLEAN or to
 the marking of only the reads whose ordering point has not passed. In particular, in ``bhm_msg_v1``
 and ``bhm_msg_v3`` a read whose ordering point has passed can have its memory data return after a
@@ -433,11 +482,11 @@ is fixed by the rule in the table above, and each one is a directed top-level te
        answers queue, with the early reacquire on. Expected: on every line RELEASED reaches the
        fabric before the line's next SRI or SI.
    * - M6 (``ELECT_AFTER_ANSWER`` 1)
-     - ``bhm_msg_v5``: port 0's first write of A commits, and an agent's store draws an inbound
-       INVALIDATE that waits for its write-back. At the data handshake RELEASED is decided and waits
-       in the slice, and no handover happens. The second write, not the released one, is elected and
-       its SRI reaches the fabric first. It owns A, and the fabric then grants A to the agent for
-       writing.
+     - ``bhm_msg_v5``: port 0's first write of A commits, and an agent's load draws an inbound READ
+       that waits for its write-back. At the data handshake RELEASED is decided and waits in the
+       slice, and no handover happens. The second write, not the released one, is elected and its
+       SRI reaches the fabric first. It owns A and commits, and the fabric then gives the agent a
+       copy of A from memory with the first write's value.
      - Planned (``top_m6_successor_behind_queued_answer``): two writes of one line, an agent store
        timed to wait on the first write's write-back, and inbound snoops to other owned lines of the
        slice in the same cycles so that the answer queues. Expected: the second write's SRI reaches
