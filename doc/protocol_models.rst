@@ -301,8 +301,9 @@ idle machine and vary with the load. Each run is limited to 300 seconds, and the
 Three programs are cut down to stay inside the limit (see Limits).
 
 With its rule switched off, each model produced the counterexample of every finding below, at the
-same load, with the final models (``make -C model counterexamples``). The state count is the
-verifier's when it stopped at the failing check.
+same load, with the final models. The runs were the ``ablate.sh`` calls that
+``make -C model counterexamples`` makes, started one by one in another order. The state count is
+the verifier's when it stopped at the failing check.
 
 .. list-table::
    :header-rows: 1
