@@ -18,13 +18,24 @@ LINT_CONFIGS := full reduced
 full_PARAMS    :=
 reduced_PARAMS := -GRD_TRK=16 -GWR_TRK=8
 
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-             --x-initial unique --x-assign unique --build-jobs 2
+# Verilation and the C++ build run as two steps, so that a file holding one function that
+# --output-split cannot divide is compiled like Verilator's run-once code, without optimization.
+# The top testbench's test sequence is such a function: its tests reach into the testbench
+# hierarchy, so Verilator inlines them into one coroutine, which takes over 13 minutes at -Os
+SIM_FLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+               --x-initial unique --x-assign unique
+LARGE_BYTES := 8000000
+
+# line and user coverage for make coverage, in its own build folder
+COVERAGE ?=
+ifneq ($(COVERAGE),)
+SIM_FLAGS += --coverage-line --coverage-user
+endif
 
 BUILDS :=
 include $(sort $(wildcard dv/tb/build.mk dv/unit/*/build.mk))
 
-.PHONY: ci lint elab test model clean $(addprefix lint-,$(LINT_CONFIGS)) $(addprefix sim-,$(BUILDS))
+.PHONY: ci lint elab test model coverage regress clean $(addprefix lint-,$(LINT_CONFIGS)) $(addprefix sim-,$(BUILDS))
 
 ci: lint test elab
 
@@ -44,6 +55,20 @@ test:
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
+# every test with line and user coverage in its own build folder, then the merged report
+COV_BUILD ?= $(BUILD)/cov
+
+coverage:
+	status=0; \
+	$(PYTHON) dv/run_tests.py --build $(COV_BUILD) --jobs $(JOBS) --tests '$(TESTS)' --coverage || status=$$?; \
+	$(PYTHON) dv/coverage_report.py --build $(COV_BUILD) && exit $$status
+
+# the random top-level tests at ten times their length over SEEDS seeds, outside CI
+SEEDS ?= 20
+
+regress:
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests '$(TESTS)' --regress --seeds $(SEEDS)
+
 define SIM_RULE
 sim-$(1): $(BUILD)/sim/$(1)/sim
 $(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/tb/build.mk dv/unit/*/build.mk)
@@ -51,6 +76,15 @@ $(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/
 	$(VERILATOR) $(SIM_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/sim/$(1) -o sim \
 	  $$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CSRCS) > $(BUILD)/sim/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/sim/$(1)/build.log; exit 1; }
+	cd $(BUILD)/sim/$(1) && for f in *.cpp; do \
+	  if [ $$$$(stat -c %s $$$$f) -gt $(LARGE_BYTES) ]; then \
+	    echo "$$$${f%.cpp}.o: OPT_FAST = \$$$$(OPT_SLOW)"; \
+	    echo "$$$${f%.cpp}.o: VK_PCH_I_FAST = \$$$$(VK_PCH_I_SLOW)"; \
+	    echo "$$$${f%.cpp}.o: \$$$$(VK_PCH_H).slow.gch"; \
+	  fi; \
+	done > large.mk
+	$(MAKE) --no-print-directory -C $(BUILD)/sim/$(1) -f V$$($(1)_TOP).mk -f large.mk -j$$(or $$($(1)_JOBS),2) sim \
+	  >> $(BUILD)/sim/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/sim/$(1)/build.log; exit 1; }
 endef
 $(foreach b,$(BUILDS),$(eval $(call SIM_RULE,$(b))))
 

@@ -920,3 +920,107 @@ README), the figure is the longest answer up to that stop.
    * - top_uc4_contended
      - 81 cycles
      - The same.
+
+Coverage
+========
+
+``make coverage`` builds every testbench again in its own folder (``$(BUILD)/cov``) with
+Verilator's line and user coverage, runs the test list there (``TESTS='<glob> ...'`` for a subset)
+and gives every test its own coverage data file. ``dv/coverage_report.py`` then merges the files
+with ``verilator_coverage``, writes the annotated source (``$(BUILD)/cov/coverage/annotated``) and
+a report (``$(BUILD)/cov/coverage/report.txt``) with the line figure of every file of ``rtl/``, its
+branch points, every cover point not hit and every RTL line not reached. The figures come from the
+coverage data file alone, because ``get_coverage()`` returns 0 under Verilator. The target fails
+when no data file can be read, when the RTL line figure is below 90%, or when a cover point is not
+hit. A test that stops at ``$fatal`` writes no data file, and the report names every test that has
+a log but no data.
+
+A line of ``rtl/`` counts when a line or branch coverage point of Verilator spans it, and it is hit
+when that point was reached in any instance. Lines are excluded as follows, and the report lists the
+excluded ranges of every file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Excluded
+     - Reason
+   * - every line between ```ifndef SYNTHESIS`` and its ```endif``
+     - Assertion code. It is not synthesized, and a failing assertion fails the test.
+
+Cover points
+------------
+
+The cover points are covergroups in ``dv/tb/bhm_tb_cover.sv``, which is bound once into the
+top-level testbench in the coverage build only. The request kind, the answers and the interrupts
+are taken at the block's ports. The rest are read from inside the design by hierarchical reference,
+as the table says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Group
+     - Bins
+     - Observed at
+   * - ``cg_request``
+     - SR, SRI and SI crossed with MISS, CLEAN and MODIFIED and with the port mode (strict, RO
+       honoured, RO and IDO honoured), 27 bins
+     - the first answer to a live outbound snoop at the fabric ports. The mode is the one
+       programmed for the port of the snoop's tracker (tracker table and mode register, by
+       hierarchical reference).
+   * - ``cg_nonsnooped``
+     - read and write crossed with the port mode, 6 bins
+     - allocation of a tracker that skips its snoop (tracker table, hierarchical)
+   * - ``cg_error``
+     - the 13 error codes, among them every fault kind of use case 4
+     - error events accepted by bhm_err (hierarchical)
+   * - ``cg_inbound``
+     - the holder of the line at the inbound lookup crossed with READ and INVALIDATE, 20 bins
+     - second stage of the inbound lookup in bhm_trk and the holder's tracker state (hierarchical)
+   * - ``cg_answer``
+     - MISS and RELEASED crossed with READ and INVALIDATE, 4 bins
+     - the fabric ports
+   * - ``cg_event``
+     - release, yield, hand-over of a line to its waiters, refetch, replay, quarantine, inbound
+       stall, and the rising edge of each interrupt
+     - the slices' counter events, the yield requests and the hand-over flags of bhm_trk
+       (hierarchical), the interrupt outputs
+   * - ``cg_counter``
+     - an increment of each of the 41 performance counters
+     - the increments of bhm_csr_cnt (hierarchical)
+
+The holder bins follow the rows of the inbound snoop answer table of the interface specification:
+``none`` (no active request), ``unissued`` (active request that has not issued its snoop),
+``snoop`` (outbound snoop outstanding), ``read_done`` (read whose snoop is answered or skipped),
+``read_refresh``, ``write_nosnoop``, ``write_owned`` (owned write, committed or not, which asks
+for a release), ``write_failed``, ``quarantine``, and ``other`` for any further tracker state. The
+table's distinction between an owned write before and after its commit is made in bhm_own and is
+not separated by these bins. The inbound stall is the event of the stall counter (an inbound snoop
+that is not answered at once), which includes the stall on the line at the commit head without
+separating it. The hand-over bin counts a tracker that leaves its line to its waiters. The
+hand-over of ownership from write to write without a snoop is not built (see the README's known
+issues), so it has no bin.
+
+Results
+-------
+
+RESULTS_PLACEHOLDER
+
+Regression
+==========
+
+``make regress`` runs every random top-level test (the rows of ``dv/tb/tests.txt`` with
+``+test=rand``, ``rand_nopressure``, ``uc4``, ``fab_random`` or ``mem_errors``, 16 rows) at ten times
+its length over seeds 1 to 20 (``SEEDS=<n>``, ``TESTS='<glob> ...'`` for a subset), which makes 320
+runs of many CPU hours. It is not part of CI. A run takes the row's plusargs with ``+seed`` set to
+its seed and ``+requests`` multiplied by ten, or ten times the test's own length where the row gives
+none (300 requests per port for ``rand``, 500 for ``uc4``, 150 for ``fab_random``). Its wall-clock
+limit is ten times that of ``make test``. Every run is printed as PASS or FAIL with its seed,
+followed by the command that repeats it, which is also the first line of its log in
+``$(BUILD)/tests``. The known issues are not consulted, so a known failure fails the target.
+
+The cycle watchdog of 200,000 cycles and the request watchdog keep their values, so a run whose
+traffic outlasts 200,000 cycles fails at the cycle watchdog.
+
+REGRESS_PLACEHOLDER

@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Build and run the simulation tests listed in dv/tb/tests.txt and dv/unit/*/tests.txt."""
+"""Build and run the simulation tests listed in dv/tb/tests.txt and dv/unit/*/tests.txt.
+
+With --coverage every build has Verilator's line and user coverage and every test writes its own
+coverage data file. With --regress the random top-level tests run at ten times their length over
+many seeds instead of the list.
+"""
 
 import argparse
 import concurrent.futures
@@ -12,6 +17,10 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TEST_TIMEOUT_S = 900
+
+# random top-level tests for --regress, and the length of each when its row gives no +requests
+REGRESS_TESTS = {"rand": 300, "rand_nopressure": 300, "uc4": 500, "fab_random": 150,
+                 "mem_errors": 150}
 
 
 def read_tests():
@@ -47,15 +56,16 @@ def read_known_issues():
     return known
 
 
-def build(builds, build_dir, jobs):
+def build(builds, build_dir, jobs, make_vars):
     targets = [f"sim-{b}" for b in sorted(builds)]
     failed = set()
-    result = subprocess.run(["make", "-k", f"-j{max(1, jobs // 2)}", f"BUILD={build_dir}"] + targets,
+    settings = [f"BUILD={build_dir}", f"JOBS={jobs}"] + make_vars
+    result = subprocess.run(["make", "-k", f"-j{max(1, jobs // 2)}"] + settings + targets,
                             cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         # a build whose target is still out of date failed, even where an older binary remains
         for b in builds:
-            query = subprocess.run(["make", "-q", f"BUILD={build_dir}", f"{build_dir}/sim/{b}/sim"],
+            query = subprocess.run(["make", "-q"] + settings + [f"{build_dir}/sim/{b}/sim"],
                                    cwd=ROOT, capture_output=True, text=True)
             if query.returncode != 0:
                 failed.add(b)
@@ -82,7 +92,7 @@ def verilator_seed(name, plusargs):
     return seed
 
 
-def run_one(name, build_name, plusargs, build_dir):
+def run_one(name, build_name, plusargs, build_dir, coverage=False, limit_s=TEST_TIMEOUT_S):
     log_dir = ROOT / build_dir / "tests"
     log_dir.mkdir(parents=True, exist_ok=True)
     log = log_dir / f"{name}.log"
@@ -91,14 +101,19 @@ def run_one(name, build_name, plusargs, build_dir):
     if seed:
         cmd.append(f"+verilator+seed+{seed}")
     cmd += plusargs
+    if coverage:
+        data = ROOT / build_dir / "coverage" / f"{name}.dat"
+        data.parent.mkdir(parents=True, exist_ok=True)
+        data.unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{data}")
     start = time.monotonic()
     try:
-        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=TEST_TIMEOUT_S)
+        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=limit_s)
         output = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as err:
         output = (err.stdout or b"").decode(errors="replace") if isinstance(err.stdout, bytes) else (err.stdout or "")
-        output += f"\nwall-clock limit of {TEST_TIMEOUT_S} s reached\n"
+        output += f"\nwall-clock limit of {limit_s} s reached\n"
         code = None
     elapsed = time.monotonic() - start
     log.write_text(" ".join(cmd) + "\n" + output)
@@ -114,7 +129,27 @@ def run_one(name, build_name, plusargs, build_dir):
             reason = failed_line.group(1)[:160]
         else:
             reason = f"exit code {code}, no TEST PASSED line"
-    return name, passed, reason, elapsed
+    return name, passed, reason, elapsed, " ".join(cmd)
+
+
+def regress_tests(tests, seeds, scale):
+    """Each random top-level test at scale times its length, once per seed."""
+    runs = []
+    for name, build_name, plusargs in tests:
+        kind = next((a[len("+test="):] for a in plusargs if a.startswith("+test=")), "")
+        if build_name != "tb" or kind not in REGRESS_TESTS:
+            continue
+        length = REGRESS_TESTS[kind]
+        kept = []
+        for arg in plusargs:
+            if arg.startswith("+requests="):
+                length = int(arg[len("+requests="):])
+            elif not arg.startswith(("+seed=", "+verilator+seed+")):
+                kept.append(arg)
+        for seed in range(1, seeds + 1):
+            runs.append((f"{name}_x{scale}_s{seed}", build_name,
+                         kept + [f"+seed={seed}", f"+requests={length * scale}"]))
+    return runs
 
 
 def main():
@@ -122,30 +157,54 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--tests", default="*")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, one data file per test")
+    parser.add_argument("--regress", action="store_true",
+                        help="random top-level tests at --scale times their length over --seeds seeds")
+    parser.add_argument("--seeds", type=int, default=20)
+    parser.add_argument("--scale", type=int, default=10)
     args = parser.parse_args()
 
-    tests = [t for t in read_tests() if fnmatch.fnmatch(t[0], args.tests)]
+    patterns = args.tests.split()
+    tests = [t for t in read_tests() if any(fnmatch.fnmatch(t[0], g) for g in patterns)]
     known = read_known_issues()
+    limit_s = TEST_TIMEOUT_S
+    if args.regress:
+        tests = regress_tests(tests, args.seeds, args.scale)
+        limit_s = TEST_TIMEOUT_S * args.scale
     if not tests:
         print(f"no test matches '{args.tests}'")
         return 1
 
-    broken = build({b for _, b, _ in tests}, args.build, args.jobs)
+    make_vars = ["COVERAGE=1"] if args.coverage else []
+    broken = build({b for _, b, _ in tests}, args.build, args.jobs, make_vars)
     results = []
     runnable = []
     for name, build_name, plusargs in tests:
         if build_name in broken:
-            results.append((name, False, f"build {build_name} failed", 0.0))
+            results.append((name, False, f"build {build_name} failed", 0.0, ""))
         else:
             runnable.append((name, build_name, plusargs))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, n, b, p, args.build) for n, b, p in runnable]
+        futures = [pool.submit(run_one, n, b, p, args.build, args.coverage, limit_s)
+                   for n, b, p in runnable]
         for future in concurrent.futures.as_completed(futures):
             results.append(future.result())
 
+    if args.regress:
+        # every run with its seed and the command that repeats it; known issues count as failures
+        failed = 0
+        for name, ok, reason, elapsed, cmd in sorted(results):
+            seed = name.rsplit("_s", 1)[1]
+            failed += not ok
+            print(f"{'PASS' if ok else 'FAIL':5s} {name:44s} seed {seed:>3s} {elapsed:8.1f} s  {reason}")
+            print(f"      {cmd}")
+        print(f"{len(results) - failed} passed, {failed} failed")
+        return 1 if failed else 0
+
     passed = failed = known_failed = 0
-    for name, ok, reason, elapsed in sorted(results):
+    for name, ok, reason, elapsed, _ in sorted(results):
         if ok:
             passed += 1
             note = " (listed as a known issue, now passes)" if name in known else ""

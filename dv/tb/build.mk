@@ -7,6 +7,12 @@ tb_SRCS    := $(RTL_SRCS) $(tb_BENCH)
 tb_DEPS    := $(wildcard dv/tb/*.svh)
 tb_CSRCS   := dv/model/bhm_model.c
 tb_VFLAGS  := -Idv/tb
+tb_JOBS    := $(JOBS)
+
+# functional cover points, bound into the testbench top for make coverage
+ifneq ($(COVERAGE),)
+tb_SRCS    += dv/tb/bhm_tb_cover.sv
+endif
 
 # the testbench run against a serial behavioural bridge, to check the environment itself
 BUILDS       += tb_loop

@@ -63,6 +63,8 @@ targets, with the elaboration beside the others.
 | `make test` | every test of `dv/tb/tests.txt` and `dv/unit/*/tests.txt` (`TESTS=<glob>` for a subset) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the design |
 | `make elab` | Yosys reads the whole design at the reduced tracker counts and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make coverage` | every test with Verilator line and user coverage in `$(BUILD)/cov`, merged into the RTL line figure and the testbench's cover points (not in CI) |
+| `make regress` | the random top-level tests at ten times their length over 20 seeds (`SEEDS=<n>`), each run with its seed and command (not in CI) |
 | `make model` | the Murphi models under rumur (not in CI) |
 | `make synth`, `make synth-<block>` | synthesis and setup timing on ASAP7 (not in CI) |
 | `make pnr`, `make gls` | layout of the reduced slice and of one port group, and the gate-level reset check (not in CI) |
