@@ -26,6 +26,9 @@ SIM_FLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-sty
                --x-initial unique --x-assign unique
 LARGE_BYTES := 8000000
 
+# SIM_OPT=-O0 builds the models without C++ optimization: much quicker to build, slower to run
+SIM_OPT ?=
+
 # line and user coverage for make coverage, in its own build folder
 COVERAGE ?=
 ifneq ($(COVERAGE),)
@@ -63,11 +66,13 @@ coverage:
 	$(PYTHON) dv/run_tests.py --build $(COV_BUILD) --jobs $(JOBS) --tests '$(TESTS)' --coverage || status=$$?; \
 	$(PYTHON) dv/coverage_report.py --build $(COV_BUILD) && exit $$status
 
-# the random top-level tests at ten times their length over SEEDS seeds, outside CI
+# the random top-level tests at ten times their length over SEEDS seeds, outside CI. COVERAGE=1
+# builds with coverage and keeps a data file per run
 SEEDS ?= 20
 
 regress:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests '$(TESTS)' --regress --seeds $(SEEDS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests '$(TESTS)' --regress --seeds $(SEEDS) \
+	  $(if $(COVERAGE),--coverage)
 
 define SIM_RULE
 sim-$(1): $(BUILD)/sim/$(1)/sim
@@ -83,7 +88,8 @@ $(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/
 	    echo "$$$${f%.cpp}.o: \$$$$(VK_PCH_H).slow.gch"; \
 	  fi; \
 	done > large.mk
-	$(MAKE) --no-print-directory -C $(BUILD)/sim/$(1) -f V$$($(1)_TOP).mk -f large.mk -j$$(or $$($(1)_JOBS),2) sim \
+	$(MAKE) --no-print-directory -C $(BUILD)/sim/$(1) -f V$$($(1)_TOP).mk -f large.mk -j$$(or $$($(1)_JOBS),2) \
+	  $(if $(SIM_OPT),OPT_FAST=$(SIM_OPT)) sim \
 	  >> $(BUILD)/sim/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/sim/$(1)/build.log; exit 1; }
 endef
 $(foreach b,$(BUILDS),$(eval $(call SIM_RULE,$(b))))

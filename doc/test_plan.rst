@@ -1005,7 +1005,244 @@ issues), so it has no bin.
 Results
 -------
 
-RESULTS_PLACEHOLDER
+The full test list with coverage (``make coverage``) has not been run, because it needs about
+30 to 40 minutes of eight cores and the machine stayed at a load average above 20. The target was
+built and run on a subset of 15 tests: 14 top-level tests (``top_read_coherent``,
+``top_write_coherent``, ``top_nonsnooped``, ``top_port_errors``, ``top_counters``,
+``top_irq_enable_clear``, ``top_reset_traffic``, ``top_dr3_refresh_window``,
+``top_read_fetched_then_written``, ``top_yield_to_commit_head``,
+``top_dr7_late_modified_quarantine``, ``top_fabric_each_fault``, ``top_uc4_strict`` and
+``top_perf_read_latency``) and the unit test ``csr_errors``, with this command::
+
+   make coverage SIM_OPT=-O0 JOBS=3 TESTS='top_read_coherent top_write_coherent top_nonsnooped
+     top_port_errors top_counters top_irq_enable_clear top_dr3_refresh_window
+     top_dr7_late_modified_quarantine top_fabric_each_fault top_uc4_strict top_perf_read_latency
+     top_reset_traffic top_yield_to_commit_head top_read_fetched_then_written csr_errors'
+
+``SIM_OPT=-O0`` builds the models without C++ optimization, which only shortens the build under
+load. Fourteen tests passed. ``top_uc4_strict`` stopped at the request watchdog at cycle 6,144
+(longest inbound answer 70 cycles), so it wrote no data file. The figures below are those of the 14
+data files. They are the figures of this subset, not of the test list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measured with ``make coverage`` on the subset
+     - Result
+     - Target
+     - Status
+   * - RTL lines, assertion code excluded
+     - 3,276 of 3,383 (96.8%)
+     - 90%
+     - met on the subset
+   * - RTL branch points, assertion code excluded
+     - 3,127 of 3,352 (93.3%)
+     - 90% (requirements)
+     - met on the subset
+   * - cover points of ``dv/tb/bhm_tb_cover.sv``
+     - 110 of 150 bins
+     - every bin
+     - missed
+
+Per file (lines and branch points hit, of those counted):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 12 22
+
+   * - File
+     - Lines
+     - %
+     - Branch points
+   * - ``bhm_csr.sv``
+     - 181 of 188
+     - 96.3
+     - 69 of 76
+   * - ``bhm_csr_cnt.sv``
+     - 69 of 69
+     - 100.0
+     - 6 of 8
+   * - ``bhm_dat.sv``
+     - 275 of 278
+     - 98.9
+     - 397 of 416
+   * - ``bhm_err.sv``
+     - 44 of 44
+     - 100.0
+     - 44 of 44
+   * - ``bhm_fifo.sv``
+     - 14 of 14
+     - 100.0
+     - 225 of 240
+   * - ``bhm_mem.sv``
+     - 103 of 115
+     - 89.6
+     - 156 of 184
+   * - ``bhm_mem_ramq.sv``
+     - 12 of 12
+     - 100.0
+     - 16 of 24
+   * - ``bhm_ord.sv``
+     - 198 of 201
+     - 98.5
+     - 163 of 176
+   * - ``bhm_ord_first.sv``
+     - 11 of 11
+     - 100.0
+     - 2 of 2
+   * - ``bhm_ord_pick.sv``
+     - 27 of 27
+     - 100.0
+     - 10 of 10
+   * - ``bhm_own.sv``
+     - 245 of 262
+     - 93.5
+     - 367 of 384
+   * - ``bhm_own_buf.sv``
+     - 155 of 164
+     - 94.5
+     - 46 of 54
+   * - ``bhm_own_cpl.sv``
+     - 15 of 15
+     - 100.0
+     - 6 of 6
+   * - ``bhm_own_isnp.sv``
+     - 92 of 94
+     - 97.9
+     - 39 of 42
+   * - ``bhm_port.sv``
+     - 24 of 24
+     - 100.0
+     - 37 of 40
+   * - ``bhm_port_ar.sv``
+     - 187 of 189
+     - 98.9
+     - 220 of 224
+   * - ``bhm_port_aw.sv``
+     - 90 of 90
+     - 100.0
+     - 112 of 112
+   * - ``bhm_port_b.sv``
+     - 88 of 88
+     - 100.0
+     - 170 of 176
+   * - ``bhm_port_r.sv``
+     - 38 of 38
+     - 100.0
+     - 18 of 18
+   * - ``bhm_port_w.sv``
+     - 79 of 90
+     - 87.8
+     - 100 of 120
+   * - ``bhm_ram_1r1w.sv``
+     - 6 of 6
+     - 100.0
+     - 28 of 28
+   * - ``bhm_rr_arb.sv``
+     - 10 of 10
+     - 100.0
+     - 32 of 32
+   * - ``bhm_slice.sv``
+     - 24 of 24
+     - 100.0
+     - 28 of 32
+   * - ``bhm_snp.sv``
+     - 285 of 302
+     - 94.4
+     - 447 of 488
+   * - ``bhm_snp_resq.sv``
+     - 17 of 17
+     - 100.0
+     - 6 of 6
+   * - ``bhm_trk.sv``
+     - 5 of 5
+     - 100.0
+     - 8 of 8
+   * - ``bhm_trk_adm.sv``
+     - 95 of 95
+     - 100.0
+     - 26 of 26
+   * - ``bhm_trk_cam.sv``
+     - 23 of 23
+     - 100.0
+     - 8 of 8
+   * - ``bhm_trk_elect.sv``
+     - 39 of 39
+     - 100.0
+     - 14 of 18
+   * - ``bhm_trk_iss.sv``
+     - 57 of 57
+     - 100.0
+     - 29 of 32
+   * - ``bhm_trk_quota.sv``
+     - 51 of 51
+     - 100.0
+     - 8 of 8
+   * - ``bhm_trk_rdret.sv``
+     - 77 of 77
+     - 100.0
+     - 96 of 96
+   * - ``bhm_trk_srch.sv``
+     - 109 of 109
+     - 100.0
+     - 46 of 46
+   * - ``bhm_trk_tbl.sv``
+     - 414 of 438
+     - 94.5
+     - 106 of 122
+   * - ``bhm_trk_yield.sv``
+     - 32 of 32
+     - 100.0
+     - 10 of 10
+   * - ``bhm_win.sv``
+     - 17 of 17
+     - 100.0
+     - 4 of 4
+   * - ``bhm_xbar.sv``
+     - 45 of 45
+     - 100.0
+     - 7 of 8
+   * - ``bhm_xbar_route.sv``
+     - 23 of 23
+     - 100.0
+     - 21 of 24
+
+The 107 RTL lines not reached are listed in the report (24 in ``bhm_trk_tbl.sv``, 17 each in
+``bhm_snp.sv`` and ``bhm_own.sv``, 12 in ``bhm_mem.sv``, 11 in ``bhm_port_w.sv``, 9 in
+``bhm_own_buf.sv``, 7 in ``bhm_csr.sv``, and 10 in four other files). Their reasons have not been
+worked through, because most of the test list did not run.
+
+The 40 cover bins not hit on the subset, and why:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Bins
+     - Reason
+   * - ``cg_request``: every bin of the RO mode, and the RO and IDO bins other than SR and SI with
+       MISS (16 cross bins and the RO mode bin)
+     - The subset's traffic runs almost entirely in strict mode. The random
+       and use case 4 tests in the RO modes were not in the subset. CLEAN on SRI or SI is a fabric
+       fault and comes only from the fault tests.
+   * - ``cg_nonsnooped``: RO and RO with IDO, for reads and writes (6 bins)
+     - Only ``top_nonsnooped`` (strict) sends non-snooped requests in the subset.
+   * - ``cg_error``: WLAST, MEM_SLVERR, MEM_DECERR, REFRESH, and ``cg_counter`` indices 30, 36, 37
+       and 39 (the counters of the same four codes)
+     - Made by ``top_dr1_wlast_abort``, ``top_memory_errors``, ``top_dr8_refresh_write_error`` and
+       the use case 4 tests, which were not in the subset or wrote no data.
+   * - ``cg_inbound``: holder in quarantine, failed write and write that skipped its snoop, with
+       either kind (9 bins)
+     - ``top_dr7_late_modified_quarantine`` keeps its agents away from lines in quarantine. No test
+       of the subset sends an inbound snoop to a failed write or to a non-snooped line, and no test
+       of the list is known to do the latter.
+
+The request watchdog failure of ``top_uc4_strict`` has not been run again in the ordinary build, so
+it is not known whether it comes from the current design or from the coverage build. The longest
+inbound answer of ``top_dr3_refresh_window`` (306 cycles) and of ``top_fabric_each_fault`` (5
+cycles) in the coverage build equal the figures of the table of raised limits, while
+``top_reset_traffic`` gave 63 cycles against 67 there and ``top_uc4_strict`` 70 against 80.
 
 Regression
 ==========
@@ -1023,4 +1260,11 @@ followed by the command that repeats it, which is also the first line of its log
 The cycle watchdog of 200,000 cycles and the request watchdog keep their values, so a run whose
 traffic outlasts 200,000 cycles fails at the cycle watchdog.
 
-REGRESS_PLACEHOLDER
+The whole regression has not been run. To show the target, two seeds of one test ran on the
+coverage build of the subset above::
+
+   make regress COVERAGE=1 SIM_OPT=-O0 TESTS=top_fabric_poison_fatal_one_line SEEDS=2 JOBS=2
+
+Both runs (``+requests=10``, seeds 1 and 2) failed at the request watchdog at cycle 2,816, with the
+longest request at 2,644 and 2,672 cycles. Ten requests per port to one line, with every snoop
+answered MODIFIED with poisoned data under the fatal policy, take longer than the completion bound.
