@@ -21,7 +21,8 @@ reduced_PARAMS := -GRD_TRK=16 -GWR_TRK=8
 # Verilation and the C++ build run as two steps, so that a file holding one function that
 # --output-split cannot divide is compiled like Verilator's run-once code, without optimization.
 # The top testbench's test sequence is such a function: its tests reach into the testbench
-# hierarchy, so Verilator inlines them into one coroutine, which takes over 13 minutes at -Os
+# hierarchy, so Verilator inlines them into one coroutine, which takes about 20 minutes at -Os and
+# under two without optimization
 SIM_FLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                --x-initial unique --x-assign unique
 LARGE_BYTES := 8000000
@@ -67,12 +68,12 @@ coverage:
 	$(PYTHON) dv/coverage_report.py --build $(COV_BUILD) && exit $$status
 
 # the random top-level tests at ten times their length over SEEDS seeds, outside CI. COVERAGE=1
-# builds with coverage and keeps a data file per run
+# runs them in the coverage build folder and keeps a data file per run
 SEEDS ?= 20
 
 regress:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --tests '$(TESTS)' --regress --seeds $(SEEDS) \
-	  $(if $(COVERAGE),--coverage)
+	$(PYTHON) dv/run_tests.py --build $(if $(COVERAGE),$(COV_BUILD),$(BUILD)) --jobs $(JOBS) \
+	  --tests '$(TESTS)' --regress --seeds $(SEEDS) $(if $(COVERAGE),--coverage)
 
 define SIM_RULE
 sim-$(1): $(BUILD)/sim/$(1)/sim

@@ -1255,7 +1255,8 @@ its seed and ``+requests`` multiplied by ten, or ten times the test's own length
 none (300 requests per port for ``rand``, 500 for ``uc4``, 150 for ``fab_random``). Its wall-clock
 limit is ten times that of ``make test``. Every run is printed as PASS or FAIL with its seed,
 followed by the command that repeats it, which is also the first line of its log in
-``$(BUILD)/tests``. The known issues are not consulted, so a known failure fails the target.
+``$(BUILD)/tests``. With ``COVERAGE=1`` the runs use the coverage build folder and each keeps a
+coverage data file. The known issues are not consulted, so a known failure fails the target.
 
 The cycle watchdog of 200,000 cycles and the request watchdog keep their values, so a run whose
 traffic outlasts 200,000 cycles fails at the cycle watchdog.
