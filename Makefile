@@ -27,7 +27,9 @@ SIM_FLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-sty
                --x-initial unique --x-assign unique
 LARGE_BYTES := 8000000
 
-# SIM_OPT=-O0 builds the models without C++ optimization: much quicker to build, slower to run
+# a build without its own _JOBS is grouped into two C++ files and compiled by two jobs, as with
+# Verilator's --build-jobs 2. SIM_OPT=-O0 builds the models without C++ optimization, which is much
+# quicker to build and slower to run
 SIM_OPT ?=
 
 # line and user coverage for make coverage, in its own build folder
@@ -80,6 +82,7 @@ sim-$(1): $(BUILD)/sim/$(1)/sim
 $(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/tb/build.mk dv/unit/*/build.mk)
 	mkdir -p $(BUILD)/sim/$(1)
 	$(VERILATOR) $(SIM_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/sim/$(1) -o sim \
+	  $$(if $$($(1)_JOBS),,--output-groups 2) \
 	  $$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CSRCS) > $(BUILD)/sim/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/sim/$(1)/build.log; exit 1; }
 	cd $(BUILD)/sim/$(1) && for f in *.cpp; do \

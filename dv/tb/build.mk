@@ -21,3 +21,4 @@ tb_loop_SRCS := rtl/bhm_pkg.sv dv/tb/bhm_tb_pkg.sv dv/tb/bhm_tb_loopback.sv $(fi
 tb_loop_CSRCS := dv/model/bhm_model.c
 tb_loop_VFLAGS := -Idv/tb +define+BHM_TB_DUT=bhm_tb_loopback +define+BHM_TB_NO_PROBE
 tb_loop_DEPS := $(tb_DEPS)
+tb_loop_JOBS := $(JOBS)
