@@ -18,13 +18,30 @@ LINT_CONFIGS := full reduced
 full_PARAMS    :=
 reduced_PARAMS := -GRD_TRK=16 -GWR_TRK=8
 
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-             --x-initial unique --x-assign unique --build-jobs 2
+# Verilation and the C++ build run as two steps, so that a file holding one function that
+# --output-split cannot divide is compiled like Verilator's run-once code, without optimization.
+# The top testbench's test sequence is such a function: its tests reach into the testbench
+# hierarchy, so Verilator inlines them into one coroutine, which takes about 20 minutes at -Os and
+# under two without optimization
+SIM_FLAGS   := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+               --x-initial unique --x-assign unique
+LARGE_BYTES := 8000000
+
+# a build without its own _JOBS is grouped into two C++ files and compiled by two jobs, as with
+# Verilator's --build-jobs 2. SIM_OPT=-O0 builds the models without C++ optimization, which is much
+# quicker to build and slower to run
+SIM_OPT ?=
+
+# line and user coverage for make coverage, in its own build folder
+COVERAGE ?=
+ifneq ($(COVERAGE),)
+SIM_FLAGS += --coverage-line --coverage-user
+endif
 
 BUILDS :=
 include $(sort $(wildcard dv/tb/build.mk dv/unit/*/build.mk))
 
-.PHONY: ci lint elab test model clean $(addprefix lint-,$(LINT_CONFIGS)) $(addprefix sim-,$(BUILDS))
+.PHONY: ci lint elab test model coverage regress clean $(addprefix lint-,$(LINT_CONFIGS)) $(addprefix sim-,$(BUILDS))
 
 ci: lint test elab
 
@@ -44,13 +61,40 @@ test:
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
+# every test with line and user coverage in its own build folder, then the merged report
+COV_BUILD ?= $(BUILD)/cov
+
+coverage:
+	status=0; \
+	$(PYTHON) dv/run_tests.py --build $(COV_BUILD) --jobs $(JOBS) --tests '$(TESTS)' --coverage || status=$$?; \
+	$(PYTHON) dv/coverage_report.py --build $(COV_BUILD) && exit $$status
+
+# the random top-level tests at ten times their length over SEEDS seeds, outside CI. COVERAGE=1
+# runs them in the coverage build folder and keeps a data file per run
+SEEDS ?= 20
+
+regress:
+	$(PYTHON) dv/run_tests.py --build $(if $(COVERAGE),$(COV_BUILD),$(BUILD)) --jobs $(JOBS) \
+	  --tests '$(TESTS)' --regress --seeds $(SEEDS) $(if $(COVERAGE),--coverage)
+
 define SIM_RULE
 sim-$(1): $(BUILD)/sim/$(1)/sim
 $(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/tb/build.mk dv/unit/*/build.mk)
 	mkdir -p $(BUILD)/sim/$(1)
 	$(VERILATOR) $(SIM_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/sim/$(1) -o sim \
+	  $$(if $$($(1)_JOBS),,--output-groups 2) \
 	  $$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CSRCS) > $(BUILD)/sim/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/sim/$(1)/build.log; exit 1; }
+	cd $(BUILD)/sim/$(1) && for f in *.cpp; do \
+	  if [ $$$$(stat -c %s $$$$f) -gt $(LARGE_BYTES) ]; then \
+	    echo "$$$${f%.cpp}.o: OPT_FAST = \$$$$(OPT_SLOW)"; \
+	    echo "$$$${f%.cpp}.o: VK_PCH_I_FAST = \$$$$(VK_PCH_I_SLOW)"; \
+	    echo "$$$${f%.cpp}.o: \$$$$(VK_PCH_H).slow.gch"; \
+	  fi; \
+	done > large.mk
+	$(MAKE) --no-print-directory -C $(BUILD)/sim/$(1) -f V$$($(1)_TOP).mk -f large.mk -j$$(or $$($(1)_JOBS),2) \
+	  $(if $(SIM_OPT),OPT_FAST=$(SIM_OPT)) sim \
+	  >> $(BUILD)/sim/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/sim/$(1)/build.log; exit 1; }
 endef
 $(foreach b,$(BUILDS),$(eval $(call SIM_RULE,$(b))))
 

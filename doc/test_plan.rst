@@ -920,3 +920,352 @@ README), the figure is the longest answer up to that stop.
    * - top_uc4_contended
      - 81 cycles
      - The same.
+
+Coverage
+========
+
+``make coverage`` builds every testbench again in its own folder (``$(BUILD)/cov``) with
+Verilator's line and user coverage, runs the test list there (``TESTS='<glob> ...'`` for a subset)
+and gives every test its own coverage data file. ``dv/coverage_report.py`` then merges the files
+with ``verilator_coverage``, writes the annotated source (``$(BUILD)/cov/coverage/annotated``) and
+a report (``$(BUILD)/cov/coverage/report.txt``) with the line figure of every file of ``rtl/``, its
+branch points, every cover point not hit and every RTL line not reached. The figures come from the
+coverage data file alone, because ``get_coverage()`` returns 0 under Verilator. The target fails
+when no data file can be read, when the RTL line figure is below 90%, or when a cover point is not
+hit. A test that stops at ``$fatal`` writes no data file, and the report names every test that has
+a log but no data.
+
+A line of ``rtl/`` counts when a line or branch coverage point of Verilator spans it, and it is hit
+when that point was reached in any instance. Lines are excluded as follows, and the report lists the
+excluded ranges of every file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Excluded
+     - Reason
+   * - every line between ```ifndef SYNTHESIS`` and its ```endif``
+     - Assertion code. It is not synthesized, and a failing assertion fails the test.
+
+Cover points
+------------
+
+The cover points are covergroups in ``dv/tb/bhm_tb_cover.sv``, which is bound once into the
+top-level testbench in the coverage build only. The request kind, the answers and the interrupts
+are taken at the block's ports. The rest are read from inside the design by hierarchical reference,
+as the table says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Group
+     - Bins
+     - Observed at
+   * - ``cg_request``
+     - SR, SRI and SI crossed with MISS, CLEAN and MODIFIED and with the port mode (strict, RO
+       honoured, RO and IDO honoured), 27 bins
+     - the first answer to a live outbound snoop at the fabric ports. The mode is the one
+       programmed for the port of the snoop's tracker (tracker table and mode register, by
+       hierarchical reference).
+   * - ``cg_nonsnooped``
+     - read and write crossed with the port mode, 6 bins
+     - allocation of a tracker that skips its snoop (tracker table, hierarchical)
+   * - ``cg_error``
+     - the 13 error codes, among them every fault kind of use case 4
+     - error events accepted by bhm_err (hierarchical)
+   * - ``cg_inbound``
+     - the holder of the line at the inbound lookup crossed with READ and INVALIDATE, 20 bins
+     - second stage of the inbound lookup in bhm_trk and the holder's tracker state (hierarchical)
+   * - ``cg_answer``
+     - MISS and RELEASED crossed with READ and INVALIDATE, 4 bins
+     - the fabric ports
+   * - ``cg_event``
+     - release, yield, hand-over of a line to its waiters, refetch, replay, quarantine, inbound
+       stall, and the rising edge of each interrupt
+     - the slices' counter events, the yield requests and the hand-over flags of bhm_trk
+       (hierarchical), the interrupt outputs
+   * - ``cg_counter``
+     - an increment of each of the 41 performance counters
+     - the increments of bhm_csr_cnt (hierarchical)
+
+The holder bins follow the rows of the inbound snoop answer table of the interface specification:
+``none`` (no active request), ``unissued`` (active request that has not issued its snoop),
+``snoop`` (outbound snoop outstanding), ``read_done`` (read whose snoop is answered or skipped),
+``read_refresh``, ``write_nosnoop``, ``write_owned`` (owned write, committed or not, which asks
+for a release), ``write_failed``, ``quarantine``, and ``other`` for any further tracker state. The
+table's distinction between an owned write before and after its commit is made in bhm_own and is
+not separated by these bins. The inbound stall is the event of the stall counter (an inbound snoop
+that is not answered at once), which includes the stall on the line at the commit head without
+separating it. The hand-over bin counts a tracker that leaves its line to its waiters. The
+hand-over of ownership from write to write without a snoop is not built (see the README's known
+issues), so it has no bin.
+
+Results
+-------
+
+The full test list with coverage (``make coverage``) has not been run, because it needs about
+30 to 40 minutes of eight cores and the machine stayed at a load average above 20. The target was
+built and run on a subset of 15 tests: 14 top-level tests (``top_read_coherent``,
+``top_write_coherent``, ``top_nonsnooped``, ``top_port_errors``, ``top_counters``,
+``top_irq_enable_clear``, ``top_reset_traffic``, ``top_dr3_refresh_window``,
+``top_read_fetched_then_written``, ``top_yield_to_commit_head``,
+``top_dr7_late_modified_quarantine``, ``top_fabric_each_fault``, ``top_uc4_strict`` and
+``top_perf_read_latency``) and the unit test ``csr_errors``, with this command::
+
+   make coverage SIM_OPT=-O0 JOBS=3 TESTS='top_read_coherent top_write_coherent top_nonsnooped
+     top_port_errors top_counters top_irq_enable_clear top_dr3_refresh_window
+     top_dr7_late_modified_quarantine top_fabric_each_fault top_uc4_strict top_perf_read_latency
+     top_reset_traffic top_yield_to_commit_head top_read_fetched_then_written csr_errors'
+
+``SIM_OPT=-O0`` builds the models without C++ optimization, which only shortens the build under
+load. Fourteen tests passed. ``top_uc4_strict`` stopped at the request watchdog at cycle 6,144
+(longest inbound answer 70 cycles), so it wrote no data file. The figures below are those of the 14
+data files. They are the figures of this subset, not of the test list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measured with ``make coverage`` on the subset
+     - Result
+     - Target
+     - Status
+   * - RTL lines, assertion code excluded
+     - 3,276 of 3,383 (96.8%)
+     - 90%
+     - met on the subset
+   * - RTL branch points, assertion code excluded
+     - 3,127 of 3,352 (93.3%)
+     - 90% (requirements)
+     - met on the subset
+   * - cover points of ``dv/tb/bhm_tb_cover.sv``
+     - 110 of 150 bins
+     - every bin
+     - missed
+
+Per file (lines and branch points hit, of those counted):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 12 22
+
+   * - File
+     - Lines
+     - %
+     - Branch points
+   * - ``bhm_csr.sv``
+     - 181 of 188
+     - 96.3
+     - 69 of 76
+   * - ``bhm_csr_cnt.sv``
+     - 69 of 69
+     - 100.0
+     - 6 of 8
+   * - ``bhm_dat.sv``
+     - 275 of 278
+     - 98.9
+     - 397 of 416
+   * - ``bhm_err.sv``
+     - 44 of 44
+     - 100.0
+     - 44 of 44
+   * - ``bhm_fifo.sv``
+     - 14 of 14
+     - 100.0
+     - 225 of 240
+   * - ``bhm_mem.sv``
+     - 103 of 115
+     - 89.6
+     - 156 of 184
+   * - ``bhm_mem_ramq.sv``
+     - 12 of 12
+     - 100.0
+     - 16 of 24
+   * - ``bhm_ord.sv``
+     - 198 of 201
+     - 98.5
+     - 163 of 176
+   * - ``bhm_ord_first.sv``
+     - 11 of 11
+     - 100.0
+     - 2 of 2
+   * - ``bhm_ord_pick.sv``
+     - 27 of 27
+     - 100.0
+     - 10 of 10
+   * - ``bhm_own.sv``
+     - 245 of 262
+     - 93.5
+     - 367 of 384
+   * - ``bhm_own_buf.sv``
+     - 155 of 164
+     - 94.5
+     - 46 of 54
+   * - ``bhm_own_cpl.sv``
+     - 15 of 15
+     - 100.0
+     - 6 of 6
+   * - ``bhm_own_isnp.sv``
+     - 92 of 94
+     - 97.9
+     - 39 of 42
+   * - ``bhm_port.sv``
+     - 24 of 24
+     - 100.0
+     - 37 of 40
+   * - ``bhm_port_ar.sv``
+     - 187 of 189
+     - 98.9
+     - 220 of 224
+   * - ``bhm_port_aw.sv``
+     - 90 of 90
+     - 100.0
+     - 112 of 112
+   * - ``bhm_port_b.sv``
+     - 88 of 88
+     - 100.0
+     - 170 of 176
+   * - ``bhm_port_r.sv``
+     - 38 of 38
+     - 100.0
+     - 18 of 18
+   * - ``bhm_port_w.sv``
+     - 79 of 90
+     - 87.8
+     - 100 of 120
+   * - ``bhm_ram_1r1w.sv``
+     - 6 of 6
+     - 100.0
+     - 28 of 28
+   * - ``bhm_rr_arb.sv``
+     - 10 of 10
+     - 100.0
+     - 32 of 32
+   * - ``bhm_slice.sv``
+     - 24 of 24
+     - 100.0
+     - 28 of 32
+   * - ``bhm_snp.sv``
+     - 285 of 302
+     - 94.4
+     - 447 of 488
+   * - ``bhm_snp_resq.sv``
+     - 17 of 17
+     - 100.0
+     - 6 of 6
+   * - ``bhm_trk.sv``
+     - 5 of 5
+     - 100.0
+     - 8 of 8
+   * - ``bhm_trk_adm.sv``
+     - 95 of 95
+     - 100.0
+     - 26 of 26
+   * - ``bhm_trk_cam.sv``
+     - 23 of 23
+     - 100.0
+     - 8 of 8
+   * - ``bhm_trk_elect.sv``
+     - 39 of 39
+     - 100.0
+     - 14 of 18
+   * - ``bhm_trk_iss.sv``
+     - 57 of 57
+     - 100.0
+     - 29 of 32
+   * - ``bhm_trk_quota.sv``
+     - 51 of 51
+     - 100.0
+     - 8 of 8
+   * - ``bhm_trk_rdret.sv``
+     - 77 of 77
+     - 100.0
+     - 96 of 96
+   * - ``bhm_trk_srch.sv``
+     - 109 of 109
+     - 100.0
+     - 46 of 46
+   * - ``bhm_trk_tbl.sv``
+     - 414 of 438
+     - 94.5
+     - 106 of 122
+   * - ``bhm_trk_yield.sv``
+     - 32 of 32
+     - 100.0
+     - 10 of 10
+   * - ``bhm_win.sv``
+     - 17 of 17
+     - 100.0
+     - 4 of 4
+   * - ``bhm_xbar.sv``
+     - 45 of 45
+     - 100.0
+     - 7 of 8
+   * - ``bhm_xbar_route.sv``
+     - 23 of 23
+     - 100.0
+     - 21 of 24
+
+The 107 RTL lines not reached are listed in the report (24 in ``bhm_trk_tbl.sv``, 17 each in
+``bhm_snp.sv`` and ``bhm_own.sv``, 12 in ``bhm_mem.sv``, 11 in ``bhm_port_w.sv``, 9 in
+``bhm_own_buf.sv``, 7 in ``bhm_csr.sv``, and 10 in four other files). Their reasons have not been
+worked through, because most of the test list did not run.
+
+The 40 cover bins not hit on the subset, and why:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Bins
+     - Reason
+   * - ``cg_request``: every bin of the RO mode, and the RO and IDO bins other than SR and SI with
+       MISS (16 cross bins and the RO mode bin)
+     - The subset's traffic runs almost entirely in strict mode. The random
+       and use case 4 tests in the RO modes were not in the subset. CLEAN on SRI or SI is a fabric
+       fault and comes only from the fault tests.
+   * - ``cg_nonsnooped``: RO and RO with IDO, for reads and writes (6 bins)
+     - Only ``top_nonsnooped`` (strict) sends non-snooped requests in the subset.
+   * - ``cg_error``: WLAST, MEM_SLVERR, MEM_DECERR, REFRESH, and ``cg_counter`` indices 30, 36, 37
+       and 39 (the counters of the same four codes)
+     - Made by ``top_dr1_wlast_abort``, ``top_memory_errors``, ``top_dr8_refresh_write_error`` and
+       the use case 4 tests, which were not in the subset or wrote no data.
+   * - ``cg_inbound``: holder in quarantine, failed write and write that skipped its snoop, with
+       either kind (9 bins)
+     - ``top_dr7_late_modified_quarantine`` keeps its agents away from lines in quarantine. No test
+       of the subset sends an inbound snoop to a failed write or to a non-snooped line, and no test
+       of the list is known to do the latter.
+
+The request watchdog failure of ``top_uc4_strict`` has not been run again in the ordinary build, so
+it is not known whether it comes from the current design or from the coverage build. The longest
+inbound answer of ``top_dr3_refresh_window`` (306 cycles) and of ``top_fabric_each_fault`` (5
+cycles) in the coverage build equal the figures of the table of raised limits, while
+``top_reset_traffic`` gave 63 cycles against 67 there and ``top_uc4_strict`` 70 against 80.
+
+Regression
+==========
+
+``make regress`` runs every random top-level test (the rows of ``dv/tb/tests.txt`` with
+``+test=rand``, ``rand_nopressure``, ``uc4``, ``fab_random`` or ``mem_errors``, 16 rows) at ten times
+its length over seeds 1 to 20 (``SEEDS=<n>``, ``TESTS='<glob> ...'`` for a subset), which makes 320
+runs of many CPU hours. It is not part of CI. A run takes the row's plusargs with ``+seed`` set to
+its seed and ``+requests`` multiplied by ten, or ten times the test's own length where the row gives
+none (300 requests per port for ``rand``, 500 for ``uc4``, 150 for ``fab_random``). Its wall-clock
+limit is ten times that of ``make test``. Every run is printed as PASS or FAIL with its seed,
+followed by the command that repeats it, which is also the first line of its log in
+``$(BUILD)/tests``. With ``COVERAGE=1`` the runs use the coverage build folder and each keeps a
+coverage data file. The known issues are not consulted, so a known failure fails the target.
+
+The cycle watchdog of 200,000 cycles and the request watchdog keep their values, so a run whose
+traffic outlasts 200,000 cycles fails at the cycle watchdog.
+
+The whole regression has not been run. To show the target, two seeds of one test ran on the
+coverage build of the subset above::
+
+   make regress COVERAGE=1 SIM_OPT=-O0 TESTS=top_fabric_poison_fatal_one_line SEEDS=2 JOBS=2
+
+Both runs (``+requests=10``, seeds 1 and 2) failed at the request watchdog at cycle 2,816, with the
+longest request at 2,644 and 2,672 cycles. Ten requests per port to one line, with every snoop
+answered MODIFIED with poisoned data under the fatal policy, take longer than the completion bound.
