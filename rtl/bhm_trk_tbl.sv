@@ -352,8 +352,8 @@ module bhm_trk_tbl
   logic e_handover;
   always_comb begin
     e_handover = e_apply_ok && !is_rd(int'(e_h)) && !is_rd(int'(e_w)) && e_w != e_h &&
-                 snoop_r[e_w] && state_r[e_h] == TS_DONE && hold_r[wi(int'(e_h))] && i_e_quiet &&
-                 !iwait_r[e_h] && !i_iwait_set[e_h] && !(i_p2_insnp && i_p2_hold[e_h]);
+        snoop_r[e_w] && state_r[e_h] == TS_DONE && hold_r[wi(int'(e_h))] && i_e_quiet &&
+        !iwait_r[e_h] && !i_iwait_set[e_h] && !(i_p2_insnp && i_p2_hold[e_h]);
   end
 
   // tracker table update
@@ -438,9 +438,9 @@ module bhm_trk_tbl
     end
 
     for (int i = 0; i < NT; i++) begin
-      activate = 1'b0;
-      handover = 1'b0;
-      ho_state = state_nxt[i];
+      activate  = 1'b0;
+      handover  = 1'b0;
+      ho_state  = state_nxt[i];
       // ownership handed over: no snoop and no cpu line, and the hold goes on
       take_over = e_handover && e_w == IDX_W'(i);
       if (take_over) hold_nxt[wi(i)] = 1'b1;

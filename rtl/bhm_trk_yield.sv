@@ -46,7 +46,7 @@ module bhm_trk_yield
   logic [RD_TRK-1:0] rd_done_r, rd_done_nxt;
 
   localparam int WAIT_W = $clog2(YIELD_LIMIT + 1);
-  logic [WAIT_W-1:0] waited_r[RD_TRK];
+  logic [WAIT_W-1:0] waited_r  [RD_TRK];
   logic [WAIT_W-1:0] waited_nxt[RD_TRK];
   logic [RD_TRK-1:0] late_r;
 
