@@ -50,9 +50,9 @@ module bhm_trk_yield
   logic [WAIT_W-1:0] waited_nxt[RD_TRK];
   logic [RD_TRK-1:0] late_r;
 
-  // a waiting commit head, or a waiting read whose ordering point has passed, searches for an
-  // owned holder once, and again after every ownership change in the slice, because the holder
-  // may still have been snooping
+  // a waiting commit head, or a read past the yield limit whose ordering point has passed,
+  // searches for an owned holder once, and again after every ownership change in the slice,
+  // because the holder may still have been snooping
   always_comb begin
     for (int w = 0; w < WR_TRK; w++) begin
       o_ychk_req[RD_TRK+w] = i_wait[RD_TRK+w] && !i_tok[RD_TRK+w] && head_r[w] && !wr_done_r[w];
