@@ -119,6 +119,19 @@ module bhm_own
   logic [WR_TRK-1:0] fin_miss_r, fin_miss_nxt;
   logic [INSNP_DEPTH-1:0] answered;
 
+  // commit input register
+  logic    [NUM_PORTS-1:0] commit_valid_r;
+  commit_t [NUM_PORTS-1:0] commit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) commit_valid_r <= '0;
+    else commit_valid_r <= i_commit_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    commit_r <= i_commit;
+  end
+
   // inbound snoop queue
   logic                   hold_valid;
   logic                   hold_owning;
@@ -171,6 +184,14 @@ module bhm_own
   logic                stage_valid_r;
   logic                stage_ready;
   mwr_cmd_t            stage_r;
+
+  logic                dir_valid;
+  logic     [WI_W-1:0] dir_w;
+  logic                dir_take;
+  logic                buf_valid;
+  logic                buf_ready;
+  mwr_cmd_t            buf_cmd;
+  mwr_cmd_t            dir_cmd;
 
   assign urg_req = wb_need_r & ins_v_r;
   assign nrm_req = wb_need_r & ~ins_v_r;
@@ -240,6 +261,37 @@ module bhm_own
   // out of the register file address
   assign cmd_take = cmd_valid && (!stage_valid_r || stage_ready);
 
+  // a commit that finds no write-back waiting reads its buffer straight from the commit
+  // register, so the input register costs no cycle. its pick is over four ports only, which
+  // keeps it short enough for the buffer address
+  always_comb begin
+    dir_valid = 1'b0;
+    dir_w     = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (commit_valid_r[p] && commit_r[p].kind == CMT_COMMIT &&
+          commit_r[p].trk >= trk_idx_t'(RD_TRK)) begin
+        dir_valid = 1'b1;
+        dir_w     = WI_W'(commit_r[p].trk - trk_idx_t'(RD_TRK));
+      end
+    end
+    dir_valid = dir_valid && (ost_r[dir_w] == O_OWNED || ost_r[dir_w] == O_REL) &&
+                !cmd_valid && !stage_valid_r;
+
+    dir_cmd.trk    = trk_idx_t'(RD_TRK) + trk_idx_t'(dir_w);
+    dir_cmd.src    = MSRC_WBUF;
+    dir_cmd.kind   = MWR_WRITEBACK;
+    dir_cmd.urgent = ins_v_r[dir_w];
+    dir_cmd.full   = full_r[dir_w];
+    dir_cmd.held   = held_r[dir_w];
+    dir_cmd.poison = poison_r[dir_w];
+    dir_cmd.addr   = addr_r[dir_w];
+  end
+
+  assign buf_valid = stage_valid_r || dir_valid;
+  assign buf_cmd   = stage_valid_r ? stage_r : dir_cmd;
+  assign stage_ready = buf_ready && stage_valid_r;
+  assign dir_take  = dir_valid && buf_ready;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= 1'b0;
@@ -268,9 +320,9 @@ module bhm_own
       .i_keep_valid   (i_keep_valid),
       .i_keep_r       (i_keep_r),
       .o_rbuf_busy    (o_rbuf_busy),
-      .i_cmd_valid    (stage_valid_r),
-      .o_cmd_ready    (stage_ready),
-      .i_cmd          (stage_r),
+      .i_cmd_valid    (buf_valid),
+      .o_cmd_ready    (buf_ready),
+      .i_cmd          (buf_cmd),
       .o_mwr_valid    (o_mwr_valid),
       .i_mwr_ready    (i_mwr_ready),
       .o_mwr          (o_mwr),
@@ -440,10 +492,10 @@ module bhm_own
 
       // commit and abort
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (i_commit_valid[p] && i_commit[p].trk == t &&
+        if (commit_valid_r[p] && commit_r[p].trk == t &&
             (ost_r[w] == O_OWNED || ost_r[w] == O_REL)) begin
           rel_need_nxt[w] = 1'b0;
-          if (i_commit[p].kind == CMT_COMMIT) begin
+          if (commit_r[p].kind == CMT_COMMIT) begin
             ost_nxt[w]     = O_CMT;
             wb_need_nxt[w] = 1'b1;
             wb_rfr_nxt[w]  = 1'b0;
@@ -460,8 +512,8 @@ module bhm_own
         end
       end
 
-      // release answers; a refusal comes with or after the commit, and a write is not freed
-      // while its answer is on the way
+      // release answers; a refusal comes with or after the commit's arrival in the input
+      // register, and a write is not freed while its answer is on the way
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_rel_rsp_valid[p] && i_rel_rsp[p].trk == t) rel_out_nxt[w] = 1'b0;
         if (i_rel_rsp_valid[p] && i_rel_rsp[p].trk == t && ost_nxt[w] == O_REL) begin
@@ -508,6 +560,7 @@ module bhm_own
         rel_out_nxt[w]  = 1'b1;
       end
       if (cmd_take && cmd_is_wr && cmd_w == WI_W'(w)) wb_need_nxt[w] = 1'b0;
+      if (dir_take && dir_w == WI_W'(w)) wb_need_nxt[w] = 1'b0;
 
       // data handshakes
       if (hs_wb && hs_w == WI_W'(w) && ost_r[w] == O_CMT) begin
@@ -623,7 +676,8 @@ module bhm_own
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_rel_rsp_valid[p] && i_rel_rsp[p].granted) o_perf_release <= 1'b1;
       end
-      o_idle <= isnp_idle && buf_idle && cpl_empty && rrf_empty && !stage_valid_r && ev_req == '0 &&
+      o_idle <= isnp_idle && buf_idle && cpl_empty && rrf_empty && !stage_valid_r &&
+                commit_valid_r == '0 && ev_req == '0 &&
                 lc_pend_r == '0 && rel_need_r == '0 && rel_out_r == '0 && wb_need_r == '0 && !o_wcpl_valid;
     end
   end
@@ -669,13 +723,29 @@ module bhm_own
   end
 
 `ifndef SYNTHESIS
+  // a refusal may meet its commit still in the input register
+  logic [NUM_PORTS-1:0] refuse_commit_in;
+
+  always_comb begin
+    refuse_commit_in = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (i_commit_valid[q] && i_commit[q].trk == i_rel_rsp[p].trk) refuse_commit_in[p] = 1'b1;
+      end
+    end
+  end
+
+  a_dir_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dir_valid |-> !cmd_valid && !stage_valid_r)
+  else $error("direct buffer read beside a staged command");
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_chk
     a_commit_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_commit_valid[p] && i_commit[p].trk >= trk_idx_t'(RD_TRK) |->
-        i_commit[p].slice == SLICE_W'(SLICE) &&
-        (ost_r[WI_W'(i_commit[p].trk - trk_idx_t'(RD_TRK))] == O_OWNED ||
-         ost_r[WI_W'(i_commit[p].trk - trk_idx_t'(RD_TRK))] == O_REL))
+      commit_valid_r[p] && commit_r[p].trk >= trk_idx_t'(RD_TRK) |->
+        commit_r[p].slice == SLICE_W'(SLICE) &&
+        (ost_r[WI_W'(commit_r[p].trk - trk_idx_t'(RD_TRK))] == O_OWNED ||
+         ost_r[WI_W'(commit_r[p].trk - trk_idx_t'(RD_TRK))] == O_REL))
     else $error("commit or abort for a write that is not owned");
     a_rel_answer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -688,7 +758,8 @@ module bhm_own
     a_refuse_committed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rel_rsp_valid[p] && !i_rel_rsp[p].granted |->
-        ost_nxt[WI_W'(i_rel_rsp[p].trk - trk_idx_t'(RD_TRK))] != O_OWNED)
+        ost_nxt[WI_W'(i_rel_rsp[p].trk - trk_idx_t'(RD_TRK))] != O_OWNED ||
+        refuse_commit_in[p])
     else $error("release refused without a commit");
   end
   a_rsp_writeback :
