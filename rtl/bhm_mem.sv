@@ -192,6 +192,7 @@ module bhm_mem
 
   // write issue
   logic                          issue;
+  logic                          wr_direct;
   mwr_req_t                      issue_req;
   logic                          aw_valid_r;
   line_addr_t                    aw_addr_r;
@@ -408,8 +409,8 @@ module bhm_mem
 
   assign o_wr_ready = wr_ready_r;
   assign wr_accept = i_wr_valid && wr_ready_r;
-  assign normal_push = wr_accept && !i_wr.urgent;
-  assign urgent_push = wr_accept && i_wr.urgent;
+  assign normal_push = wr_accept && !i_wr.urgent && !wr_direct;
+  assign urgent_push = wr_accept && i_wr.urgent && !wr_direct;
 
   assign normal_count_nxt = normal_count + NORMAL_CNT_W'(normal_push) - NORMAL_CNT_W'(normal_pop);
   assign urgent_count_nxt = urgent_count + URGENT_CNT_W'(urgent_push) - URGENT_CNT_W'(urgent_pop);
@@ -457,11 +458,13 @@ module bhm_mem
 
   assign aw_hs = aw_valid_r && i_m_awready;
   assign w_hs = w_valid_r && i_m_wready;
-  assign issue = !(urgent_empty && normal_empty) && (!aw_valid_r || i_m_awready) && !wdata_full
-                 && !cpl_full;
+  // a write that finds both queues empty is issued in the cycle it is accepted
+  assign issue = (!(urgent_empty && normal_empty) || wr_accept) && (!aw_valid_r || i_m_awready)
+                 && !wdata_full && !cpl_full;
+  assign wr_direct = issue && urgent_empty && normal_empty;
   assign urgent_pop = issue && !urgent_empty;
-  assign normal_pop = issue && urgent_empty;
-  assign issue_req = urgent_empty ? normal_head : urgent_head;
+  assign normal_pop = issue && urgent_empty && !normal_empty;
+  assign issue_req = !urgent_empty ? urgent_head : !normal_empty ? normal_head : i_wr;
 
   assign issue_beat = '{
           trk: issue_req.trk,
@@ -732,7 +735,7 @@ module bhm_mem
   else $error("write queue overflow");
   a_urgent_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> issue_req.urgent == !urgent_empty)
+    issue && !wr_direct |-> issue_req.urgent == !urgent_empty)
   else $error("normal write issued ahead of a queued urgent one");
   a_w_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
