@@ -246,6 +246,7 @@ module bhm_snp
   logic       [ RES_CNT_W-1:0]              res_count;
   logic                                     head_data;
   logic                                     p1_valid_r;
+  logic                                     res_direct;
   res_t                                     p1_r;
   logic                                     p1_data_r;
   logic       [DATA_RAM_W-1:0]              data_q;
@@ -748,14 +749,18 @@ module bhm_snp
   assign head_data = (res_head.kind == SRES_MODIFIED) || (res_head.kind == SRES_LATE_MOD);
   assign res_pop   = !res_empty && (!res_head.err || err_room);
 
+  // a result without data or error record skips the ram read stage when that stage is empty,
+  // so results still leave in queue order
+  assign res_direct = res_pop && !head_data && !res_head.err && !p1_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p1_valid_r <= 1'b0;
       rsp_valid_r <= 1'b0;
       issued_valid_r <= 1'b0;
     end else begin
-      p1_valid_r <= res_pop;
-      rsp_valid_r <= p1_valid_r;
+      p1_valid_r <= res_pop && !res_direct;
+      rsp_valid_r <= p1_valid_r || res_direct;
       issued_valid_r <= handshake;
     end
   end
@@ -773,6 +778,11 @@ module bhm_snp
       rsp_r.kind   <= p1_r.kind;
       rsp_r.poison <= p1_data_r ? data_q[DATA_RAM_W-1-:STRB_W] : '0;
       rsp_r.data   <= p1_data_r ? data_q[DATA_W-1:0] : '0;
+    end else if (res_direct) begin
+      rsp_r.trk    <= res_head.trk;
+      rsp_r.kind   <= res_head.kind;
+      rsp_r.poison <= '0;
+      rsp_r.data   <= '0;
     end
   end
 

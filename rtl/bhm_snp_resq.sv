@@ -23,6 +23,7 @@ module bhm_snp_resq #(
   logic [CNT_W-1:0] count_r;
   logic [PUSHES-1:0][OFFSET_W-1:0] offset;
   logic [OFFSET_W-1:0] push_count;
+  logic [WIDTH-1:0] first;
 
   // slot of each push, lower lanes first
   always_comb begin
@@ -51,8 +52,17 @@ module bhm_snp_resq #(
     end
   end
 
-  assign o_data  = mem_r[rd_ptr_r];
-  assign o_empty = (count_r == '0);
+  // an empty queue shows the first push of the cycle at its head; it is written to the slot at
+  // the read pointer all the same, and a pop steps over it
+  always_comb begin
+    first = '0;
+    for (int k = PUSHES - 1; k >= 0; k--) begin
+      if (i_push[k]) first = i_data[k];
+    end
+  end
+
+  assign o_data  = (count_r == '0) ? first : mem_r[rd_ptr_r];
+  assign o_empty = (count_r == '0) && (i_push == '0);
   assign o_count = count_r;
 
 `ifndef SYNTHESIS
