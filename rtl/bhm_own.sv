@@ -613,12 +613,15 @@ module bhm_own
         ans_wait_nxt[w] = 1'b1;
       end
 
-      finish = ost_r[w] == O_FIN && ost_nxt[w] == O_FIN && !ins_v_r[w] && !ins_v_nxt[w] &&
+      // a committed write-back with nothing else pending is freed at its data handshake
+      finish = (ost_r[w] == O_FIN ||
+                (hs_wb && hs_w == WI_W'(w) && ost_r[w] == O_CMT && !nosnoop_r[w])) &&
+               ost_nxt[w] == O_FIN && !ins_v_r[w] && !ins_v_nxt[w] &&
                !rel_out_r[w] &&
                !ev_owned_r[w] && !ev_done_r[w] && !ev_failed_r[w] && !lc_pend_r[w];
       if (finish) begin
         ost_nxt[w] = O_IDLE;
-        if (fin_rq_r[w]) wrequeue_nxt[w] = 1'b1;
+        if (fin_rq_nxt[w]) wrequeue_nxt[w] = 1'b1;
         else wfree_nxt[w] = 1'b1;
       end
     end
