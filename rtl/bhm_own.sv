@@ -512,8 +512,9 @@ module bhm_own
         end
       end
 
-      // release answers; a refusal comes with or after the commit's arrival in the input
-      // register, and a write is not freed while its answer is on the way
+      // release answers. a refusal can come one cycle ahead of its commit, which waits in the
+      // input register and then finds the write owned again. a write is not freed while its
+      // answer is on the way
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (i_rel_rsp_valid[p] && i_rel_rsp[p].trk == t) rel_out_nxt[w] = 1'b0;
         if (i_rel_rsp_valid[p] && i_rel_rsp[p].trk == t && ost_nxt[w] == O_REL) begin
