@@ -470,9 +470,14 @@ module tb_mem;
         wreq_t w;
         if (awid != '0 || awlen != 0 || awsize != 3'd6 || awburst != 2'(BURST_INCR))
           fail("aw is not one 64-byte incr beat with the write id");
-        // chosen at the previous edge from the writes accepted up to the edge before
+        // chosen at the previous edge from the writes accepted up to the edge before, or, when
+        // none waited, the write accepted at the previous edge itself
         if (wq_urgent.size() != 0 && wq_urgent[0].accepted <= cyc - 2) w = wq_urgent.pop_front();
         else if (wq_normal.size() != 0 && wq_normal[0].accepted <= cyc - 2)
+          w = wq_normal.pop_front();
+        else if (wq_urgent.size() != 0 && wq_urgent[0].accepted == cyc - 1)
+          w = wq_urgent.pop_front();
+        else if (wq_normal.size() != 0 && wq_normal[0].accepted == cyc - 1)
           w = wq_normal.pop_front();
         else fail("aw without a waiting write");
         if (awaddr != {w.req.addr, 6'b0})
