@@ -145,6 +145,7 @@ module tb_snp;
   int          exp_stray;
   int          exp_illegal;
   int          got_stray;
+  int          last_input;
   int          got_illegal;
   int          exp_tmo_addr[line_addr_t];
   int          exp_cinv_addr[line_addr_t];
@@ -517,6 +518,7 @@ module tb_snp;
     hold_req    = 1'b0;
     exp_stray   = 0;
     got_stray   = 0;
+    last_input  = 0;
     exp_illegal = 0;
     got_illegal = 0;
     exp_tmo_addr.delete();
@@ -660,8 +662,11 @@ module tb_snp;
 
       // end of test
       if (issued >= num_snoops) stop_faults = 1'b1;
+      // a response is in the model from the cycle it is driven, and reaches the idle status of the
+      // unit three cycles later
+      if (cresp_valid || sdata_valid) last_input = cyc;
       if (issued >= num_snoops && finished == issued && cresp_at.size() == 0 && sdata_at.size() == 0
-          && idle && !err_valid) begin
+          && cyc > last_input + 3 && idle && !err_valid) begin
         break;
       end
 
