@@ -739,9 +739,10 @@ module bhm_own
     end
   end
 
-  a_dir_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dir_valid |-> !cmd_valid && !stage_valid_r)
-  else $error("direct buffer read beside a staged command");
+  a_dir_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dir_take |-> ost_nxt[dir_w] == O_CMT && !wb_need_r[dir_w] && !wb_need_nxt[dir_w])
+  else $error("direct write-back for a write that does not commit now, or that waits already");
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_chk
     a_commit_owned :
