@@ -415,7 +415,10 @@ full line, the merged line for a partial line with a CPU line held, and the stro
 otherwise. A granted release, an abort or a late MODIFIED writes the held CPU line as a refresh.
 Writes wait for memory issue in two round-robin pickers, the urgent one (an inbound snoop waits on
 the write) ahead of the normal one, alternated with the refresh writes of read trackers. The picked command is
-registered before it addresses the buffers, which adds one cycle to every memory write. Pull
+registered before it addresses the buffers, to keep the 64-way pick out of the buffer address. The
+commits from bhm_ord are registered at the unit input. When no write-back waits and the command
+register is empty, the write-back of a registered COMMIT reads the write buffer in that cycle,
+picked among the four ports alone, so the input register costs no cycle. Pull
 answers and memory writes each have two output slots. A direct pull answer takes the memory data
 from the register in which it waits for the keep decision, and enters the answer slots in that
 cycle without a read buffer access.
@@ -428,7 +431,9 @@ WAIT parks the entry until the active tracker changes state, and the entry is th
 HOLD attaches the entry to an owned write, which asks bhm_ord for a release, and the answer follows
 the write-back or refresh data handshake, or comes at once.
 
-The tracker is freed at the data handshake of its write-back. Its completion then waits in a
+The tracker is freed at the data handshake of its write-back, in the cycle of the mwr_hs report
+when nothing else holds it (an inbound snoop, a release answer on its way or a report not yet sent).
+Its completion then waits in a
 256-entry queue (bhm_own_cpl) for the memory B, in issue order, and leaves as wcpl.
 
 The pipeline model (see *Protocol models*) elects in the cycle in which the active tracker leaves,
@@ -466,7 +471,10 @@ bhm_mem reports room for speculative reads. The results (MISS, CLEAN, MODIFIED, 
 QUAR_DONE) enter a result queue of 256 entries at full size (the tracker count plus 64, rounded up
 to a power of two), up to four in a cycle (bhm_snp_resq), in the order they must reach
 the tracker. Room for the answer of every live snoop is reserved at issue. A queued result leaves
-through two register stages, the second reading the snoop data RAM.
+through two register stages, the second reading the snoop data RAM. An empty queue presents the
+first result pushed in a cycle at its head in that cycle, and a result that carries no data and no
+error record goes straight to the output register when the first stage is empty, so a MISS reaches
+the tracker three cycles after it arrives at the pins.
 
 Memory master
 -------------
@@ -482,10 +490,10 @@ RAM queue (bhm_mem_ramq) of 256 entries at full size, sized like the snoop resul
 becomes a record.
 
 Writes wait in a normal queue of four and an urgent queue of two, the urgent queue first. A write
-is issued when the AW register is free, and its data goes straight into the W register or waits
-behind it in a two-entry queue, so W data follows AW order and AW can run ahead of W. AWID is 0.
-AW and W are not loaded together because a home node may raise WREADY only for an address it
-already holds, and it would then take one write every second cycle. The data handshake is
+that finds both queues empty is issued in the cycle it is accepted. A write is issued when the AW
+register is free, and its data goes into the W register in the same cycle when that register is
+free and nothing waits ahead of it, otherwise behind it in a two-entry queue, so W data follows AW
+order and AW can run ahead of W when the home node holds W back. AWID is 0. The data handshake is
 reported as mwr_hs in the cycle after both AW and W have passed, because a home node that takes W
 first cannot order the write before it has the address. Every issued write enters a 256-entry
 completion queue in issue order, and B is taken only when a completion is at its head and the error
@@ -776,3 +784,63 @@ beyond the 40-cycle round trip (input registers, result queue and owned report),
 commit takes 19 to 28. That wait comes from releases of owned lines to the agents' loads, each of
 which stops the port's commits until the line is acquired again, and from the drain of the backlog
 behind such a stall at one commit per cycle while new lines keep arriving.
+
+The next table splits the lifetime of a write tracker into the steps of its path through the slice,
+counted from the RTL for an idle slice with every ready high and a fabric answering MISS after 40
+cycles, as the testbench fabric of the rate test does. Each figure is the number of cycles from the
+first cycle of the step to the first cycle of the next. The earlier design is the one measured in
+the table above. The first row is that measurement (its mean, 3.0 cycles), because the step lies in
+the tracker, which these changes leave alone. The wait for commit is set by bhm_ord and the other
+writes of the port, and is only measured.
+
+.. list-table:: Steps of a write tracker, counted from the RTL
+   :header-rows: 1
+   :widths: 44 24 16 16
+
+   * - Step, from the first cycle named
+     - Units
+     - Earlier
+     - Now
+   * - allocation (o_wa) to outbound snoop handshake
+     - bhm_trk, bhm_snp
+     - 3
+     - 3
+   * - snoop handshake to combined response at the slice
+     - fabric
+     - 40
+     - 40
+   * - combined response to decoded result at the tracker
+     - bhm_snp
+     - 5
+     - 3
+   * - decoded result to owned report leaving the slice
+     - bhm_trk, bhm_own
+     - 2
+     - 2
+   * - owned report to COMMIT at the slice
+     - bhm_xbar, bhm_ord
+     - measured
+     - measured
+   * - COMMIT to write buffer read
+     - bhm_own
+     - 2
+     - 1
+   * - write buffer read to AW and W valid
+     - bhm_own, bhm_mem
+     - 4
+     - 3
+   * - AW and W handshake to mwr_hs report
+     - bhm_mem
+     - 1
+     - 1
+   * - mwr_hs report to free (o_wfree)
+     - bhm_own
+     - 2
+     - 1
+
+The result decode saves two cycles because a result passes an empty result queue in the cycle it is
+pushed and a MISS skips the snoop data read. The commit path keeps its new input register and still
+saves two cycles, because the write buffer is read from that register and bhm_mem issues a write in
+the cycle it is accepted when its queues are empty. The free saves one cycle because a committed
+write-back is freed in the cycle its handshake is reported. A write tracker is therefore held five
+cycles less, apart from the wait for commit and any queueing for the memory write channel.

@@ -191,7 +191,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   finishes, without optimization across unit boundaries, and misses setup. With the reworked tracker
   it maps to 568,910 cells and misses by 112.5 ps at 191 endpoints: 180 in the tracker (up to 25.6
   ps) and 11 from the commit input through the own unit into its inbound snoop answer register
-  (112.5 ps), a path that meets setup by 83.2 ps when the own unit is mapped flat.
+  (112.5 ps), a path that meets setup by 83.2 ps when the own unit is mapped flat. The own unit
+  now registers its commit input, which cuts that path at the unit boundary, and the write path
+  changes to the own, snoop and memory units have not been synthesized yet.
 - The whole block (`make synth`) does not finish on this machine. It read and elaborated in 17
   minutes at 3.2 GB, passed the coarse optimization and was stopped after 1 hour 31 minutes of
   synthesis in fine optimization at 8.6 GB, ahead of technology mapping. Block timing stands on the
