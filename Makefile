@@ -60,8 +60,8 @@ clean:
 # physical design, outside CI: full-size synthesis with timing, layout of the reduced blocks and
 # the gate-level reset check, all through the OpenROAD flow that FLOW_HOME points at
 PD         ?= $(BUILD)/pd
-PD_CORES   ?= 4
-PD_BLOCKS  ?= slice port_group
+PD_CORES   ?= 3
+PD_BLOCKS  ?= err mem csr slice port_group
 PD_UNITS   ?= port_group xbar trk own snp mem err csr ord dat
 PD_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PD)) NUM_CORES=$(PD_CORES)
