@@ -72,7 +72,7 @@ GLS_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 .PHONY: synth synth-units pnr gls pd-flow
-.PHONY: $(addprefix synth-,top slice slice_full $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
+.PHONY: $(addprefix synth-,top slice slice_full rr_arb $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
 
 pd-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
@@ -81,7 +81,7 @@ pd-flow:
 # synthesis and setup timing of one block at the slow corner. SYNTH_HIERARCHICAL=1 on the command
 # line maps every module on its own, without optimization across unit boundaries, which lets the
 # full slice finish in technology mapping
-$(addprefix synth-,top slice slice_full $(PD_UNITS)): synth-%: pd-flow
+$(addprefix synth-,top slice slice_full rr_arb $(PD_UNITS)): synth-%: pd-flow
 	$(PD_FLOW) BHM_BLOCK=$* $(call pd_results,$*)/1_2_yosys.v
 	BHM_TOP=bhm_$(*:_full=) BHM_NAME=bhm_$* BHM_NETLIST=$(call pd_results,$*)/1_2_yosys.v \
 	  BHM_SDC=syn/bhm.sdc BHM_OUT=$(PD) \

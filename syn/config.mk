@@ -1,5 +1,6 @@
 # one configuration for every block, picked with BHM_BLOCK: slice is one slice at reduced tracker
-# counts for layout, slice_full the same at full size, and any other name (top, port_group,
+# counts for layout, slice_full the same at full size, rr_arb the round-robin arbiter at the
+# width of the tracker's snoop issue pick, and any other name (top, port_group,
 # trk, xbar, ...) is the module bhm_<name> at its default size
 BHM_BLOCK ?= slice
 BHM_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -11,6 +12,9 @@ ifeq ($(BHM_BLOCK),slice)
   export VERILOG_TOP_PARAMS = RD_TRK 16 WR_TRK 8
 else ifeq ($(BHM_BLOCK),slice_full)
   export DESIGN_NAME = bhm_slice
+else ifeq ($(BHM_BLOCK),rr_arb)
+  export DESIGN_NAME = bhm_rr_arb
+  export VERILOG_TOP_PARAMS = N 192
 else
   export DESIGN_NAME = bhm_$(BHM_BLOCK)
 endif
