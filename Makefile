@@ -107,7 +107,7 @@ pnr: $(addprefix pnr-,$(PD_BLOCKS))
 
 $(addprefix pnr-,$(PD_BLOCKS)): pnr-%: pd-flow
 	$(PD_FLOW) BHM_BLOCK=$*
-	$(PYTHON) syn/pnr_check.py $(call pd_logs,$*) | tee $(PD)/bhm_$*_pnr.txt
+	$(PYTHON) syn/pnr_check.py $(call pd_logs,$*) $(call pd_reports,$*) | tee $(PD)/bhm_$*_pnr.txt
 
 # gate-level reset check from unknown state, on the netlist that the layout of GLS_BLOCK uses
 GLS_BLOCK  ?= slice

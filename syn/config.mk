@@ -46,3 +46,6 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export NUM_CORES ?= 3
+
+# per-corner slack and routing state for syn/pnr_check.py
+export POST_FINAL_REPORT_TCL = $(BHM_ROOT)/syn/pnr_signoff.tcl
