@@ -23,87 +23,91 @@ module bhm_rr_arb #(
   // mask_r keeps requesters above the last winner; an empty masked set wraps to the full set
   logic [      PAD_N-1:0] mask_r;
   logic [      PAD_N-1:0] req_pad;
-  logic [      PAD_N-1:0] grant_pad;
   logic [      PAD_N-1:0] mask_nxt;
 
   logic [    GROUP_W-1:0] group_req    [GROUPS];
   logic [    GROUP_W-1:0] group_masked [GROUPS];
+  logic [    GROUP_W-1:0] above_req    [GROUPS];
+  logic [    GROUP_W-1:0] above_masked [GROUPS];
   logic [    GROUP_W-1:0] first_req    [GROUPS];
   logic [    GROUP_W-1:0] first_masked [GROUPS];
+  logic [    LOCAL_W-1:0] idx_req      [GROUPS];
+  logic [    LOCAL_W-1:0] idx_masked   [GROUPS];
   logic [     GROUPS-1:0] any_req;
   logic [     GROUPS-1:0] any_masked;
   logic                   use_masked;
   logic [     GROUPS-1:0] group_cand;
   logic [     GROUPS-1:0] group_sel;
   logic [     GROUPS-1:0] groups_below;
-  logic [    GROUP_W-1:0] local_grant;
-  logic [    GROUP_W-1:0] local_above;
   logic [    LOCAL_W-1:0] local_idx;
   logic [GROUP_IDX_W-1:0] group_idx;
 
   assign req_pad = PAD_N'(i_req);
 
-  // first requester of each group
+  // first requester of each group, its index and the requesters above it
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     assign group_req[g]    = req_pad[g*GROUP_W+:GROUP_W];
     assign group_masked[g] = req_pad[g*GROUP_W+:GROUP_W] & mask_r[g*GROUP_W+:GROUP_W];
-    assign first_req[g]    = group_req[g] & ~(group_req[g] - 1'b1);
-    assign first_masked[g] = group_masked[g] & ~(group_masked[g] - 1'b1);
+
+    always_comb begin
+      above_req[g]    = '0;
+      above_masked[g] = '0;
+      for (int i = 1; i < GROUP_W; i++) begin
+        above_req[g][i]    = above_req[g][i-1] | group_req[g][i-1];
+        above_masked[g][i] = above_masked[g][i-1] | group_masked[g][i-1];
+      end
+    end
+
+    assign first_req[g]    = group_req[g] & ~above_req[g];
+    assign first_masked[g] = group_masked[g] & ~above_masked[g];
     assign any_req[g]      = (group_req[g] != '0);
     assign any_masked[g]   = (group_masked[g] != '0);
+
+    always_comb begin
+      idx_req[g]    = '0;
+      idx_masked[g] = '0;
+      for (int i = 0; i < GROUP_W; i++) begin
+        idx_req[g] |= first_req[g][i] ? LOCAL_W'(i) : '0;
+        idx_masked[g] |= first_masked[g][i] ? LOCAL_W'(i) : '0;
+      end
+    end
   end
 
   // first group
   assign use_masked = (any_masked != '0);
   assign group_cand = use_masked ? any_masked : any_req;
-  assign group_sel  = group_cand & ~(group_cand - 1'b1);
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_grant
-    assign grant_pad[g*GROUP_W+:GROUP_W] =
-        group_sel[g] ? (use_masked ? first_masked[g] : first_req[g]) : '0;
-  end
-
-  assign o_grant = grant_pad[N-1:0];
-  assign o_valid = (any_req != '0);
-
-  // grant index from the group and the position inside it, both one-hot
-  always_comb begin
-    local_grant = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      local_grant |= grant_pad[g*GROUP_W+:GROUP_W];
-    end
-  end
-
-  always_comb begin
-    local_idx = '0;
-    for (int i = 0; i < GROUP_W; i++) begin
-      local_idx |= local_grant[i] ? LOCAL_W'(i) : '0;
-    end
-  end
-
-  always_comb begin
-    group_idx = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      group_idx |= group_sel[g] ? GROUP_IDX_W'(g) : '0;
-    end
-  end
-
-  assign o_grant_idx = IDX_W'(group_idx * GROUP_W + local_idx);
-
-  // next mask: every group above the winner's, and the winner's own group above the winner
-  assign local_above = ~((local_grant << 1) - 1'b1);
 
   always_comb begin
     groups_below = '0;
     for (int g = 1; g < GROUPS; g++) begin
-      groups_below[g] = groups_below[g-1] | group_sel[g-1];
+      groups_below[g] = groups_below[g-1] | group_cand[g-1];
     end
   end
 
-  for (genvar g = 0; g < GROUPS; g++) begin : g_mask
+  assign group_sel = group_cand & ~groups_below;
+
+  // grant, index and next mask from the chosen group
+  for (genvar g = 0; g < GROUPS; g++) begin : g_grant
     assign mask_nxt[g*GROUP_W+:GROUP_W] =
-        {GROUP_W{groups_below[g]}} | ({GROUP_W{group_sel[g]}} & local_above);
+        groups_below[g] ? '1 : group_sel[g] ? (use_masked ? above_masked[g] : above_req[g]) : '0;
   end
+
+  for (genvar i = 0; i < N; i++) begin : g_out
+    assign o_grant[i] = group_sel[i/GROUP_W] &
+        (use_masked ? first_masked[i/GROUP_W][i%GROUP_W] : first_req[i/GROUP_W][i%GROUP_W]);
+  end
+
+  always_comb begin
+    local_idx = '0;
+    group_idx = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      local_idx |= group_sel[g] ? (use_masked ? idx_masked[g] : idx_req[g]) : '0;
+      group_idx |= group_sel[g] ? GROUP_IDX_W'(g) : '0;
+    end
+  end
+
+  assign o_grant_idx = IDX_W'(group_idx * GROUP_W) | IDX_W'(local_idx);
+  assign o_valid     = (any_req != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
