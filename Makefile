@@ -104,8 +104,8 @@ clean:
 # physical design, outside CI: full-size synthesis with timing, layout of the reduced blocks and
 # the gate-level reset check, all through the OpenROAD flow that FLOW_HOME points at
 PD         ?= $(BUILD)/pd
-PD_CORES   ?= 4
-PD_BLOCKS  ?= slice port_group
+PD_CORES   ?= 3
+PD_BLOCKS  ?= err mem csr slice port_group
 PD_UNITS   ?= port_group xbar trk own snp mem err csr ord dat
 PD_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PD)) NUM_CORES=$(PD_CORES)
@@ -116,7 +116,7 @@ GLS_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 .PHONY: synth synth-units pnr gls pd-flow
-.PHONY: $(addprefix synth-,top slice slice_full $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
+.PHONY: $(addprefix synth-,top slice slice_full rr_arb $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
 
 pd-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
@@ -125,7 +125,7 @@ pd-flow:
 # synthesis and setup timing of one block at the slow corner. SYNTH_HIERARCHICAL=1 on the command
 # line maps every module on its own, without optimization across unit boundaries, which lets the
 # full slice finish in technology mapping
-$(addprefix synth-,top slice slice_full $(PD_UNITS)): synth-%: pd-flow
+$(addprefix synth-,top slice slice_full rr_arb $(PD_UNITS)): synth-%: pd-flow
 	$(PD_FLOW) BHM_BLOCK=$* $(call pd_results,$*)/1_2_yosys.v
 	BHM_TOP=bhm_$(*:_full=) BHM_NAME=bhm_$* BHM_NETLIST=$(call pd_results,$*)/1_2_yosys.v \
 	  BHM_SDC=syn/bhm.sdc BHM_OUT=$(PD) \
@@ -151,7 +151,7 @@ pnr: $(addprefix pnr-,$(PD_BLOCKS))
 
 $(addprefix pnr-,$(PD_BLOCKS)): pnr-%: pd-flow
 	$(PD_FLOW) BHM_BLOCK=$*
-	$(PYTHON) syn/pnr_check.py $(call pd_logs,$*) | tee $(PD)/bhm_$*_pnr.txt
+	$(PYTHON) syn/pnr_check.py $(call pd_logs,$*) $(call pd_reports,$*) | tee $(PD)/bhm_$*_pnr.txt
 
 # gate-level reset check from unknown state, on the netlist that the layout of GLS_BLOCK uses
 GLS_BLOCK  ?= slice
