@@ -22,9 +22,9 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-initial unique --x-assign unique --build-jobs 2
 
 BUILDS :=
-include $(sort $(wildcard dv/tb/build.mk dv/unit/*/build.mk))
+include $(sort $(wildcard dv/tb/build.mk dv/unit/*/build.mk dv/formal/build.mk))
 
-.PHONY: ci lint elab test model clean $(addprefix lint-,$(LINT_CONFIGS)) $(addprefix sim-,$(BUILDS))
+.PHONY: ci lint elab test model formal clean $(addprefix lint-,$(LINT_CONFIGS)) $(addprefix sim-,$(BUILDS))
 
 ci: lint test elab
 
@@ -44,9 +44,17 @@ test:
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
+# proofs of dv/formal/*.sby, and the same properties under random stimulus in Verilator
+SBY       ?= sby
+FV_SEEDS  ?= 1 2 3
+FV_CYCLES ?= 200000
+
+formal: $(addprefix sim-fv_,$(FV_UNITS))
+	TMPDIR=/tmp SBY=$(SBY) dv/formal/run.sh $(abspath $(BUILD)) '$(FV_UNITS)' '$(FV_SEEDS)' $(FV_CYCLES)
+
 define SIM_RULE
 sim-$(1): $(BUILD)/sim/$(1)/sim
-$(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/tb/build.mk dv/unit/*/build.mk)
+$(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/tb/build.mk dv/unit/*/build.mk dv/formal/build.mk)
 	mkdir -p $(BUILD)/sim/$(1)
 	$(VERILATOR) $(SIM_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/sim/$(1) -o sim \
 	  $$($(1)_VFLAGS) $$($(1)_SRCS) $$($(1)_CSRCS) > $(BUILD)/sim/$(1)/build.log 2>&1 \

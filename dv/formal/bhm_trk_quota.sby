@@ -1,0 +1,25 @@
+[tasks]
+prove_wr prove wr
+prove_rd prove rd
+prove_small prove small
+cover_small cover small
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+wr: read_slang -D FORMAL -G TOTAL=64 -G RESERVE=1 -G CAP=24 --top bhm_trk_quota_fv bhm_pkg.sv bhm_trk_quota.sv bhm_trk_quota_fv.sv
+rd: read_slang -D FORMAL -G TOTAL=128 -G RESERVE=4 -G CAP=64 --top bhm_trk_quota_fv bhm_pkg.sv bhm_trk_quota.sv bhm_trk_quota_fv.sv
+small: read_slang -D FORMAL -G TOTAL=12 -G RESERVE=2 -G CAP=5 --top bhm_trk_quota_fv bhm_pkg.sv bhm_trk_quota.sv bhm_trk_quota_fv.sv
+prep -top bhm_trk_quota_fv
+
+[files]
+../../rtl/bhm_pkg.sv
+../../rtl/bhm_trk_quota.sv
+bhm_trk_quota_fv.sv
