@@ -920,3 +920,157 @@ README), the figure is the longest answer up to that stop.
    * - top_uc4_contended
      - 81 cycles
      - The same.
+
+Formal proofs
+=============
+
+``make formal`` proves small units and the counter logic of larger ones with SymbiYosys, and runs
+the same properties as concurrent assertions in Verilator. Each unit has a wrapper in
+``dv/formal`` that instantiates it, models its neighbours from free inputs and holds the auxiliary
+registers that a property needs. Yosys reads the wrappers through ``read_slang``, which takes only a
+clocked assertion of one expression, so every proved property is written that way. The wrapper
+states the same property again with implications for Verilator. The unit's own assertions are not
+part of the proofs, because ``read_slang`` elaborates the design with ``SYNTHESIS`` defined.
+
+Every proof starts from reset and may meet further resets at any cycle. A proof is complete only
+when its engine proves the property for every reachable state: ``abc pdr`` by property-directed
+reachability, and ``smtbmc`` by k-induction at the depth given below (the base case and the
+induction step both at that depth). A failed, undecided or timed-out task fails the target. Each
+unit also has cover statements, which show that the interesting cases (a full queue, the longest
+wait, a tracked entry leaving from the back of the queue) are reachable under the wrapper's
+environment.
+
+The simulation half builds one Verilator testbench (``dv/formal/bhm_fv_tb.sv``) per wrapper. It
+drives every free input with random values, applies a reset in about one cycle of 2,000, and runs
+200,000 cycles on each of the seeds 1, 2 and 3 with the unit's own assertions on. A run passes when
+it prints ``TEST PASSED``. The credit testbenches also print the number of lines sent (about
+99,000 writes and 1,300 reads with seed 1, the reads being limited by the burst tags).
+
+Environments
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Wrapper
+     - Environment
+   * - bhm_fifo_fv
+     - Pops only when not empty, pushes into a full FIFO only together with a pop (the FIFO has
+       no ready of its own and its users keep this rule). A free input picks the tracked entry at
+       its push.
+   * - bhm_rr_arb_fv
+     - Free requests and advance. The watched requester is picked by a free input at reset.
+   * - bhm_ord_first_fv
+     - Free vectors of widths 1, 3, 13, 16 and 64.
+   * - bhm_win_fv
+     - A free window table and page. In half of the cycles every base, limit and page share their
+       upper 33 bits, so that windows overlap often in simulation.
+   * - bhm_trk_quota_fv
+     - A tracker table that takes a tracker for a port only while the quota admits it, returns
+       only trackers that a port holds, and reports a free tracker (i_avail) exactly when one is
+       left after the cycle's take.
+   * - bhm_credit_fv
+     - bhm_port_w with full-line incrementing bursts inside one page, constant data and strobes,
+       and a model of the four crossbar write queues of the port. A queue is popped at random, and
+       the credit of a pop returns after any delay, one credit per slice and cycle.
+   * - bhm_rcredit_fv
+     - bhm_port_ar with a free window table and free AR requests of up to 16 beats, no writes
+       outstanding (so every read passes its ordering point at once), burst tags that come back
+       only with a reset, a read return unit that keeps an offered index until it is taken, and the
+       same queue model as bhm_credit_fv.
+   * - bhm_own_isnp_fv
+     - A fabric that does not reuse the watched tag while it is outstanding. A tracker CAM that
+       accepts lookups at random and answers each accepted lookup, and each WAIT, with one result
+       per cycle in any order (MISS, WAIT or HOLD, and a retry with HOLD at random). Owned writes
+       that answer every held snoop once, RELEASED or MISS, after any delay.
+
+Proofs
+------
+
+Times are wall-clock seconds of one ``make formal`` run on a shared machine with two solver
+processes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 46 16 10 10
+
+   * - Unit
+     - Property
+     - Engine
+     - Depth
+     - Seconds
+   * - bhm_fifo
+     - The count seen at the ports never exceeds the depth and equals ``o_count``. ``o_full`` and
+       ``o_empty`` are asserted exactly at the depth and at zero. A tracked entry leaves after the
+       entries ahead of it, with its data unchanged, so a push while full never overwrites a held
+       entry. Depths 3 and 4.
+     - abc pdr
+     - unbounded
+     - FIFO_T
+   * - bhm_rr_arb
+     - The grant is one-hot, zero exactly when nothing is requested, only to a requester, and
+       matches ``o_grant_idx``. A requester that keeps requesting sees at most N - 1 grants to
+       others before its own. N of 3, 4 and 16.
+     - abc pdr
+     - unbounded
+     - ARB_T
+   * - bhm_ord_first
+     - ``o_any`` is the or of the vector, and ``o_idx`` is the lowest set bit by a reference loop.
+     - smtbmc yices
+     - 1
+     - FIRST_T
+   * - bhm_win
+     - After a load, the hit flag, the kind and the NS flag are those of the enabled window with
+       the lowest index that contains the page, and the slice is the fold of the specification's
+       slice selection. A blocked window is returned as blocked, and no window as a miss.
+     - smtbmc yices
+     - 2
+     - WIN_T
+   * - bhm_trk_quota
+     - No port holds more than its cap. The free trackers always cover the reserve still owed to
+       the ports below it, and a port below its reserve is admitted in the next cycle whenever a
+       tracker is free. The admission output follows the specification's rule, and the free count
+       and the per-port counts equal those of the table. Write trackers (64, reserve 1, cap 24),
+       read trackers (128, reserve 4, cap 64), and a small set (12, 2, 5) for the covers.
+     - smtbmc yices
+     - 3
+     - QUOTA_T
+   * - bhm_port_w credits
+     - For every slice, the port's credit counter, the line on its way, the queued lines and the
+       credits on their way back add up to the queue depth (4). The counter therefore never exceeds
+       the depth and never wraps below zero, and no line arrives at a full queue.
+     - abc pdr
+     - unbounded
+     - CREDIT_T
+   * - bhm_port_ar credits
+     - The same for the read credit counter, which both of its send paths (through the line queue
+       and straight from the issue stage) decrement.
+     - abc pdr
+     - unbounded
+     - RCREDIT_T
+   * - bhm_own_isnp
+     - Ready is never asserted while the 16 entries are in use, and no answer is sent without an
+       accepted snoop. The snoop with the watched tag is answered at most once, and its entry is
+       never freed without its answer. Helper invariants over the entry states make the
+       properties inductive.
+     - smtbmc yices
+     - 2
+     - ISNP_T
+
+Not proved
+----------
+
+The proofs of bhm_own_isnp show that a snoop is never dropped and never answered twice. That it is
+answered at all depends on the tracker CAM and the owned writes answering, which is a liveness
+property that these proofs do not cover. The top-level test ``top_perf_write_rate`` measures the
+answer time.
+
+The crossbar holds the request queues and returns a credit one cycle after a pop, but the credit
+counters are in the root port (bhm_port_w for writes, bhm_port_ar for reads). They are therefore
+proved in those modules against a model of the queues that allows any return delay, and the
+crossbar's own queue logic is not part of these proofs.
+
+A counterexample found by ``abc pdr`` in the FIFO proof stops the task with an error in the
+witness conversion of this SymbiYosys version. The task still fails the target. The trace is then
+obtained by running the same task with ``smtbmc`` in ``bmc`` mode.

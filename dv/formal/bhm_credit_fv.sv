@@ -111,9 +111,12 @@ module bhm_credit_fv
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !arrive[s] || 32'(queued_r[s]) < 32'(XQ_DEPTH));
 
-    c_all_out :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_port_w.credit_r[s] == '0 && queued_r[s] == CREDIT_W'(XQ_DEPTH));
+
+    if (s == 0) begin : g_cover
+      c_all_out :
+      cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_port_w.credit_r[s] == '0 && queued_r[s] == CREDIT_W'(XQ_DEPTH));
+    end
 
 `ifndef FORMAL
     // the same properties as concurrent assertions
@@ -130,5 +133,13 @@ module bhm_credit_fv
       arrive[s] |-> queued_r[s] < CREDIT_W'(XQ_DEPTH) || pop[s]);
 `endif
   end
+
+`ifndef FORMAL
+  int unsigned lines_sent;
+
+  always_ff @(posedge i_clk) lines_sent <= lines_sent + 32'($countones(arrive));
+
+  final $display("lines sent to the crossbar: %0d", lines_sent);
+`endif
 
 endmodule

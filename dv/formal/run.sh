@@ -32,7 +32,7 @@ for unit in $units; do
   rc=$?
   for status in "$out"/bhm_"$unit"_*/status; do
     task=$(basename "$(dirname "$status")")
-    printf '%-24s %-8s %s\n' "${task#bhm_}" "$(head -c 40 "$status" | tr -d '\n')" \
+    printf '%-24s %-8s %s\n' "${task#bhm_}" "$(cut -d " " -f 1 "$status")" \
       "$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$out/$task/logfile.txt")"
   done
   if [ $rc -ne 0 ]; then

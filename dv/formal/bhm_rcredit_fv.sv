@@ -1,0 +1,154 @@
+module bhm_rcredit_fv
+  import bhm_pkg::*;
+  import bhm_port_pkg::*;
+#(
+    parameter int STIM_W = 2048
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [STIM_W-1:0] i_stim
+);
+
+  localparam int CREDIT_W = $clog2(XQ_DEPTH + 1);
+
+  logic                  rline_valid;
+  logic [   SLICE_W-1:0] rline_slice;
+  logic [NUM_SLICES-1:0] credit;
+
+`ifdef FORMAL
+  logic init_r = 1'b1;
+  always_ff @(posedge i_clk) init_r <= 1'b0;
+  always_comb if (init_r) assume (!i_rst_n);
+`endif
+
+  // the read return unit keeps an offered index until it is taken
+  logic                offer_r;
+  logic [RD_IDX_W-1:0] offer_idx_r;
+  logic                alloc_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_r <= 1'b0;
+    end else if (!offer_r || alloc_valid) begin
+      offer_r     <= i_stim[1];
+      offer_idx_r <= i_stim[192+:RD_IDX_W];
+    end
+  end
+
+  // no writes outstanding, so every read passes its ordering point at once. burst tags are not
+  // returned, and the reset that comes every few thousand cycles gives them back
+  bhm_port_ar u_port_ar (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_windows       (i_stim[512+:$bits(window_t)*NUM_WINDOWS]),
+      .i_mode          (ord_mode_e'(i_stim[4+:2] % 3)),
+      .i_spec_en       (i_stim[6]),
+      .i_poison_fatal  (i_stim[7]),
+      .i_timeout       (timeout_t'(i_stim[16+:$bits(timeout_t)])),
+      .i_drain         (1'b0),
+      .i_arvalid       (i_stim[0]),
+      .o_arready       (),
+      .i_arid          (i_stim[32+:AXI_ID_W]),
+      .i_araddr        (i_stim[64+:ADDR_W]),
+      .i_arlen         (i_stim[128+:AXI_LEN_W] & 8'h0f),
+      .i_arsize        (i_stim[136+:AXI_SIZE_W]),
+      .i_arburst       (i_stim[140+:2]),
+      .i_arlock        (i_stim[142]),
+      .i_aruser        (i_stim[160+:AXUSER_W]),
+      .i_aw_hs         (1'b0),
+      .i_aw_hs_count   ('0),
+      .i_alloc_count   ('0),
+      .i_tail          ('0),
+      .i_heads         ('0),
+      .o_rd_wait       (),
+      .o_rd_point      (),
+      .i_rd_alloc_ready(offer_r),
+      .i_rd_alloc_idx  (offer_idx_r),
+      .o_rd_alloc_valid(alloc_valid),
+      .o_rd_alloc      (),
+      .o_rline_valid   (rline_valid),
+      .o_rline_slice   (rline_slice),
+      .o_rline         (),
+      .i_rline_credit  (credit),
+      .o_state_valid   (),
+      .o_state_tag     (),
+      .o_state         (),
+      .i_tag_free_valid(1'b0),
+      .i_tag_free      ('0),
+      .o_err_valid     (),
+      .i_err_ready     (i_stim[2]),
+      .o_err           (),
+      .o_idle          ()
+  );
+
+  // crossbar queue of each slice: any pop delay, and any delay from a pop to its credit
+  logic [NUM_SLICES-1:0][CREDIT_W-1:0] queued_r;
+  logic [NUM_SLICES-1:0][CREDIT_W-1:0] owed_r;
+  logic [NUM_SLICES-1:0]               arrive;
+  logic [NUM_SLICES-1:0]               pop;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    assign arrive[s] = rline_valid && rline_slice == SLICE_W'(s);
+    assign pop[s]    = i_stim[4+s] && queued_r[s] != '0;
+    assign credit[s] = i_stim[8+s] && owed_r[s] != '0;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        queued_r[s] <= '0;
+        owed_r[s]   <= '0;
+      end else begin
+        queued_r[s] <= queued_r[s] + CREDIT_W'(arrive[s]) - CREDIT_W'(pop[s]);
+        owed_r[s]   <= owed_r[s] + CREDIT_W'(pop[s]) - CREDIT_W'(credit[s]);
+      end
+    end
+
+    // credits in the port, lines on the way, lines queued and credits on the way back
+    logic [31:0] loop_sum;
+    assign loop_sum = 32'(u_port_ar.credit_r[s]) + 32'(arrive[s]) + 32'(queued_r[s]) +
+                      32'(owed_r[s]);
+
+    // formal properties
+    a_loop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) loop_sum == 32'(XQ_DEPTH));
+    a_credit_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(u_port_ar.credit_r[s]) <= 32'(XQ_DEPTH));
+    a_no_overrun :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !arrive[s] || 32'(queued_r[s]) < 32'(XQ_DEPTH));
+
+
+    if (s == 0) begin : g_cover
+      c_all_out :
+      cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_port_ar.credit_r[s] == '0 && queued_r[s] == CREDIT_W'(XQ_DEPTH));
+    end
+
+`ifndef FORMAL
+    // the same properties as concurrent assertions
+    s_send_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_port_ar.send && u_port_ar.cand.slice == SLICE_W'(s) |-> u_port_ar.credit_r[s] != '0);
+    s_fast_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_port_ar.fast && u_port_ar.issue_entry.slice == SLICE_W'(s) |-> u_port_ar.credit_r[s] != '0);
+    s_credit_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      credit[s] && !u_port_ar.send && !u_port_ar.fast |=>
+        u_port_ar.credit_r[s] == $past(u_port_ar.credit_r[s]) + 1'b1 &&
+        u_port_ar.credit_r[s] <= CREDIT_W'(XQ_DEPTH));
+    s_no_overrun :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arrive[s] |-> queued_r[s] < CREDIT_W'(XQ_DEPTH) || pop[s]);
+`endif
+  end
+
+`ifndef FORMAL
+  int unsigned lines_sent;
+
+  always_ff @(posedge i_clk) lines_sent <= lines_sent + 32'($countones(arrive));
+
+  final $display("lines sent to the crossbar: %0d", lines_sent);
+`endif
+
+endmodule
