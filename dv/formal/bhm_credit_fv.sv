@@ -12,14 +12,14 @@ module bhm_credit_fv
   localparam int CREDIT_W = $clog2(XQ_DEPTH + 1);
   localparam int LINE_IDX_W = PAGE_OFFSET_W - LINE_OFFSET_W;
 
-  logic                  wvalid;
-  logic                  wready;
-  logic                  ctx_valid;
-  logic                  ctx_ready;
-  wctx_t                 ctx;
-  logic                  wline_valid;
-  logic [   SLICE_W-1:0] wline_slice;
-  logic [NUM_SLICES-1:0] credit;
+  logic                   wvalid;
+  logic                   wready;
+  logic                   ctx_valid;
+  logic                   ctx_ready;
+  wctx_t                  ctx;
+  logic                   wline_valid;
+  logic  [   SLICE_W-1:0] wline_slice;
+  logic  [NUM_SLICES-1:0] credit;
 
 `ifdef FORMAL
   logic init_r = 1'b1;
@@ -32,9 +32,9 @@ module bhm_credit_fv
   always_comb begin
     logic [LINE_IDX_W-1:0] first;
     logic [LINE_IDX_W-1:0] span;
-    ctx       = i_stim[512+:$bits(wctx_t)];
-    first     = i_stim[16+:LINE_IDX_W];
-    span      = i_stim[24+:LINE_IDX_W] & {2'b00, {(LINE_IDX_W - 2) {1'b1}}};
+    ctx   = i_stim[512+:$bits(wctx_t)];
+    first = i_stim[16+:LINE_IDX_W];
+    span  = i_stim[24+:LINE_IDX_W] & {2'b00, {(LINE_IDX_W - 2) {1'b1}}};
     if (32'(first) + 32'(span) >= 32'(1 << LINE_IDX_W)) first = '0;
     ctx.failed    = 1'b0;
     ctx.start     = {first, {LINE_OFFSET_W{1'b0}}};
@@ -126,8 +126,9 @@ module bhm_credit_fv
     s_credit_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       credit[s] && !(u_port_w.send && u_port_w.line_head.slice == SLICE_W'(s)) |=>
-        u_port_w.credit_r[s] == $past(u_port_w.credit_r[s]) + 1'b1 &&
-        u_port_w.credit_r[s] <= CREDIT_W'(XQ_DEPTH));
+        u_port_w.credit_r[s] == $past(
+        u_port_w.credit_r[s]
+    ) + 1'b1 && u_port_w.credit_r[s] <= CREDIT_W'(XQ_DEPTH));
     s_no_overrun :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arrive[s] |-> queued_r[s] < CREDIT_W'(XQ_DEPTH) || pop[s]);

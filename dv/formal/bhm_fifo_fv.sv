@@ -105,13 +105,16 @@ module bhm_fifo_fv #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     full && push |=> full && count == CNT_W'(DEPTH));
   s_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push && !pop && !full |=> count == $past(count) + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push && !pop && !full |=> count == $past(
+      count
+  ) + 1'b1);
   s_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leave |-> rdata == track_data_r);
   s_track_moves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    track_r && pop && ahead_r != '0 |=> track_r && ahead_r == $past(ahead_r) - 1'b1);
+    track_r && pop && ahead_r != '0 |=> track_r && ahead_r == $past(
+      ahead_r
+  ) - 1'b1);
 `endif
 
 endmodule

@@ -2,10 +2,10 @@ module bhm_fv_tb;
 
   localparam int STIM_W = 2048;
 
-  logic              clk = 1'b0;
-  logic              rst_n;
-  logic [STIM_W-1:0] stim;
-  int unsigned       cycles;
+  logic                     clk = 1'b0;
+  logic                     rst_n;
+  logic        [STIM_W-1:0] stim;
+  int unsigned              cycles;
 
   `FV_WRAPPER u_wrapper (
       .i_clk  (clk),

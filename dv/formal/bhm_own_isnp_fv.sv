@@ -11,19 +11,19 @@ module bhm_own_isnp_fv
 
   localparam int OCC_W = $clog2(INSNP_DEPTH + 2);
 
-  logic                   isnp_valid;
-  logic                   isnp_ready;
-  isnp_t                  isnp;
-  logic                   iresp_valid;
-  iresp_t                 iresp;
-  logic                   ilk_valid;
-  logic                   ilk_ready;
-  ilk_req_t               ilk;
-  logic                   rsp_valid;
-  ilk_rsp_t               rsp;
-  logic [INSNP_DEPTH-1:0] ans_rel;
-  logic [INSNP_DEPTH-1:0] ans_miss;
-  logic [INSNP_DEPTH-1:0] retry;
+  logic                       isnp_valid;
+  logic                       isnp_ready;
+  isnp_t                      isnp;
+  logic                       iresp_valid;
+  iresp_t                     iresp;
+  logic                       ilk_valid;
+  logic                       ilk_ready;
+  ilk_req_t                   ilk;
+  logic                       rsp_valid;
+  ilk_rsp_t                   rsp;
+  logic     [INSNP_DEPTH-1:0] ans_rel;
+  logic     [INSNP_DEPTH-1:0] ans_miss;
+  logic     [INSNP_DEPTH-1:0] retry;
 
 `ifdef FORMAL
   logic init_r = 1'b1;
@@ -84,7 +84,7 @@ module bhm_own_isnp_fv
       waiting  = waiting_r;
       attached = attached_r & ~(ans_rel | ans_miss);
       if (rsp_valid) begin
-        asked[rsp_entry]   = 1'b0;
+        asked[rsp_entry] = 1'b0;
         waiting[rsp_entry] = rsp.res == ILK_WAIT;
         attached[rsp_entry] = rsp.res == ILK_HOLD && !retry[rsp_entry];
       end

@@ -135,8 +135,9 @@ module bhm_rcredit_fv
     s_credit_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       credit[s] && !u_port_ar.send && !u_port_ar.fast |=>
-        u_port_ar.credit_r[s] == $past(u_port_ar.credit_r[s]) + 1'b1 &&
-        u_port_ar.credit_r[s] <= CREDIT_W'(XQ_DEPTH));
+        u_port_ar.credit_r[s] == $past(
+        u_port_ar.credit_r[s]
+    ) + 1'b1 && u_port_ar.credit_r[s] <= CREDIT_W'(XQ_DEPTH));
     s_no_overrun :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arrive[s] |-> queued_r[s] < CREDIT_W'(XQ_DEPTH) || pop[s]);

@@ -67,8 +67,7 @@ module bhm_rr_arb_fv #(
   a_requester :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~req) == '0);
   a_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !valid || grant == (N'(1) << grant_idx));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid || grant == (N'(1) << grant_idx));
   a_fair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r < WAIT_W'(N));
 

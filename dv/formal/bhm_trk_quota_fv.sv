@@ -84,8 +84,8 @@ module bhm_trk_quota_fv
 
   // reserve owed to the other ports, and the quota's own counters
   logic [NUM_PORTS-1:0][CNT_W-1:0] owed_others;
-  logic [    CNT_W-1:0]            count_tap      [NUM_PORTS];
-  logic [    CNT_W-1:0]            others_tap     [NUM_PORTS];
+  logic [    CNT_W-1:0]            count_tap   [NUM_PORTS];
+  logic [    CNT_W-1:0]            others_tap  [NUM_PORTS];
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -159,8 +159,11 @@ module bhm_trk_quota_fv
   s_reserve_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) can != '0 |-> free_r > '0);
   s_free_table :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take != give |=> u_quota.free_r == $past(u_quota.free_r) + ($past(take) ? -1 : 1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take != give |=> u_quota.free_r == $past(
+      u_quota.free_r
+  ) + ($past(
+      take
+  ) ? -1 : 1));
 `endif
 
 endmodule

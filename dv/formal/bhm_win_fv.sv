@@ -57,11 +57,11 @@ module bhm_win_fv
   );
 
   // reference decode: the enabled window with the lowest index that holds the page
-  logic                   ref_hit;
-  logic [  WIN_IDX_W-1:0] ref_index;
-  logic [    SLICE_W-1:0] ref_slice;
-  window_t                ref_window;
-  logic [LINE_ADDR_W-1:0] line;
+  logic                      ref_hit;
+  logic    [  WIN_IDX_W-1:0] ref_index;
+  logic    [    SLICE_W-1:0] ref_slice;
+  window_t                   ref_window;
+  logic    [LINE_ADDR_W-1:0] line;
 
   always_comb begin
     ref_hit   = 1'b0;
@@ -80,11 +80,11 @@ module bhm_win_fv
     end
   end
 
-  logic                 loaded_r;
-  logic                 exp_hit_r;
-  logic [WIN_IDX_W-1:0] exp_index_r;
-  window_t              exp_window_r;
-  logic [  SLICE_W-1:0] exp_slice_r;
+  logic                    loaded_r;
+  logic                    exp_hit_r;
+  logic    [WIN_IDX_W-1:0] exp_index_r;
+  window_t                 exp_window_r;
+  logic    [  SLICE_W-1:0] exp_slice_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) loaded_r <= 1'b0;
@@ -121,11 +121,17 @@ module bhm_win_fv
 `ifndef FORMAL
   // the same properties as concurrent assertions
   s_decode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |=> hit == $past(ref_hit) && slice == $past(ref_slice));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> hit == $past(
+      ref_hit
+  ) && slice == $past(
+      ref_slice
+  ));
   s_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load && ref_hit |=> kind == $past(ref_window.kind) && ns_honour == $past(ref_window.ns_honour));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && ref_hit |=> kind == $past(
+      ref_window.kind
+  ) && ns_honour == $past(
+      ref_window.ns_honour
+  ));
   s_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load && ref_hit && ref_window.kind == WIN_BLOCKED |=> hit && kind == WIN_BLOCKED);
