@@ -988,8 +988,11 @@ Environments
 Proofs
 ------
 
-Times are wall-clock seconds of one ``make formal`` run on a shared machine with two solver
-processes.
+Times are wall-clock seconds of one ``make formal`` run on a shared, heavily loaded machine with
+two solver processes, one figure per case in the order the property names them. The covers took
+3 (FIFO), 1 (arbiter), 26 (first-set search), 2 (windows), 72 (quota), 48 and 5 (credits) and
+17 (inbound snoop queue) seconds. The whole target, with the simulations and the Verilator
+builds that were out of date, took 617 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1007,48 +1010,48 @@ processes.
        entry. Depths 3 and 4.
      - abc pdr
      - unbounded
-     - FIFO_T
+     - 2, 2
    * - bhm_rr_arb
      - The grant is one-hot, zero exactly when nothing is requested, only to a requester, and
        matches ``o_grant_idx``. A requester that keeps requesting sees at most N - 1 grants to
        others before its own. N of 3, 4 and 16.
      - abc pdr
      - unbounded
-     - ARB_T
+     - 1, 2, 5
    * - bhm_ord_first
      - ``o_any`` is the or of the vector, and ``o_idx`` is the lowest set bit by a reference loop.
      - smtbmc yices
      - 1
-     - FIRST_T
+     - 32
    * - bhm_win
      - After a load, the hit flag, the kind and the NS flag are those of the enabled window with
        the lowest index that contains the page, and the slice is the fold of the specification's
        slice selection. A blocked window is returned as blocked, and no window as a miss.
      - smtbmc yices
      - 2
-     - WIN_T
+     - 1
    * - bhm_trk_quota
      - No port holds more than its cap. The free trackers always cover the reserve still owed to
        the ports below it, and a port below its reserve is admitted in the next cycle whenever a
        tracker is free. The admission output follows the specification's rule, and the free count
        and the per-port counts equal those of the table. Write trackers (64, reserve 1, cap 24),
-       read trackers (128, reserve 4, cap 64), and a small set (12, 2, 5) for the covers.
+       read trackers (128, reserve 4, cap 64), and a small set (12, 2, 5) that the covers also use.
      - smtbmc yices
      - 3
-     - QUOTA_T
+     - 68, 101, 53
    * - bhm_port_w credits
      - For every slice, the port's credit counter, the line on its way, the queued lines and the
        credits on their way back add up to the queue depth (4). The counter therefore never exceeds
        the depth and never wraps below zero, and no line arrives at a full queue.
      - abc pdr
      - unbounded
-     - CREDIT_T
+     - 24
    * - bhm_port_ar credits
      - The same for the read credit counter, which both of its send paths (through the line queue
        and straight from the issue stage) decrement.
      - abc pdr
      - unbounded
-     - RCREDIT_T
+     - 31
    * - bhm_own_isnp
      - Ready is never asserted while the 16 entries are in use, and no answer is sent without an
        accepted snoop. The snoop with the watched tag is answered at most once, and its entry is
@@ -1056,7 +1059,7 @@ processes.
        properties inductive.
      - smtbmc yices
      - 2
-     - ISNP_T
+     - 330
 
 Not proved
 ----------
