@@ -39,9 +39,9 @@ SIM_FLAGS += --coverage-line --coverage-user
 endif
 
 BUILDS :=
-include $(sort $(wildcard dv/tb/build.mk dv/unit/*/build.mk))
+include $(sort $(wildcard dv/tb/build.mk dv/unit/*/build.mk dv/formal/build.mk))
 
-.PHONY: ci lint elab test model coverage regress clean $(addprefix lint-,$(LINT_CONFIGS)) $(addprefix sim-,$(BUILDS))
+.PHONY: ci lint elab test model formal coverage regress clean $(addprefix lint-,$(LINT_CONFIGS)) $(addprefix sim-,$(BUILDS))
 
 ci: lint test elab
 
@@ -77,9 +77,17 @@ regress:
 	$(PYTHON) dv/run_tests.py --build $(if $(COVERAGE),$(COV_BUILD),$(BUILD)) --jobs $(JOBS) \
 	  --tests '$(TESTS)' --regress --seeds $(SEEDS) $(if $(COVERAGE),--coverage)
 
+# proofs of dv/formal/*.sby, and the same properties under random stimulus in Verilator
+SBY       ?= sby
+FV_SEEDS  ?= 1 2 3
+FV_CYCLES ?= 200000
+
+formal: $(addprefix sim-fv_,$(FV_UNITS))
+	TMPDIR=/tmp SBY=$(SBY) dv/formal/run.sh $(abspath $(BUILD)) '$(FV_UNITS)' '$(FV_SEEDS)' $(FV_CYCLES)
+
 define SIM_RULE
 sim-$(1): $(BUILD)/sim/$(1)/sim
-$(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/tb/build.mk dv/unit/*/build.mk)
+$(BUILD)/sim/$(1)/sim: $$($(1)_SRCS) $$($(1)_CSRCS) $$($(1)_DEPS) $(wildcard dv/tb/build.mk dv/unit/*/build.mk dv/formal/build.mk)
 	mkdir -p $(BUILD)/sim/$(1)
 	$(VERILATOR) $(SIM_FLAGS) --top-module $$($(1)_TOP) -Mdir $(BUILD)/sim/$(1) -o sim \
 	  $$(if $$($(1)_JOBS),,--output-groups 2) \
