@@ -76,8 +76,10 @@ The top-level testbench applies these checks in every test unless the test's row
        timeout of 512 cycles plus 2,000). A write is timed from its last W or AW handshake and a
        read from its AR handshake to its response. Every test prints its longest request.
    * - inbound answer
-     - Every inbound snoop is answered within 64 cycles of its handshake. The count of late answers
-       is checked when the test ends (``isnp_enforce``).
+     - Every inbound snoop is answered within its allowance, computed by the fabric model from what
+       it observes (see Inbound answer allowance). The count of answers over their allowance is
+       checked when the test ends, and every test prints its longest answer with the allowance of
+       that answer.
    * - cycle watchdog
      - The test ends within 200,000 cycles.
    * - fabric and memory protocol
@@ -201,6 +203,66 @@ Inbound snoops and same-line service
      - A read whose ordering point has passed is fetched and a write of another port takes the line
        and completes before the read returns, then the same with the ordering point still ahead
        behind a stalled write, and with IDO where that write is of another class.
+   * - top_inbound_quarantine_answer
+     - 3
+     - An inbound INVALIDATE reaches the line of a read whose SR is never answered (timeout 64) at
+       100, 500 and 1,000 cycles after the SR, with the speculative read returning after 600 and
+       1,100 cycles. Each answer must meet the quarantine and come within its allowance.
+   * - top_sl1_handover_inbound_offsets
+     - 3
+     - Two partial writes of port 0 to one line, with an agent load whose inbound snoop reaches the
+       slice at each offset from 24 cycles before to 8 cycles after the first write's memory data
+       handshake. The model rejects a write that lands while an agent keeps a copy.
+   * - top_sl2_yielded_write_stuck_head
+     - 2, 3
+     - Port 0's head waits 500 cycles for its SRI answer in slice 0 while port 1 reads eight lines
+       that port 0 owns in slice 1. Every request within the completion bound, and at most three
+       snoops per line (the write's, the read's and one reacquire).
+   * - top_sl3_head_stream_read
+     - 2
+     - Port 0 streams partial writes to one line, four in flight, for 8,000 cycles while port 1
+       reads it every 300 cycles. Every read within the completion bound.
+   * - top_sl4_failed_first_of_chain
+     - 4
+     - The first of two writes to a line held by an agent fails on CLEAN to its SRI, times out, or
+       skips its snoop (NS in a window that honours it, the agent loading between the writes). The
+       second write must snoop: 2, 2 and 1 outbound snoops for the pair.
+   * - top_sl5_released_answer_queued
+     - 3
+     - Sixteen owned lines of one slice behind a stalled head, four of them CPU-dirty, are snooped
+       at once so that the answers queue. Every answer is RELEASED, and the fabric model fails a
+       new SI or SRI of a line that reaches it before the answer to an inbound snoop that found the
+       line owned.
+   * - top_c2_yield_refresh_backpressure
+     - 2
+     - A write owning a CPU-dirty line yields to a passed read while the home node holds the
+       write-back of the CPU line for 300 to 450 cycles, then the same under W backpressure in 75%
+       of the cycles. The model checks the read's value.
+   * - top_c3_reads_against_owned_stream
+     - 2
+     - Port 0 owns 60 lines behind a head stalled for 480 cycles, and ports 1 to 3 read them for
+       3,000 cycles. Every request, the last write of port 0 included, within the completion bound.
+   * - top_c4_yield_quarantine_chain
+     - 4
+     - At a timeout of 64 cycles port 0's head waits for a quarantine of its line, and its next two
+       writes yield to reads whose SRs are never answered, 800 cycles apart. Every request within
+       the completion bound of 2,064 cycles.
+   * - top_c6_abort_after_yield
+     - 2, 4
+     - A write that is not its port's head owns its line and yields to reads while its last W beat
+       is held, and the beat then arrives without WLAST. The burst gets SLVERR and one record, and
+       every request completes within the bound while reads keep arriving.
+   * - top_handover_same_port
+     - 1
+     - Two writes of port 0 to one line (partial or full, some lines CPU-dirty) take exactly one
+       outbound snoop for the pair.
+   * - top_handover_two_ports
+     - 1
+     - Writes of two ports to one line in the same cycle take exactly one outbound snoop.
+   * - top_handover_agent_load
+     - 1, 3
+     - An agent load reaches the slice while the first of two writes waits for its memory data
+       handshake, so the second write must snoop: exactly two outbound snoops for the pair.
 
 Requests held near the bound
 ----------------------------

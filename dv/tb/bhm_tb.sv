@@ -314,7 +314,16 @@ module bhm_tb
     .o_isnp_tag     (isnp_tag),
     .i_iresp_valid  (iresp_valid),
     .i_iresp_resp   (iresp_resp),
-    .i_iresp_tag    (iresp_tag)
+    .i_iresp_tag    (iresp_tag),
+    .i_mem_aw       (m_awvalid & m_awready),
+    .i_mem_awaddr   (m_awaddr),
+    .i_mem_w        (m_wvalid & m_wready),
+    .i_mem_wait     (m_awvalid & ~m_awready | m_wvalid & ~m_wready),
+    .i_mem_ar       (m_arvalid & m_arready),
+    .i_mem_arid     (m_arid),
+    .i_mem_araddr   (m_araddr),
+    .i_mem_r        (m_rvalid & m_rready),
+    .i_mem_rid      (m_rid)
   );
 
   bhm_tb_apb u_apb (

@@ -62,6 +62,8 @@ module bhm_tb_axi_master
   bit     trace;
   // W beats may go ahead of their AW
   bit     w_early = 1'b0;
+  // W beats stop once w_beats reaches this count, -1 for never
+  longint w_stop_at = -1;
 
   // figures
   longint w_beats;
@@ -217,7 +219,8 @@ module bhm_tb_axi_master
         end
       end
       if (!(o_wvalid && !i_wready)) begin
-        if ((w_early ? w_q.size() > 0 : w_allowed > 0) && !chance(w_gap)) begin
+        if ((w_early ? w_q.size() > 0 : w_allowed > 0) && !chance(w_gap) &&
+            (w_stop_at < 0 || w_beats < w_stop_at)) begin
           o_wvalid <= 1'b1;
           o_wdata  <= w_q[0].data;
           o_wstrb  <= w_q[0].strb;

@@ -28,7 +28,18 @@ module bhm_tb_fabric
 
   input  logic [NSLICE-1:0]       i_iresp_valid,
   input  logic [NSLICE-1:0]       i_iresp_resp,
-  input  logic [NSLICE-1:0][7:0]  i_iresp_tag
+  input  logic [NSLICE-1:0][7:0]  i_iresp_tag,
+
+  // memory channels, observed for the inbound answer allowance
+  input  logic [NSLICE-1:0]       i_mem_aw,
+  input  logic [NSLICE-1:0][47:0] i_mem_awaddr,
+  input  logic [NSLICE-1:0]       i_mem_w,
+  input  logic [NSLICE-1:0]       i_mem_wait,
+  input  logic [NSLICE-1:0]       i_mem_ar,
+  input  logic [NSLICE-1:0][7:0]  i_mem_arid,
+  input  logic [NSLICE-1:0][47:0] i_mem_araddr,
+  input  logic [NSLICE-1:0]       i_mem_r,
+  input  logic [NSLICE-1:0][7:0]  i_mem_rid
 );
 
   typedef struct {
@@ -45,6 +56,7 @@ module bhm_tb_fabric
     bit         stray;
     bit         dup;
     longint     data_due;
+    longint     rec;
   } cresp_t;
 
   typedef struct {
@@ -67,7 +79,22 @@ module bhm_tb_fabric
     int     tag;
     longint t_req;
     longint t_valid;
+    longint wait0;
+    bit     settled;
   } isnp_t;
+
+  // one outbound snoop as the bridge saw it, -1 for what has not arrived
+  typedef struct {
+    longint t_snoop;
+    longint t_resp;
+    longint t_data;
+    bit     modified;
+  } osnp_rec_t;
+
+  typedef struct {
+    longint t_ar;
+    longint t_r;
+  } mem_read_t;
 
   // snoop round trip from the osnp handshake to the response
   int       snp_latency = 40;
@@ -78,8 +105,12 @@ module bhm_tb_fabric
   longint   slow_line = -1;
   int       slow_latency = 0;
   int       isnp_limit = 64;
-  // the limit holds only under the default snoop latency and without memory backpressure
-  bit       isnp_enforce = 1'b1;
+  // inbound answers that wait on a quarantine, a memory channel held low or an outbound snoop
+  // answered after more than SNP_NOMINAL cycles get the allowance of allowance()
+  localparam int SNP_NOMINAL = 40;
+  localparam int QUARANTINE_SLACK = 16;
+  // a new SI or SRI of a line that was owned at an inbound handshake must wait for that answer
+  bit       release_order = 1'b0;
 
   cresp_t   cq[NSLICE][$];
   cresp_t   dq[NSLICE][$];
@@ -133,6 +164,24 @@ module bhm_tb_fabric
   longint   isnp_max;
   longint   isnp_released;
   longint   line_snoops[longint];
+  longint   isnp_over;
+  longint   isnp_max_allow;
+  longint   isnp_quarantined;
+  longint   release_order_checked;
+
+  // observed history for the allowance
+  osnp_rec_t osnp_rec[longint];
+  longint   line_recs[longint][$];
+  longint   next_rec;
+  longint   mem_wait_count[NSLICE];
+  longint   mw_line_q[NSLICE][$];
+  longint   mw_time_q[NSLICE][$];
+  longint   mem_w_time[longint];
+  longint   mem_w_count[longint];
+  longint   mr_line[NSLICE][256];
+  longint   mr_t_ar[NSLICE][256];
+  bit       mr_open[NSLICE][256];
+  mem_read_t mem_reads[longint][$];
 
   // agent programs: 0 idle, 1 random over pool, 2 flag-after-data over the port streams
   int       agent_mode[NAGENT];
@@ -333,6 +382,7 @@ module bhm_tb_fabric
         e.stray = 1'b1;
         e.kind = 0;
         e.line = -1;
+        e.rec = -1;
         cq[s].push_back(e);
         m_fab_stray(s, 1);
       end
@@ -344,6 +394,7 @@ module bhm_tb_fabric
         e.t_snoop = i_cycle;
         e.stray = 1'b1;
         e.line = -1;
+        e.rec = -1;
         dq[s].push_back(e);
         m_fab_stray(s, 1);
       end
@@ -356,6 +407,102 @@ module bhm_tb_fabric
     if (!c.stray && i_cycle + 1 - c.t_snoop > RESP_BOUND)
       m_fail($sformatf("fabric model: slice %0d %s for tag %h %0d cycles after its snoop", s, what,
                        c.tag, i_cycle + 1 - c.t_snoop));
+  endfunction
+
+  function automatic longint mem_writes_of(longint line);
+    return mem_w_count.exists(line) ? mem_w_count[line] : 0;
+  endfunction
+
+  function automatic longint max2(longint a, longint b);
+    return a > b ? a : b;
+  endfunction
+
+  // complete answer of an outbound snoop, -1 while incomplete
+  function automatic longint snoop_done(osnp_rec_t r);
+    if (r.t_resp < 0) return -1;
+    if (!r.modified) return r.t_resp;
+    return r.t_data < 0 ? -1 : max2(r.t_resp, r.t_data);
+  endfunction
+
+  // return of the first memory read of the line presented after the snoop, 0 if there was none and
+  // now if it is still outstanding
+  function automatic longint spec_return(int s, longint line, longint t_snoop, longint now);
+    longint t = 0;
+    longint t_ar = -1;
+    if (mem_reads.exists(line))
+      foreach (mem_reads[line][i])
+        if (mem_reads[line][i].t_ar >= t_snoop && (t_ar < 0 || mem_reads[line][i].t_ar < t_ar)) begin
+          t_ar = mem_reads[line][i].t_ar;
+          t = mem_reads[line][i].t_r;
+        end
+    for (int id = 0; id < 256; id++)
+      if (mr_open[s][id] && mr_line[s][id] == line && mr_t_ar[s][id] >= t_snoop &&
+          (t_ar < 0 || mr_t_ar[s][id] < t_ar)) begin
+        t_ar = mr_t_ar[s][id];
+        t = now;
+      end
+    return t;
+  endfunction
+
+  // cycles allowed from the handshake of an inbound snoop to its answer at t_ans: 64, extended to
+  // 64 after the end of a quarantine met by the wait, plus every cycle with the slice's memory AW
+  // or W held, plus every cycle by which an overlapping outbound answer of the line exceeded 40
+  function automatic longint allowance(int s, isnp_t e, longint t_ans, output bit quarantine);
+    longint q_end = -1;
+    longint extra = mem_wait_count[s] - e.wait0;
+    quarantine = 1'b0;
+    if (line_recs.exists(e.line))
+      foreach (line_recs[e.line][i]) begin
+        automatic osnp_rec_t r = osnp_rec[line_recs[e.line][i]];
+        automatic longint done = snoop_done(r);
+        automatic bit late = done < 0 ? t_ans - r.t_snoop > timeout_cycles :
+                                        done - r.t_snoop > timeout_cycles;
+        if (late) begin
+          automatic longint q = max2(r.t_snoop + RESP_BOUND,
+                                     spec_return(s, e.line, r.t_snoop, t_ans)) + QUARANTINE_SLACK;
+          if (t_ans >= r.t_snoop + timeout_cycles && e.t_valid <= q && q > q_end) q_end = q;
+        end else begin
+          automatic longint t_end = done < 0 ? t_ans : done;
+          if (t_end >= e.t_valid && r.t_snoop <= t_ans && t_end - r.t_snoop > SNP_NOMINAL)
+            extra += t_end - r.t_snoop - SNP_NOMINAL;
+        end
+      end
+    if (q_end > e.t_valid) begin
+      quarantine = 1'b1;
+      extra += q_end - e.t_valid;
+    end
+    return isnp_limit + extra;
+  endfunction
+
+  // no outbound snoop of the line is open
+  function automatic bit line_settled(longint line);
+    if (!line_recs.exists(line) || line_recs[line].size() == 0) return 1'b0;
+    foreach (line_recs[line][i])
+      if (snoop_done(osnp_rec[line_recs[line][i]]) < 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void record_snoop(int s, ref cresp_t c);
+    osnp_rec_t r;
+    r.t_snoop = i_cycle;
+    r.t_resp = -1;
+    r.t_data = -1;
+    r.modified = 1'b0;
+    c.rec = next_rec;
+    osnp_rec[next_rec] = r;
+    if (line_recs.exists(c.line))
+      while (line_recs[c.line].size() > 0 && osnp_rec[line_recs[c.line][0]].t_snoop < i_cycle - 4 * RESP_BOUND) begin
+        osnp_rec.delete(line_recs[c.line][0]);
+        void'(line_recs[c.line].pop_front());
+      end
+    line_recs[c.line].push_back(next_rec);
+    next_rec++;
+    // an SI or SRI may not pass the answer to an inbound snoop that found the line owned
+    if (release_order && c.kind != 0)
+      foreach (outstanding[s][t])
+        if (outstanding[s][t].line == c.line && outstanding[s][t].t_valid >= 0 && outstanding[s][t].settled)
+          m_fail($sformatf("slice %0d: %s of line %h reached the fabric at cycle %0d before the answer to the inbound snoop (tag %0d) that found the line owned",
+                           s, c.kind == 1 ? "SRI" : "SI", c.line, i_cycle, t));
   endfunction
 
   initial begin
@@ -439,11 +586,39 @@ module bhm_tb_fabric
         wb_q[s].delete();
         outstanding[s].delete();
         for (int t = 0; t < 256; t++) answered[s][t] = 1'b0;
+        mw_line_q[s].delete();
+        mw_time_q[s].delete();
+        for (int t = 0; t < 256; t++) mr_open[s][t] = 1'b0;
       end
+      line_recs.delete();
+      osnp_rec.delete();
       answer_q.delete();
       epoch++;
     end else begin
       for (int s = 0; s < NSLICE; s++) begin
+        // memory channels
+        if (i_mem_wait[s]) mem_wait_count[s]++;
+        if (i_mem_aw[s]) mw_line_q[s].push_back(longint'(i_mem_awaddr[s] >> 6));
+        if (i_mem_w[s]) mw_time_q[s].push_back(i_cycle);
+        while (mw_line_q[s].size() > 0 && mw_time_q[s].size() > 0) begin
+          automatic longint line = mw_line_q[s].pop_front();
+          mem_w_time[line] = mw_time_q[s].pop_front();
+          mem_w_count[line] = mem_writes_of(line) + 1;
+        end
+        if (i_mem_r[s] && mr_open[s][i_mem_rid[s]]) begin
+          automatic mem_read_t m;
+          m.t_ar = mr_t_ar[s][i_mem_rid[s]];
+          m.t_r = i_cycle;
+          mem_reads[mr_line[s][i_mem_rid[s]]].push_back(m);
+          if (mem_reads[mr_line[s][i_mem_rid[s]]].size() > 16)
+            void'(mem_reads[mr_line[s][i_mem_rid[s]]].pop_front());
+          mr_open[s][i_mem_rid[s]] = 1'b0;
+        end
+        if (i_mem_ar[s]) begin
+          mr_line[s][i_mem_arid[s]] = longint'(i_mem_araddr[s] >> 6);
+          mr_t_ar[s][i_mem_arid[s]] = i_cycle;
+          mr_open[s][i_mem_arid[s]] = 1'b1;
+        end
         for (int i = wb_q[s].size() - 1; i >= 0; i--)
           if (wb_q[s][i].due <= i_cycle) begin
             m_fab_writeback(wb_q[s][i].line, wb_q[s][i].data, wb_q[s][i].poison);
@@ -469,6 +644,7 @@ module bhm_tb_fabric
           c.stray = 1'b0;
           c.dup = 1'b0;
           c.data_due = -1;
+          record_snoop(s, c);
           last_issue[s][c.tag % 256] = i_cycle;
           osnp_count[i_osnp_type[s] % 3]++;
           if (line_snoops.exists(longint'(i_osnp_addr[s]))) line_snoops[longint'(i_osnp_addr[s])]++;
@@ -495,6 +671,8 @@ module bhm_tb_fabric
             $display("%0d slice %0d isnp %s line %h tag %0d", i_cycle, s,
                      iq[s][0].inv ? "INVALIDATE" : "READ", iq[s][0].line, iq[s][0].tag);
           outstanding[s][iq[s][0].tag].t_valid = i_cycle;
+          outstanding[s][iq[s][0].tag].wait0 = mem_wait_count[s];
+          outstanding[s][iq[s][0].tag].settled = line_settled(iq[s][0].line);
           void'(iq[s].pop_front());
         end
         if (i_iresp_valid[s]) begin
@@ -515,6 +693,10 @@ module bhm_tb_fabric
             check_bound(s, c, "response");
             if (c.dup && last_issue[s][c.tag % 256] > c.t_snoop) dup_after_reuse++;
             if (c.own) m_own_answer(c.line, i_cycle + 1);
+            if (!c.dup && c.rec >= 0 && osnp_rec.exists(c.rec) && osnp_rec[c.rec].t_resp < 0) begin
+              osnp_rec[c.rec].t_resp = i_cycle + 1;
+              osnp_rec[c.rec].modified = c.resp == 2;
+            end
             if (c.with_data) begin
               if (c.data_due >= 0) c.due = c.data_due;
               else c.due = i_cycle + 1 + (sdata_delay_max > 0 ? $urandom % (sdata_delay_max + 1) : 0);
@@ -530,6 +712,9 @@ module bhm_tb_fabric
           o_sdata_valid[s] <= pick >= 0;
           if (pick >= 0) begin
             check_bound(s, dq[s][pick], "data beat");
+            if (!dq[s][pick].dup && dq[s][pick].rec >= 0 && osnp_rec.exists(dq[s][pick].rec) &&
+                osnp_rec[dq[s][pick].rec].t_data < 0)
+              osnp_rec[dq[s][pick].rec].t_data = i_cycle + 1;
             o_sdata_tag[s]    <= 16'(dq[s][pick].tag);
             o_sdata_data[s]   <= dq[s][pick].data;
             o_sdata_poison[s] <= dq[s][pick].poison;
@@ -561,12 +746,19 @@ module bhm_tb_fabric
         m_fail($sformatf("slice %0d inbound answer with tag %0d that is not outstanding", s, t));
       end else begin
         automatic longint lat = i_cycle - 1 - outstanding[s][t].t_valid;
+        automatic bit quarantine;
+        automatic longint allow = allowance(s, outstanding[s][t], i_cycle - 1, quarantine);
         isnp_count++;
-        if (lat > isnp_max) isnp_max = lat;
-        if (lat > isnp_limit) begin
-          isnp_late++;
-          $display("inbound snoop slice %0d tag %0d line %h answered %0d cycles after its handshake",
-                   s, t, outstanding[s][t].line, lat);
+        if (quarantine) isnp_quarantined++;
+        if (lat > isnp_max) begin
+          isnp_max = lat;
+          isnp_max_allow = allow;
+        end
+        if (lat > isnp_limit) isnp_late++;
+        if (lat > allow) begin
+          isnp_over++;
+          $display("inbound snoop slice %0d tag %0d line %h answered %0d cycles after its handshake, allowance %0d",
+                   s, t, outstanding[s][t].line, lat, allow);
         end
         if (resp != 0) isnp_released++;
         if (trace)

@@ -10,8 +10,9 @@
   function automatic void show_inbound();
     if (inbound_shown) return;
     inbound_shown = 1'b1;
-    $display("inbound snoops %0d, answered late %0d, longest answer %0d cycles",
-             u_fabric.isnp_count, u_fabric.isnp_late, u_fabric.isnp_max);
+    $display("inbound snoops %0d, answered after more than %0d cycles %0d, longest answer %0d cycles (allowance %0d), over the allowance %0d, allowance extended by a quarantine %0d",
+             u_fabric.isnp_count, u_fabric.isnp_limit, u_fabric.isnp_late, u_fabric.isnp_max,
+             u_fabric.isnp_max_allow, u_fabric.isnp_over, u_fabric.isnp_quarantined);
   endfunction
 
   task automatic fail(string why);
@@ -261,9 +262,8 @@
     m_final();
     if (m_errors() > 0) fail("end-of-test check failed");
     show_inbound();
-    if (u_fabric.isnp_enforce && u_fabric.isnp_late > 0)
-      fail($sformatf("%0d inbound snoops answered after more than %0d cycles",
-                     u_fabric.isnp_late, u_fabric.isnp_limit));
+    if (u_fabric.isnp_over > 0)
+      fail($sformatf("%0d inbound snoops answered after their allowance", u_fabric.isnp_over));
     $display("TEST PASSED");
     $finish;
   endtask
@@ -646,7 +646,6 @@
       u_fabric.snp_jitter = 30;
       u_fabric.sdata_delay_max = 3;
       u_fabric.osnp_stall = 15;
-      u_fabric.isnp_enforce = 1'b0;
       for (int p = 0; p < NPORT; p++) begin
         case (p)
           0: g_port[0].u_master.w_early = 1'b1;
@@ -717,7 +716,6 @@
     for (int i = 0; i < 32; i++) u_fabric.pool.push_back(coh_line(i));
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
     port_pressure(10, 10, 10, 10, 10);
-    u_fabric.isnp_enforce = 1'b0;
     for (int n = 0; n < 60; n++)
       for (int p = 0; p < NPORT; p++) dev(p, rand_req(p, 32, 32'hf_ffff));
     repeat (700) @(posedge clk);
@@ -1091,7 +1089,6 @@
     longint head = slice_line(coh_line(500), 0, 0);
     u_fabric.slow_line = head;
     u_fabric.slow_latency = 400;
-    u_fabric.isnp_enforce = 1'b0;
     for (int p = 0; p < NPORT; p++)
       for (int k = 0; k < 24; k++) u_fabric.agent_op((p + k) % 8, slice_line(coh_line(520), 0, p * 24 + k), OP_STORE);
     dev(0, mkreq(1, 0, head * 64, 0, 6, 1, 0, 1));
@@ -1107,7 +1104,6 @@
   task automatic t_dr3();
     longint x = coh_line(600);
     int s = m_slice_of(x);
-    u_fabric.isnp_enforce = 1'b0;
     u_fabric.agent_op(0, x, OP_STORE);
     mem_hold(s, 1'b1, x);
     dev(0, mkreq(0, 1, x * 64, 0, 6, 1));
@@ -1132,7 +1128,6 @@
     longint f = coh_line(700);
     int s = m_slice_of(d);
     bit done = 1'b0;
-    u_fabric.isnp_enforce = 1'b0;
     mem_hold(s, 1'b1, d);
     for (int i = 0; i < 3; i++) begin
       dev(0, mkreq(1, 1, d * 64, 0, 6, 1));
@@ -1229,6 +1224,7 @@
   `include "bhm_tb_tests_accept.svh"
   `include "bhm_tb_tests_bound.svh"
   `include "bhm_tb_tests_occupancy.svh"
+  `include "bhm_tb_tests_handover.svh"
 
   initial begin
     int seed = 1;
@@ -1298,6 +1294,19 @@
       "occ_reads": t_occ_reads();
       "occ_writes": t_occ_writes();
       "occ_no_leak": t_occ_no_leak();
+      "inbound_quarantine": t_inbound_quarantine();
+      "sl1_offsets": t_sl1_offsets();
+      "sl2_stuck_head": t_sl2_stuck_head();
+      "sl3_head_stream": t_sl3_head_stream();
+      "sl4_failed_first": t_sl4_failed_first();
+      "sl5_answers_queued": t_sl5_answers_queued();
+      "c2_yield_refresh": t_c2_yield_refresh();
+      "c3_owned_stream": t_c3_owned_stream();
+      "c4_yield_quarantine": t_c4_yield_quarantine();
+      "c6_abort_after_yield": t_c6_abort_after_yield();
+      "handover_same_port": t_handover_same_port();
+      "handover_two_ports": t_handover_two_ports();
+      "handover_agent_load": t_handover_agent_load();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

@@ -208,7 +208,6 @@
     u_fabric.snp_jitter = 20;
     u_fabric.sdata_delay_max = 3;
     u_fabric.osnp_stall = 10;
-    u_fabric.isnp_enforce = 1'b0;
     u_fabric.timeout_cycles = timeout;
     // memory errors on two slices, SLVERR on one and DECERR on the other
     g_slice[0].u_mem.rd_err_every = 331;

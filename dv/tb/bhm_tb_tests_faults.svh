@@ -228,7 +228,6 @@
     int n = 0;
     void'($value$plusargs("timeout=%d", timeout));
     set_timeout(timeout);
-    u_fabric.isnp_enforce = 1'b0;
     if ($test$plusargs("window")) t_fab_window(timeout);
     delays = timeout <= 64 ? '{600, 1000} : '{800, 1000};
     for (int kind = 0; kind < 3; kind++)
@@ -449,7 +448,6 @@
   // a speculative read and an agent write-back around the SR, with the SR handshake held back
   task automatic t_fab_r2_spec_read();
     u_fabric.osnp_stall = 70;
-    u_fabric.isnp_enforce = 1'b0;
     for (int k = 0; k < 32; k++) begin
       longint x = coh_line(7000 + 4 * k);
       int agent = k % 8;
@@ -480,7 +478,6 @@
     void'($value$plusargs("pool=%d", pool_lines));
     if ($value$plusargs("timeout=%d", timeout)) set_timeout(timeout);
     if ($test$plusargs("fatal")) set_policy(1'b1);
-    u_fabric.isnp_enforce = 1'b0;
     for (int i = 0; i < pool_lines; i++) u_fabric.pool.push_back(coh_line(i));
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
     for (int n = 0; n < per_port; n++) begin
@@ -510,7 +507,6 @@
     bit [63:0] st[$];
     longint x;
     st.push_back(64'h0000_0000_ff00_ff00);
-    u_fabric.isnp_enforce = 1'b0;
     // CLEAN to an SRI and to an SI
     x = coh_line(9000);
     u_fabric.inject(F_CLEAN_INV, x, 0, 2);

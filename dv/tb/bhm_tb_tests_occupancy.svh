@@ -295,7 +295,6 @@
     u_fabric.snp_jitter = 20;
     u_fabric.sdata_delay_max = 3;
     u_fabric.osnp_stall = 10;
-    u_fabric.isnp_enforce = 1'b0;
     u_fabric.agent_think = 40;
     g_slice[0].u_mem.rd_err_every = 53;
     g_slice[0].u_mem.wr_err_every = 59;
