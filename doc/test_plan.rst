@@ -891,94 +891,26 @@ No test raises the request watchdog. The random and reset tests stall their chan
 cycle, which is not a long stretch, and the design-review tests may not raise it, so every test runs
 at the bound. A test that fails it is listed in the README's known issues with its longest request.
 
-The inbound answer check is turned off where the test delays memory writes or snoop answers on
-purpose, injects fabric faults, applies backpressure to every channel, or resets the block in
-mid-traffic, because an answer that waits for a write-back or an outbound snoop then waits for the
-stalled channel, and one that meets a quarantine waits for its end. Such a test still prints its
-count of inbound snoops, the count answered after more than 64 cycles and its longest answer, also
-when it fails. The longest answer in the table is the one printed by ``make test TESTS=<test>`` at
-the seed of the test list. Where the test stops at the request watchdog (a known issue of the
-README), the figure is the longest answer up to that stop.
+Inbound answer allowance
+========================
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 18 52
+The fabric model times every inbound snoop from its handshake to the cycle in which its answer is
+valid, and checks it against an allowance that it computes from what it observes at the slice's
+fabric and memory channels. The allowance is 64 cycles, extended in three cases:
 
-   * - Test
-     - Longest answer
-     - Reason
-   * - top_random_strict
-     - 92 cycles, up to the stop
-     - Port, memory and fabric backpressure on every channel.
-   * - top_random_ro
-     - 89 cycles, up to the stop
-     - The same.
-   * - top_random_ro_ido
-     - 97 cycles, up to the stop
-     - The same.
-   * - top_reset_traffic
-     - 67 cycles
-     - Port backpressure on every channel and a reset in mid-traffic.
-   * - top_dr2_dirty_trackers
-     - 5 cycles
-     - The commit head's snoop answer is held for 400 cycles.
-   * - top_dr3_refresh_window
-     - 306 cycles
-     - The refresh write is held by the home node for 300 cycles.
-   * - top_dr4_nonsnooped_flag
-     - 56 cycles
-     - The data line's memory write is held for 400 cycles.
-   * - top_dr7_late_modified_quarantine
-     - 5 cycles
-     - An inbound snoop to a line in quarantine is answered only after the quarantine ends, about
-       1,028 cycles after the snoop handshake, as the interface specification states. The test's
-       agents reach each line before its request and after its quarantine, so none of its 8
-       inbound snoops meets a quarantine.
-   * - top_r2_quarantine_short_timeout
-     - 5 cycles
-     - The same at the 64-cycle timeout.
-   * - top_r2_spec_read_after_snoop
-     - no inbound snoop
-     - The outbound snoop handshake is stalled in 70% of the cycles, and an inbound answer waits
-       for the outbound snoop's answer. The test sends no inbound snoop.
-   * - top_fabric_each_fault
-     - 5 cycles
-     - Each fabric fault once, among them missing and late answers.
-   * - top_fabric_window_directed
-     - 5 cycles
-     - Answers that complete up to T + 249 cycles after their snoop.
-   * - top_fabric_random_faults
-     - 66 cycles, up to the stop
-     - Random fabric faults, among them missing and late answers that put lines in quarantine.
-   * - top_fabric_contended_faults
-     - 821 cycles, up to the stop
-     - The same on contended lines.
-   * - top_fabric_window_answers
-     - 656 cycles, up to the stop
-     - Answers inside the declaration window, some of them declared late.
-   * - top_fabric_poison_forward
-     - 66 cycles, up to the stop
-     - Poisoned MODIFIED answers, which are faults of the fabric.
-   * - top_fabric_poison_fatal
-     - 65 cycles, up to the stop
-     - The same.
-   * - top_fabric_poison_fatal_one_line
-     - 58 cycles
-     - The same.
-   * - top_uc4_strict
-     - 80 cycles
-     - Port and memory backpressure, snoop answers spread over 20 cycles, the outbound snoop
-       handshake stalled in 10% of the cycles, and fabric faults, among them late answers.
-   * - top_uc4_ro
-     - 85 cycles
-     - The same.
-   * - top_uc4_ro_ido
-     - 88 cycles
-     - The same.
-   * - top_uc4_fatal
-     - 870 cycles
-     - The same. The longest answer is an inbound READ that met the quarantine after a late answer
-       (984 cycles) and was answered MISS when the quarantine and its refresh had ended.
-   * - top_uc4_contended
-     - 81 cycles
-     - The same.
+* When the line's active request is in quarantine at any time between the handshake and the
+  answer, the answer may come up to 64 cycles after the quarantine ends. The model takes that end
+  as 16 cycles after the later of two points: 1,024 cycles after the handshake of the timed-out
+  snoop, and the return of the first memory read of the line presented after that snoop. An
+  outbound snoop counts as timed out when its complete answer (with the data of a MODIFIED) came
+  more than TIMEOUT cycles after its handshake, or never came.
+* Every cycle between the handshake and the answer in which the slice's memory AW or W channel
+  has valid high and ready low adds one cycle.
+* Every cycle by which an outbound snoop to the same line, overlapping the wait, was answered after
+  more than 40 cycles adds one cycle. A snoop still unanswered at the inbound answer counts up to
+  that answer.
+
+The check is on in every test. Each test prints its count of inbound snoops, the count answered
+after more than 64 cycles, its longest answer with the allowance of that answer, and the count over
+the allowance, also when it fails. A test that fails the check is listed in the README's known
+issues with its figure.

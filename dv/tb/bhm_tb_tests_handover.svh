@@ -204,9 +204,13 @@
       partial_write(0, 2, x);
       wait_mem_write(x, w0);
       mem_hold(s, 1'b1, x);
-      u_fabric.agent_op(3, x, OP_LOAD);
-      repeat (200) @(posedge clk);
-      mem_hold(s, 1'b0, x);
+      fork
+        u_fabric.agent_op(3, x, OP_LOAD);
+        begin
+          repeat (200) @(posedge clk);
+          mem_hold(s, 1'b0, x);
+        end
+      join
     end
     wait_quiet();
     show_snoops(names[kind], x, n0);

@@ -135,14 +135,19 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `top_fabric_poison_fatal`: stops the same way at cycle 2,816. With the bound lifted it passes
   (longest request 4,669 cycles), and 4 of 2,079 inbound snoops are answered after more than 64
   cycles (longest 67).
-- Inbound snoops are answered after more than 64 cycles (65 to 67) in the random tests without
-  backpressure and the memory error tests when their completion bound is lifted, and up to 97 cycles
-  in random runs with backpressure, where the inbound answer check is off. The test plan gives the
-  longest answer of every test that runs with that check off.
-- `top_dr7_late_modified_quarantine`, `top_r2_quarantine_short_timeout` and
-  `top_r2_spec_read_after_snoop` run with the inbound answer check off for a case they never
-  produce (no inbound snoop meets a quarantine, or none is sent). An inbound snoop that waits for a
-  quarantine is reached only by random traffic (870 cycles in `top_uc4_fatal`).
+- The inbound answer check is on in every test, with the allowance of the test plan (Inbound
+  answer allowance) in place of the 64 cycles where a quarantine, memory AW or W backpressure or a
+  slow outbound answer delays the answer. The figures given above for answers after more than 64
+  cycles were taken with the bound lifted and have not been measured again against the allowance.
+- `top_handover_same_port`: two writes of one port to one line take two outbound snoops instead of
+  one (2 on every one of the 8 lines), because the handover of ownership from write to write has
+  not been built.
+- `top_handover_two_ports`: two writes of two ports to one line take two outbound snoops instead of
+  one (2 on every one of the 8 lines), for the same reason.
+- `top_c3_reads_against_owned_stream`: stops at the request watchdog at cycle 2,816 (longest
+  request 2,607 cycles, bound 2,512). Port 0's owned writes yield at once to the passed reads of
+  ports 1 to 3 and acquire their lines again one by one at the commit head (design review row
+  C-3). The wait of a read for the yield limit and the early reacquire are not built yet.
 - The random fabric fault tests check that every enabled fault kind was applied, and at one fault
   per 1,000 snoops whether a kind is drawn at all depends on the seed. The occupancy test
   `top_occ_no_leak_after_random` queues one directed fault of every kind ahead of its random phase
@@ -150,8 +155,13 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - Design review rows C-3 and C-4: a yield to a passed read makes every owned write that is not its
   port's commit head acquire its line again at the head, one snoop round trip per line, and a yield
   lets a read's snoop timeout and quarantine delay a write of another port. Either can exceed the
-  completion bound, and no test builds these cases yet. Row C-5: an owned commit head whose burst is
-  not validated yet yields to a passed read and acquires the line again, once per snoop round trip.
+  completion bound. `top_c3_reads_against_owned_stream` builds C-3 and fails (listed above).
+  `top_c4_yield_quarantine_chain` builds C-4 for the yield limit and passes on the current design
+  (longest request 1,957 of 2,064 cycles), where a write yields at once, so it has not yet shown the
+  case under the specified limit. Row C-5: an owned commit head whose burst is not validated yet
+  yields to a passed read and acquires the line again, once per snoop round trip
+  (`top_c6_abort_after_yield` shows 23 outbound snoops on its line: 19 SRs of its reads and 4 SIs
+  of the write).
 - The completion bound cannot hold against every fabric the specification allows. The fabric may
   answer any snoop just under the timeout, and a strictly ordered chain of writes on lines whose
   snoops are answered that way waits a multiple of the timeout. The tests use single slow answers.
