@@ -76,8 +76,10 @@ The top-level testbench applies these checks in every test unless the test's row
        timeout of 512 cycles plus 2,000). A write is timed from its last W or AW handshake and a
        read from its AR handshake to its response. Every test prints its longest request.
    * - inbound answer
-     - Every inbound snoop is answered within 64 cycles of its handshake. The count of late answers
-       is checked when the test ends (``isnp_enforce``).
+     - Every inbound snoop is answered within its allowance, computed by the fabric model from what
+       it observes (see Inbound answer allowance). The count of answers over their allowance is
+       checked when the test ends, and every test prints its longest answer with the allowance of
+       that answer.
    * - cycle watchdog
      - The test ends within 200,000 cycles.
    * - fabric and memory protocol
@@ -201,6 +203,66 @@ Inbound snoops and same-line service
      - A read whose ordering point has passed is fetched and a write of another port takes the line
        and completes before the read returns, then the same with the ordering point still ahead
        behind a stalled write, and with IDO where that write is of another class.
+   * - top_inbound_quarantine_answer
+     - 3
+     - An inbound INVALIDATE reaches the line of a read whose SR is never answered (timeout 64) at
+       100, 500 and 1,000 cycles after the SR, with the speculative read returning after 600 and
+       1,100 cycles. Each answer must meet the quarantine and come within its allowance.
+   * - top_sl1_handover_inbound_offsets
+     - 3
+     - Two partial writes of port 0 to one line, with an agent load whose inbound snoop reaches the
+       slice at each offset from 24 cycles before to 8 cycles after the first write's memory data
+       handshake. The model rejects a write that lands while an agent keeps a copy.
+   * - top_sl2_yielded_write_stuck_head
+     - 2, 3
+     - Port 0's head waits 500 cycles for its SRI answer in slice 0 while port 1 reads eight lines
+       that port 0 owns in slice 1. Every request within the completion bound, and at most three
+       snoops per line (the write's, the read's and one reacquire).
+   * - top_sl3_head_stream_read
+     - 2
+     - Port 0 streams partial writes to one line, four in flight, for 8,000 cycles while port 1
+       reads it every 300 cycles. Every read within the completion bound.
+   * - top_sl4_failed_first_of_chain
+     - 4
+     - The first of two writes to a line held by an agent fails on CLEAN to its SRI, times out, or
+       skips its snoop (NS in a window that honours it, the agent loading between the writes). The
+       second write must snoop: 2, 2 and 1 outbound snoops for the pair.
+   * - top_sl5_released_answer_queued
+     - 3
+     - Sixteen owned lines of one slice behind a stalled head, four of them CPU-dirty, are snooped
+       at once so that the answers queue. Every answer is RELEASED, and the fabric model fails a
+       new SI or SRI of a line that reaches it before the answer to an inbound snoop that found the
+       line owned.
+   * - top_c2_yield_refresh_backpressure
+     - 2
+     - A write owning a CPU-dirty line yields to a passed read while the home node holds the
+       write-back of the CPU line for 300 to 450 cycles, then the same under W backpressure in 75%
+       of the cycles. The model checks the read's value.
+   * - top_c3_reads_against_owned_stream
+     - 2
+     - Port 0 owns 60 lines behind a head stalled for 480 cycles, and ports 1 to 3 read them for
+       3,000 cycles. Every request, the last write of port 0 included, within the completion bound.
+   * - top_c4_yield_quarantine_chain
+     - 4
+     - At a timeout of 64 cycles port 0's head waits for a quarantine of its line, and its next two
+       writes yield to reads whose SRs are never answered, 800 cycles apart. Every request within
+       the completion bound of 2,064 cycles.
+   * - top_c6_abort_after_yield
+     - 2, 4
+     - A write that is not its port's head owns its line and yields to reads while its last W beat
+       is held, and the beat then arrives without WLAST. The burst gets SLVERR and one record, and
+       every request completes within the bound while reads keep arriving.
+   * - top_handover_same_port
+     - 1
+     - Two writes of port 0 to one line (partial or full, some lines CPU-dirty) take exactly one
+       outbound snoop for the pair.
+   * - top_handover_two_ports
+     - 1
+     - Writes of two ports to one line in the same cycle take exactly one outbound snoop.
+   * - top_handover_agent_load
+     - 1, 3
+     - An agent load reaches the slice while the first of two writes waits for its memory data
+       handshake, so the second write must snoop: exactly two outbound snoops for the pair.
 
 Requests held near the bound
 ----------------------------
@@ -829,100 +891,32 @@ No test raises the request watchdog. The random and reset tests stall their chan
 cycle, which is not a long stretch, and the design-review tests may not raise it, so every test runs
 at the bound. A test that fails it is listed in the README's known issues with its longest request.
 
-The inbound answer check is turned off where the test delays memory writes or snoop answers on
-purpose, injects fabric faults, applies backpressure to every channel, or resets the block in
-mid-traffic, because an answer that waits for a write-back or an outbound snoop then waits for the
-stalled channel, and one that meets a quarantine waits for its end. Such a test still prints its
-count of inbound snoops, the count answered after more than 64 cycles and its longest answer, also
-when it fails. The longest answer in the table is the one printed by ``make test TESTS=<test>`` at
-the seed of the test list. Where the test stops at the request watchdog (a known issue of the
-README), the figure is the longest answer up to that stop.
+Inbound answer allowance
+========================
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 18 52
+The fabric model times every inbound snoop from its handshake to the cycle in which its answer is
+valid, and checks it against an allowance that it computes from what it observes at the slice's
+fabric and memory channels. The allowance is 64 cycles, extended in three cases:
 
-   * - Test
-     - Longest answer
-     - Reason
-   * - top_random_strict
-     - 92 cycles, up to the stop
-     - Port, memory and fabric backpressure on every channel.
-   * - top_random_ro
-     - 89 cycles, up to the stop
-     - The same.
-   * - top_random_ro_ido
-     - 97 cycles, up to the stop
-     - The same.
-   * - top_reset_traffic
-     - 67 cycles
-     - Port backpressure on every channel and a reset in mid-traffic.
-   * - top_dr2_dirty_trackers
-     - 5 cycles
-     - The commit head's snoop answer is held for 400 cycles.
-   * - top_dr3_refresh_window
-     - 306 cycles
-     - The refresh write is held by the home node for 300 cycles.
-   * - top_dr4_nonsnooped_flag
-     - 56 cycles
-     - The data line's memory write is held for 400 cycles.
-   * - top_dr7_late_modified_quarantine
-     - 5 cycles
-     - An inbound snoop to a line in quarantine is answered only after the quarantine ends, about
-       1,028 cycles after the snoop handshake, as the interface specification states. The test's
-       agents reach each line before its request and after its quarantine, so none of its 8
-       inbound snoops meets a quarantine.
-   * - top_r2_quarantine_short_timeout
-     - 5 cycles
-     - The same at the 64-cycle timeout.
-   * - top_r2_spec_read_after_snoop
-     - no inbound snoop
-     - The outbound snoop handshake is stalled in 70% of the cycles, and an inbound answer waits
-       for the outbound snoop's answer. The test sends no inbound snoop.
-   * - top_fabric_each_fault
-     - 5 cycles
-     - Each fabric fault once, among them missing and late answers.
-   * - top_fabric_window_directed
-     - 5 cycles
-     - Answers that complete up to T + 249 cycles after their snoop.
-   * - top_fabric_random_faults
-     - 66 cycles, up to the stop
-     - Random fabric faults, among them missing and late answers that put lines in quarantine.
-   * - top_fabric_contended_faults
-     - 821 cycles, up to the stop
-     - The same on contended lines.
-   * - top_fabric_window_answers
-     - 656 cycles, up to the stop
-     - Answers inside the declaration window, some of them declared late.
-   * - top_fabric_poison_forward
-     - 66 cycles, up to the stop
-     - Poisoned MODIFIED answers, which are faults of the fabric.
-   * - top_fabric_poison_fatal
-     - 65 cycles, up to the stop
-     - The same.
-   * - top_fabric_poison_fatal_one_line
-     - 58 cycles
-     - The same.
-   * - top_uc4_strict
-     - 80 cycles
-     - Port and memory backpressure, snoop answers spread over 20 cycles, the outbound snoop
-       handshake stalled in 10% of the cycles, and fabric faults, among them late answers.
-   * - top_uc4_ro
-     - 85 cycles
-     - The same.
-   * - top_uc4_ro_ido
-     - 88 cycles
-     - The same.
-   * - top_uc4_fatal
-     - 870 cycles
-     - The same. The longest answer is an inbound READ that met the quarantine after a late answer
-       (984 cycles) and was answered MISS when the quarantine and its refresh had ended.
-   * - top_uc4_contended
-     - 81 cycles
-     - The same.
+* When the line's active request is in quarantine at any time between the handshake and the
+  answer, the answer may come up to 64 cycles after the quarantine ends. The model takes that end
+  as 16 cycles after the later of two points: 1,024 cycles after the handshake of the timed-out
+  snoop, and the return of the first memory read of the line presented after that snoop. An
+  outbound snoop counts as timed out when its complete answer (with the data of a MODIFIED) came
+  more than TIMEOUT cycles after its handshake, or never came.
+* Every cycle between the handshake and the answer in which the slice's memory AW or W channel
+  has valid high and ready low adds one cycle.
+* Every cycle by which an outbound snoop to the same line, overlapping the wait, was answered after
+  more than 40 cycles adds one cycle. A snoop still unanswered at the inbound answer counts up to
+  that answer.
+
+The check is on in every test. Each test prints its count of inbound snoops, the count answered
+after more than 64 cycles, its longest answer with the allowance of that answer, and the count over
+the allowance, also when it fails. A test that fails the check is listed in the README's known
+issues with its figure.
 
 Coverage
-=
+========
 
 ``make coverage`` builds every testbench again in its own folder (``$(BUILD)/cov``) with
 Verilator's line and user coverage, runs the test list there (``TESTS='<glob> ...'`` for a subset)
@@ -1269,7 +1263,7 @@ coverage build of the subset above::
 Both runs (``+requests=10``, seeds 1 and 2) failed at the request watchdog at cycle 2,816, with the
 longest request at 2,644 and 2,672 cycles. Ten requests per port to one line, with every snoop
 answered MODIFIED with poisoned data under the fatal policy, take longer than the completion bound.
-=======
+
 Formal proofs
 =============
 
