@@ -777,6 +777,12 @@ which grows with the number of releases (201 granted on port 0, 30 on port 2).
      -
      - 340
 
+After the changes to the snoop result path, the commit path and the free described below, the
+same test gives 0.745, 0.763, 0.768 and 0.761 lines per cycle on ports 0 to 3. In slice 0 the
+snoop step falls from 47.6 to 45.8 cycles and the commit to memory W handshake from 8.6 to 8.1,
+while the wait for commit rises from 18.8 to 22.4, so the write tracker is held 80.3 cycles, as
+before. Port 0 still misses by 0.015 lines per cycle.
+
 The burst table and the ordering window are held for about half their budget. The write trackers
 are held for about 80 cycles, close to their budget of 84, so the slices limit the rate, and the
 ports reach 0.740 to 0.779 lines per cycle. Of the tracker hold, the snoop step takes about 8 cycles

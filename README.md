@@ -71,9 +71,9 @@ targets, with the elaboration beside the others.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.732, 0.750, 0.719 and 0.747 (missed on every port) | `make test TESTS=top_perf_write_rate` |
+| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.745, 0.763, 0.768 and 0.761 (missed on port 0) | `make test TESTS=top_perf_write_rate` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
-| inbound snoop answer under the write streams | at most 64 cycles | longest 60 of 3,187 | `make test TESTS=top_perf_write_rate` |
+| inbound snoop answer under the write streams | at most 64 cycles | longest 58 of 2,989 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
 | setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints, both mapped hierarchically. The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
 
@@ -81,12 +81,14 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 
 ## Known issues
 
-- `top_perf_write_rate`: ports 0 to 3 sustain 0.732, 0.750, 0.719 and 0.747 lines per cycle against
-  0.76. The figures listed before (0.740 to 0.779) were not measured again on the design they came
-  from, and the design before and after the tracker rework gives the same figures. The write
-  trackers of a slice are held close to their budget of 84 cycles, and about 20 of those cycles are
-  the wait for commit, which grows with releases of owned lines to the agents' loads and with the
-  backlog behind each such stall, drained at one commit per cycle.
+- `top_perf_write_rate`: ports 0 to 3 sustain 0.745, 0.763, 0.768 and 0.761 lines per cycle against
+  0.76, so port 0 misses by 0.015. The shorter snoop result path and commit path cut the snoop step
+  by about 2 cycles and the commit to W handshake step by about 0.5 cycles in the mean, but the
+  write trackers are still held about 80 cycles against their budget of 84, because the wait for
+  commit grew (22.4 cycles in slice 0, 28.9 on port 0 with 175 releases granted). That wait grows
+  with releases of owned lines to the agents' loads and with the backlog behind each such stall,
+  drained at one commit per cycle. The figures come from a testbench build compiled with -O0 to
+  save compile time; the cycle counts do not depend on the C++ optimization.
 - `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request
   exceeds the completion bound of the snoop timeout plus 2,000 cycles (3,546 cycles with the bound
   lifted). Every write of a line issues its own SRI or SI after the previous write's write-back, so
