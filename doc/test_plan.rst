@@ -992,7 +992,7 @@ Times are wall-clock seconds of one ``make formal`` run on a shared, heavily loa
 two solver processes, one figure per case in the order the property names them. The covers took
 3 (FIFO), 1 (arbiter), 26 (first-set search), 2 (windows), 72 (quota), 48 and 5 (credits) and
 17 (inbound snoop queue) seconds. The whole target, with the simulations and the Verilator
-builds that were out of date, took 617 seconds.
+builds that were out of date, took 617 seconds, and 746 seconds from an empty build folder.
 
 .. list-table::
    :header-rows: 1
