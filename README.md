@@ -139,9 +139,10 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   answer allowance) in place of the 64 cycles where a quarantine, memory AW or W backpressure or a
   slow outbound answer delays the answer. The figures given above for answers after more than 64
   cycles were taken with the bound lifted and have not been measured again against the allowance.
-  Up to their stop at the request watchdog, one answer exceeds its allowance in `top_random_strict`
-  (69 cycles against 68) and one in `top_fabric_poison_forward` (66 against 65), neither in a
-  quarantine. The tests that pass with the check on show longest answers of 1,005 cycles against
+  Up to their stop at the request watchdog, answers exceed their allowance in `top_random_strict`
+  (one, 69 cycles against 68), `top_random_ro` (three, up to 86 against 82) and
+  `top_fabric_poison_forward` (one, 66 against 65), none in a quarantine. Their cause has not been
+  examined. The tests that pass with the check on show longest answers of 1,005 cycles against
   1,079 (`top_inbound_quarantine_answer`), 306 against 363 (`top_dr3_refresh_window`) and 71 to 79
   against 84 to 90 (the `top_uc4` tests).
 - `top_handover_same_port`: two writes of one port to one line take two outbound snoops instead of
