@@ -344,69 +344,26 @@ A second search port serves the other lookups of a line, with the same two CAM s
 priority they are: the marking of fetched reads as stale when a write gains ownership, a repeated
 lookup of an inbound snoop woken from a wait, and then elections and yield checks, taken in turns
 with new inbound snoop lookups. A yield check is the search of a waiting write that is its port's
-commit head, or of a late read (see below) whose ordering point has passed, for an owned holder of
-its line. The holder found is asked to yield, and bhm_own turns that into a release request unless
-the write has committed. A holder that is its port's commit head is never asked to yield by a read.
-Each waiting tracker makes one check per change of ownership in the slice, and again when it
-becomes commit head, its ordering point passes or it becomes late, so a holder that is still
-snooping is looked at again once it owns the line. A write that gains ownership of a line on which reads have
+commit head, or of a waiting read whose ordering point has passed, for an owned holder of its line.
+The holder found is asked to yield, and bhm_own turns that into a release request unless the write
+has committed. Each waiting tracker makes one check per change of ownership in the slice, and again
+when it becomes commit head or its ordering point passes, so a holder that is still snooping is
+looked at again once it owns the line. A write that gains ownership of a line on which reads have
 been fetched ahead of their ordering point first marks those reads stale and only then reports
 OWNED, so the mark always precedes the commit. When a line gets a new active tracker, by election or by a new request,
 while an inbound snoop waits on it, the new tracker holds its snoop back until that inbound snoop
 has looked the line up again, so the inbound snoop is answered MISS instead of waiting for the new
 snoop.
 
-Same-line service
-~~~~~~~~~~~~~~~~~
-
-The age of a request is a 16-bit stamp taken at allocation from a counter that advances once per
-allocation, and stamps are compared modulo 2^16. Because a request completes within the completion
-bound, far fewer than 32,768 allocations separate two live requests, so the compare never wraps. A
-read fetched again, a released write and a yielded write keep their stamp.
-
-The election (bhm_trk_elect) runs when a line's active tracker is freed, leaves the line, is
-released or yields. It reduces the waiter set of the line in a tree of four-way comparisons, one
-level per cycle, four levels for 192 trackers, so no stage holds more than a 16-bit compare. The
-first class holds the writes at their port's commit head and the late reads, and it ranks ahead of
-every other waiter. Inside a class the older stamp wins. A released, yielded or refetched request
-stands for election as soon as it has rejoined its line, whether or not it is its port's commit
-head, so its reacquire overlaps its wait for commit. A released write is requeued by bhm_own only
-after its RELEASED answer has left the inbound response register, so its new SI or SRI always
-follows that answer. The leaving tracker keeps the line's token until the result is applied, so
-requests that arrive meanwhile join its waiter set, and the election runs again when its winner can
-no longer take the line and a request has joined. Round-robin pickers then hand the active trackers
-to snoop issue, memory read issue, refresh issue and pull answers.
-
-A read is late once it has spent YIELD_LIMIT cycles (256, in bhm_pkg) in its line's waiter set.
-bhm_trk_yield keeps a saturating 9-bit count per read tracker, cleared whenever the read is not a
-waiter, and a registered late flag beside it. A late read ranks in the first class whether or not
-its ordering point has passed, and only a late read whose ordering point has passed can make an
-owned write yield. 256 cycles is three times the budget of about 84 cycles for which a write
-tracker is held at line rate, so an owned write behind ordinary commit progress keeps its line,
-and a read delayed by a stuck head or by a stream of writes still completes well inside the
-completion bound.
-
-A write that becomes owner by MISS or MODIFIED sets its hold bit, which stays set while the write
-owns the line and is freed. The hold bit is cleared when the write is released or yields, when an
-inbound snoop lookup finds the line with this write as its active tracker (whatever the result),
-and when the write loses the token. A write that fails, is quarantined or skips its snoop never
-sets it. When the election of a line whose freed write holds it picks a write, the write takes the
-line by handover if all of the following hold:
-
-- the winner is a snooped write other than the freed one;
-- no inbound snoop of the line is queued in bhm_own_isnp, in lookup, or parked in its wait state;
-- no inbound snoop waits on the freed write, and none is in the last lookup stage in this cycle.
-
-The inbound snoop queue exports a registered flag and the line address of each entry that is new,
-in lookup or waiting, and the search port compares them with the elected line in the cycle before
-the election result, against 16 entries. A handed-over write skips SI or SRI, holds no CPU line,
-marks the line's fetched reads stale as any write gaining ownership does, reports OWNED, and sets
-its own hold bit. A read winner issues SR, and a line freed with no waiter loses its hold, so its
-next request snoops.
-
-A chain of writes to one line costs one snoop. Each further write of a port's chain takes 21 cycles
-in the slice testbench (slice_handover_port, with its two-cycle ordering messages): the OWNED
-report, the commit, the write-back data handshake, the free, and the election.
+The election (bhm_trk_elect) reduces the waiter set of a line in a tree of four-way comparisons, one
+level per cycle, four levels for 192 trackers. Reads and writes that are their port's commit head
+rank first, then the older 16-bit arrival stamp wins. A read that is fetched again and a write that
+was released keep their stamp. A write that yielded stands for election again on its line, and as a
+write that is not its port's commit head it ranks behind the read or commit head that caused the
+yield. The leaving tracker keeps the line's token until the result is applied, so requests that
+arrive meanwhile join its waiter set, and the election runs again when its winner can no longer
+take the line and a request has joined. Round-robin pickers then hand the
+active trackers to snoop issue, memory read issue, refresh issue and pull answers.
 
 A request that becomes active in an idle slice goes from stage 2 straight into the snoop output
 register. A read tracker issues SR. When speculation is on the SR carries a flag, and bhm_mem

@@ -32,8 +32,6 @@ module bhm_own
     output ilk_req_t                 o_ilk,
     input  logic                     i_ilk_rsp_valid,
     input  ilk_rsp_t                 i_ilk_rsp,
-    output logic       [INSNP_DEPTH-1:0] o_isnp_look,
-    output line_addr_t [INSNP_DEPTH-1:0] o_isnp_addr,
 
     // snoop and memory results
     input  logic     i_snp_rsp_valid,
@@ -162,8 +160,6 @@ module bhm_own
       .i_ans_miss     (ans_miss),
       .i_retry        (retry),
       .o_answered     (answered),
-      .o_look         (o_isnp_look),
-      .o_look_addr    (o_isnp_addr),
       .o_perf_insnp   (o_perf_insnp),
       .o_perf_stall   (o_perf_stall),
       .o_idle         (isnp_idle)

@@ -29,10 +29,6 @@ module bhm_own_isnp
     input  logic [INSNP_DEPTH-1:0] i_retry,
     output logic [INSNP_DEPTH-1:0] o_answered,
 
-    // entries not yet attached to a write, for the tracker's handover test
-    output logic       [INSNP_DEPTH-1:0] o_look,
-    output line_addr_t [INSNP_DEPTH-1:0] o_look_addr,
-
     // status
     output logic o_perf_insnp,
     output logic o_perf_stall,
@@ -178,7 +174,6 @@ module bhm_own_isnp
       o_ilk_valid   <= 1'b0;
       o_iresp_valid <= 1'b0;
       o_answered    <= '0;
-      o_look        <= '0;
       o_perf_insnp  <= 1'b0;
       o_perf_stall  <= 1'b0;
       o_idle        <= 1'b0;
@@ -199,19 +194,12 @@ module bhm_own_isnp
       else if (i_ilk_ready) o_ilk_valid <= 1'b0;
       o_iresp_valid <= direct_miss || ans_load || ans_fast;
       o_answered    <= '0;
-      for (int e = 0; e < INSNP_DEPTH; e++) begin
-        o_look[e] <= st_nxt[e] == E_NEW || st_nxt[e] == E_LOOK || st_nxt[e] == E_WAIT;
-      end
       if (ans_load) o_answered[ans_idx] <= 1'b1;
       if (ans_fast) o_answered[ans_fast_e] <= 1'b1;
       o_perf_insnp <= accept;
       o_perf_stall <= stall_evt;
       o_idle       <= !any_busy && !o_ilk_valid && !o_iresp_valid;
     end
-  end
-
-  always_comb begin
-    for (int e = 0; e < INSNP_DEPTH; e++) o_look_addr[e] = req_r[e].addr;
   end
 
   always_ff @(posedge i_clk) begin

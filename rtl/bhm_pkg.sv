@@ -49,10 +49,6 @@ package bhm_pkg;
   localparam int WR_TRK_CAP = 24;
   localparam int RD_TRK_CAP = 64;
   localparam int INSNP_DEPTH = 16;
-  // cycles a read waits on its line before an owned write yields to it; well above the wait for
-  // commit of an owned write at line rate (about 84 cycles), so ordinary commit progress keeps its
-  // lines, and far inside the completion bound
-  localparam int YIELD_LIMIT = 256;
   localparam int WCPL_DEPTH = 256;
   localparam int XQ_DEPTH = 4;
 

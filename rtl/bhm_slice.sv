@@ -142,8 +142,6 @@ module bhm_slice
   bhm_trk_pkg::ilk_req_t                 ilk;
   logic                                  ilk_rsp_valid;
   bhm_trk_pkg::ilk_rsp_t                 ilk_rsp;
-  logic                   [INSNP_DEPTH-1:0] isnp_look;
-  line_addr_t             [INSNP_DEPTH-1:0] isnp_addr;
 
   // status from the units
   logic                   [         2:0] err_valid;
@@ -218,8 +216,6 @@ module bhm_slice
       .i_ilk             (ilk),
       .o_ilk_rsp_valid   (ilk_rsp_valid),
       .o_ilk_rsp         (ilk_rsp),
-      .i_isnp_look       (isnp_look),
-      .i_isnp_addr       (isnp_addr),
       .o_err_valid       (err_valid[0]),
       .i_err_ready       (err_ready[0]),
       .o_err             (err[0]),
@@ -257,8 +253,6 @@ module bhm_slice
       .o_ilk          (ilk),
       .i_ilk_rsp_valid(ilk_rsp_valid),
       .i_ilk_rsp      (ilk_rsp),
-      .o_isnp_look    (isnp_look),
-      .o_isnp_addr    (isnp_addr),
       .i_snp_rsp_valid(snp_rsp_valid),
       .i_snp_rsp      (snp_rsp),
       .i_mrd_rsp_valid(mrd_rsp_valid),

@@ -72,8 +72,6 @@ module bhm_trk
     input  ilk_req_t i_ilk,
     output logic     o_ilk_rsp_valid,
     output ilk_rsp_t o_ilk_rsp,
-    input  logic       [INSNP_DEPTH-1:0] i_isnp_look,
-    input  line_addr_t [INSNP_DEPTH-1:0] i_isnp_addr,
 
     // status
     output logic     o_err_valid,
@@ -139,7 +137,6 @@ module bhm_trk
   logic                                   e_win_valid;
   logic       [  IDX_W-1:0]               e_win;
   logic       [     NT-1:0]               e_line;
-  logic                                   e_quiet;
 
   // issue
   logic       [     NT-1:0]               snp_sel;
@@ -302,8 +299,6 @@ module bhm_trk
       .i_miss_cls     (miss_cls_vec),
       .i_holdw        (holdw_vec),
       .i_first        (first_vec),
-      .i_isnp_look    (i_isnp_look),
-      .i_isnp_addr    (i_isnp_addr),
       .o_p1_valid     (p1_valid),
       .o_p1_addr      (p1_addr),
       .o_p1_wake      (p1_wake),
@@ -327,7 +322,6 @@ module bhm_trk
       .o_e_win_valid  (e_win_valid),
       .o_e_win        (e_win),
       .o_e_line       (e_line),
-      .o_e_quiet      (e_quiet),
       .o_busy         (srch_busy)
   );
 
@@ -375,7 +369,6 @@ module bhm_trk
       .i_e_win_valid     (e_win_valid),
       .i_e_win           (e_win),
       .i_e_line          (e_line),
-      .i_e_quiet         (e_quiet),
       .i_snp_sel         (snp_sel),
       .i_snp_fast        (snp_fast),
       .i_mrd_fast_ok     (mrd_fast_ok),

@@ -39,10 +39,6 @@ module bhm_trk_srch
     input logic [    NT-1:0] i_holdw,
     input logic [    NT-1:0] i_first,
 
-    // inbound snoops queued or in lookup
-    input logic       [INSNP_DEPTH-1:0] i_isnp_look,
-    input line_addr_t [INSNP_DEPTH-1:0] i_isnp_addr,
-
     // cam snoop port
     output logic                   o_p1_valid,
     output line_addr_t             o_p1_addr,
@@ -73,7 +69,6 @@ module bhm_trk_srch
     output logic             o_e_win_valid,
     output logic [IDX_W-1:0] o_e_win,
     output logic [   NT-1:0] o_e_line,
-    output logic             o_e_quiet,
     output logic             o_busy
 );
 
@@ -105,7 +100,7 @@ module bhm_trk_srch
   logic [IDX_W-1:0] p1_idx_r, p2_idx_r;
   logic [INSNP_W-1:0] p1_entry_r, p2_entry_r;
   isnp_type_e p1_kind_r, p2_kind_r;
-  line_addr_t p1_addr_r, p2_addr_r;
+  line_addr_t p1_addr_r;
   logic p2_toggle_r;
   logic p1_wake_r;
 
@@ -124,7 +119,6 @@ module bhm_trk_srch
   logic [NT-1:0] e_in_cand_r;
   logic [NT-1:0] e_in_line_r;
   logic [NT-1:0] e_in_first_r;
-  line_addr_t e_in_addr_r;
 
   // inbound lookup input queue
   bhm_fifo #(
@@ -279,7 +273,6 @@ module bhm_trk_srch
     p2_idx_r   <= p1_idx_r;
     p2_entry_r <= p1_entry_r;
     p2_kind_r  <= p1_kind_r;
-    p2_addr_r  <= p1_addr_r;
   end
 
   // stage two of the snoop search port
@@ -314,11 +307,9 @@ module bhm_trk_srch
       if (p2_res == ILK_WAIT) iwait_set = p2_hold;
     end
     if (p2_v_r && p2_op_r == P2_YCHK) begin
-      // a commit head never yields to a read
       for (int w = 0; w < WR_TRK; w++) begin
         yield_nxt[w] = p2_hold[RD_TRK+w] && i_own[RD_TRK+w] && !i_hov[RD_TRK+w] &&
-                       !p2_onehot_idx[RD_TRK+w] &&
-                       !(p2_idx_r < IDX_W'(RD_TRK) && i_first[RD_TRK+w]);
+                       !p2_onehot_idx[RD_TRK+w];
       end
     end
 
@@ -358,28 +349,6 @@ module bhm_trk_srch
     e_in_cand_r  <= i_snp_match & i_wait & (~i_tok | p2_onehot_idx);
     e_in_first_r <= i_first;
     e_in_line_r  <= i_snp_match;
-    e_in_addr_r  <= p2_addr_r;
-  end
-
-  // the line's inbound snoops are looked for in the cycle before the result, against the queue
-  // registers, so the result meets a snoop that was queued up to that cycle
-  localparam int E_LEVELS = (NT <= 16) ? 2 : (NT <= 64) ? 3 : 4;
-  line_addr_t e_addr_r[E_LEVELS-1];
-  logic [INSNP_DEPTH-1:0] isnp_same;
-
-  always_ff @(posedge i_clk) begin
-    e_addr_r[0] <= e_in_addr_r;
-    for (int k = 1; k < E_LEVELS - 1; k++) e_addr_r[k] <= e_addr_r[k-1];
-  end
-
-  always_comb begin
-    for (int e = 0; e < INSNP_DEPTH; e++) begin
-      isnp_same[e] = i_isnp_look[e] && i_isnp_addr[e] == e_addr_r[E_LEVELS-2];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_e_quiet <= isnp_same == '0;
   end
 
   bhm_trk_elect #(

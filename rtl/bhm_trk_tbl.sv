@@ -55,7 +55,6 @@ module bhm_trk_tbl
     input logic                     i_e_win_valid,
     input logic       [  IDX_W-1:0] i_e_win,
     input logic       [     NT-1:0] i_e_line,
-    input logic                     i_e_quiet,
 
     // issue
     input  logic [    NT-1:0] i_snp_sel,
@@ -205,8 +204,6 @@ module bhm_trk_tbl
   logic [WR_TRK-1:0] full_r, full_nxt;
   logic [WR_TRK-1:0] rd_seen_r, rd_seen_nxt;
   logic [WR_TRK-1:0] is_head_r;
-  logic [WR_TRK-1:0] hold_r, hold_nxt;
-  logic [RD_TRK-1:0] late_r;
 
   // per-cycle vectors
   logic [NT-1:0] wait_vec, own_vec, fetched_vec, miss_cls_vec, holdw_vec, first_vec;
@@ -241,7 +238,6 @@ module bhm_trk_tbl
         fetched_vec[i] = state_r[i] == TS_SNOOP || state_r[i] == TS_MEMWAIT ||
                          state_r[i] == TS_REFRESH || state_r[i] == TS_READY;
         fetched_vec[i] = fetched_vec[i] && watch_r[i];
-        first_vec[i] = late_r[i];
         miss_cls_vec[i] = state_r[i] == TS_ISSUE || state_r[i] == TS_MEMWAIT ||
                           state_r[i] == TS_READY || state_r[i] == TS_DRAIN ||
                           state_r[i] == TS_DONE;
@@ -289,7 +285,6 @@ module bhm_trk_tbl
       .i_ychk_sel (i_ychk_sel),
       .o_head     (is_head_r),
       .o_passed   (passed_r),
-      .o_late     (late_r),
       .o_ychk_req (o_ychk_req)
   );
 
@@ -346,20 +341,9 @@ module bhm_trk_tbl
   assign e_w = i_e_win;
   assign e_apply_ok = i_e_valid && i_e_win_valid && state_r[e_w] == TS_WAIT && (!tok_r[e_w] || e_w == e_h);
 
-  // a freed write that holds its line hands it to a write elected after it, unless an inbound
-  // snoop of the line is queued, in lookup, or waits on the freed write, because that snoop may
-  // already have been answered for the freed write
-  logic e_handover;
-  always_comb begin
-    e_handover = e_apply_ok && !is_rd(int'(e_h)) && !is_rd(int'(e_w)) && e_w != e_h &&
-        snoop_r[e_w] && state_r[e_h] == TS_DONE && hold_r[wi(int'(e_h))] && i_e_quiet &&
-        !iwait_r[e_h] && !i_iwait_set[e_h] && !(i_p2_insnp && i_p2_hold[e_h]);
-  end
-
   // tracker table update
   always_comb begin
     logic activate;
-    logic take_over;
     logic handover;
     trk_state_e ho_state;
 
@@ -402,12 +386,10 @@ module bhm_trk_tbl
     resp_nxt         = resp_r;
     full_nxt         = full_r;
     rd_seen_nxt      = rd_seen_r;
-    hold_nxt         = hold_r;
     owned_nxt        = '0;
     o_mrd_fast       = 1'b0;
     o_mrd_fast_idx   = '0;
     activate         = 1'b0;
-    take_over        = 1'b0;
     handover         = 1'b0;
     ho_state         = TS_FREE;
     failed_nxt       = '0;
@@ -423,6 +405,7 @@ module bhm_trk_tbl
         snoop_nxt[i_alloc_idx] = i_alloc.snoop;
         tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
         full_nxt[i_nf_wr]      = i_alloc.full;
+        rd_seen_nxt[i_nf_wr]   = 1'b0;
       end else begin
         state_nxt[i_alloc_idx] = TS_ALLOC;
         port_nxt[i_alloc_idx]  = i_s0_port;
@@ -438,12 +421,9 @@ module bhm_trk_tbl
     end
 
     for (int i = 0; i < NT; i++) begin
-      activate  = 1'b0;
-      handover  = 1'b0;
-      ho_state  = state_nxt[i];
-      // ownership handed over: no snoop and no cpu line, and the hold goes on
-      take_over = e_handover && e_w == IDX_W'(i);
-      if (take_over) hold_nxt[wi(i)] = 1'b1;
+      activate = 1'b0;
+      handover = 1'b0;
+      ho_state = state_nxt[i];
 
       // stage two of the request port
       if (i_s2_valid && i_s2_idx == IDX_W'(i)) begin
@@ -637,7 +617,6 @@ module bhm_trk_tbl
           unique case (i_snp_rsp.kind)
             SRES_MISS, SRES_MODIFIED: begin
               if (state_r[i] == TS_SNOOP) begin
-                hold_nxt[wi(i)] = 1'b1;
                 if (rd_seen_r[wi(i)]) begin
                   state_nxt[i]     = TS_OWNING;
                   mark_pend_nxt[i] = 1'b1;
@@ -669,13 +648,9 @@ module bhm_trk_tbl
           ho_state = TS_DONE;
         end
         if (i_wrequeue[wi(i)]) begin
-          handover        = 1'b1;
-          ho_state        = TS_WAIT;
-          hold_nxt[wi(i)] = 1'b0;
+          handover = 1'b1;
+          ho_state = TS_WAIT;
         end
-
-        // an inbound snoop that finds the line is answered for this write, so the hold ends
-        if (i_p2_insnp && i_p2_hold[i]) hold_nxt[wi(i)] = 1'b0;
       end
 
       // snoop handed to the snoop unit
@@ -742,9 +717,9 @@ module bhm_trk_tbl
             need_mrd_nxt[i] = 1'b1;
             mrd_out_nxt[i]  = 1'b1;
           end
-        end else if (snoop_nxt[i] && !take_over && i_snp_fast && i_s2_onehot[i]) begin
+        end else if (snoop_nxt[i] && i_snp_fast && i_s2_onehot[i]) begin
           state_nxt[i] = TS_SNOOP;
-        end else if (snoop_nxt[i] && !take_over) begin
+        end else if (snoop_nxt[i]) begin
           state_nxt[i]    = TS_ISSUE;
           need_snp_nxt[i] = 1'b1;
         end else if (rd_seen_nxt[wi(i)]) begin
@@ -756,13 +731,6 @@ module bhm_trk_tbl
         end
       end
     end
-
-    // the new write tracker is free, so the loop above never reads its seen bit; clearing it
-    // here keeps the allocation off the activation paths
-    if (i_s0_new && i_s0_new_wr) rd_seen_nxt[i_nf_wr] = 1'b0;
-
-    // a hold ends with the token, so a free tracker holds nothing
-    hold_nxt = hold_nxt & tok_nxt[NT-1:RD_TRK];
 
     // return to the pool
     for (int i = 0; i < RD_TRK; i++) begin
@@ -809,7 +777,6 @@ module bhm_trk_tbl
       rrdy_pend_r    <= '0;
       rejoin_pend_r  <= '0;
       rd_seen_r      <= '0;
-      hold_r         <= '0;
       fr_req_r       <= '0;
       fw_req_r       <= '0;
       wake_req_r     <= '0;
@@ -839,7 +806,6 @@ module bhm_trk_tbl
       rrdy_pend_r    <= rrdy_pend_nxt;
       rejoin_pend_r  <= rejoin_pend_nxt;
       rd_seen_r      <= rd_seen_nxt;
-      hold_r         <= hold_nxt;
       fr_req_r       <= fr_req_nxt;
       fw_req_r       <= fw_req_nxt;
       wake_req_r     <= wake_req_nxt;
@@ -979,17 +945,6 @@ module bhm_trk_tbl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fr_grant & ~fr_req_chk) == '0 && (fw_grant & ~fw_req_chk) == '0)
   else $error("tracker returned to the pool before it is done");
-  a_hold_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    e_handover |-> snoop_r[e_h] && snoop_r[e_w])
-  else $error("line handed over from a write that skipped its snoop");
-  for (genvar w = 0; w < WR_TRK; w++) begin : g_hold_check
-    a_hold_state :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hold_r[w] |-> state_r[RD_TRK+w] == TS_OWN || state_r[RD_TRK+w] == TS_OWNING ||
-                    state_r[RD_TRK+w] == TS_DONE)
-    else $error("write holds its line outside ownership");
-  end
   a_token_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tok_r & o_is_free) == '0)
   else $error("free tracker holds its line");

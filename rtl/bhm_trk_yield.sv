@@ -33,7 +33,6 @@ module bhm_trk_yield
 
     output logic [WR_TRK-1:0] o_head,
     output logic [RD_TRK-1:0] o_passed,
-    output logic [RD_TRK-1:0] o_late,
     output logic [    NT-1:0] o_ychk_req
 );
 
@@ -45,20 +44,15 @@ module bhm_trk_yield
   logic [WR_TRK-1:0] wr_done_r, wr_done_nxt;
   logic [RD_TRK-1:0] rd_done_r, rd_done_nxt;
 
-  localparam int WAIT_W = $clog2(YIELD_LIMIT + 1);
-  logic [WAIT_W-1:0] waited_r  [RD_TRK];
-  logic [WAIT_W-1:0] waited_nxt[RD_TRK];
-  logic [RD_TRK-1:0] late_r;
-
-  // a waiting commit head, or a read past the yield limit whose ordering point has passed,
-  // searches for an owned holder once, and again after every ownership change in the slice,
-  // because the holder may still have been snooping
+  // a waiting commit head, or a waiting read whose ordering point has passed, searches for an
+  // owned holder once, and again after every ownership change in the slice, because the holder
+  // may still have been snooping
   always_comb begin
     for (int w = 0; w < WR_TRK; w++) begin
       o_ychk_req[RD_TRK+w] = i_wait[RD_TRK+w] && !i_tok[RD_TRK+w] && head_r[w] && !wr_done_r[w];
     end
     for (int r = 0; r < RD_TRK; r++) begin
-      o_ychk_req[r] = i_wait[r] && !i_tok[r] && passed_r[r] && late_r[r] && !rd_done_r[r];
+      o_ychk_req[r] = i_wait[r] && !i_tok[r] && passed_r[r] && !rd_done_r[r];
     end
   end
 
@@ -72,27 +66,6 @@ module bhm_trk_yield
     if (i_owned != '0) begin
       wr_done_nxt = '0;
       rd_done_nxt = '0;
-    end
-  end
-
-  // time in the waiter set, saturating at the yield limit
-  always_comb begin
-    for (int r = 0; r < RD_TRK; r++) begin
-      if (!i_wait[r] || i_tok[r]) waited_nxt[r] = '0;
-      else if (waited_r[r] != WAIT_W'(YIELD_LIMIT)) waited_nxt[r] = waited_r[r] + 1'b1;
-      else waited_nxt[r] = waited_r[r];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int r = 0; r < RD_TRK; r++) waited_r[r] <= '0;
-      late_r <= '0;
-    end else begin
-      for (int r = 0; r < RD_TRK; r++) begin
-        waited_r[r] <= waited_nxt[r];
-        late_r[r]   <= waited_nxt[r] == WAIT_W'(YIELD_LIMIT);
-      end
     end
   end
 
@@ -125,7 +98,6 @@ module bhm_trk_yield
 
   assign o_head   = head_r;
   assign o_passed = passed_r;
-  assign o_late   = late_r;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head_check
@@ -136,13 +108,6 @@ module bhm_trk_yield
     a_one_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(of_port))
     else $error("two write trackers at the commit head of one port");
-  end
-
-  for (genvar r = 0; r < RD_TRK; r++) begin : g_late_check
-    a_late :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      late_r[r] == (waited_r[r] == WAIT_W'(YIELD_LIMIT)))
-    else $error("late flag differs from the wait count");
   end
 `endif
 

@@ -105,6 +105,7 @@ task automatic t_same_line();
     end
   end
   drain(40000);
+  if (osnp_count[a] < 24) fail("same-line writes did not each take a snoop");
 endtask
 
 // allocation caps and per-port reservations with the snoops of port 0 held
@@ -664,10 +665,8 @@ task automatic t_yield_read();
   int n_cycles;
   head = line_of(200);
   a    = line_of(201);
-
-  // the head owns its own line and does not commit; the read waits past the yield limit, longer
-  // than a held snoop may stay unanswered
-  ord_stop[0] = 1'b1;
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
   put_write(0, head, rand_strb(0), rand_line());
   w = wr_tail[0];
   put_write(0, a, rand_strb(0), rand_line());
@@ -680,12 +679,12 @@ task automatic t_yield_read();
   n_cycles = 0;
   while (rd[1][r % RD_LINES].st != RD_DONE) begin
     @(posedge clk);
-    if (++n_cycles > YIELD_LIMIT + 400) fail("passed read waited on an owned write that has not committed");
+    if (++n_cycles > 400) fail("passed read waited on an owned write that has not committed");
   end
   wait_cycles(100);
   if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
   if (wr[0][w % SEQ_MOD].owned_count != 2) fail("yielded write not owned again");
-  ord_stop[0] = 1'b0;
+  fab_hold = 1'b0;
   drain(4000);
 endtask
 
@@ -728,10 +727,10 @@ task automatic t_no_ping_pong();
   int n_cycles;
   head = line_of(220);
   a    = line_of(221);
-  ord_stop[0] = 1'b1;
-  ord_stop[1] = 1'b1;
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
   put_write(0, head, rand_strb(0), rand_line());
-  put_write(1, line_of(222), rand_strb(0), rand_line());
+  put_write(1, head, rand_strb(0), rand_line());
   older = wr_tail[0];
   put_write(0, a, rand_strb(0), rand_line());
   wait_cycles(60);
@@ -748,225 +747,14 @@ task automatic t_no_ping_pong();
   n_cycles = 0;
   while (rd[2][r % RD_LINES].st != RD_DONE) begin
     @(posedge clk);
-    if (++n_cycles > YIELD_LIMIT + 200) fail("passed read waited on an owned write that has not committed");
+    if (++n_cycles > 200) fail("passed read waited on an owned write that has not committed");
   end
   wait_cycles(120);
   if (wr[0][older % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
   if (wr[0][older % SEQ_MOD].owned_count != 2) fail("older write did not win the line after the read");
   if (wr[1][younger % SEQ_MOD].owned_count != 0 || wr[1][younger % SEQ_MOD].rel_reqs != 0) fail("line passed between waiting writes");
-  ord_stop[0] = 1'b0;
-  ord_stop[1] = 1'b0;
+  fab_hold = 1'b0;
   drain(4000);
-endtask
-
-task automatic wait_wr_cpl(int p, int s, int limit, string what);
-  int n;
-  n = 0;
-  while (!wr[p][s%SEQ_MOD].cpl) begin
-    @(posedge clk);
-    if (++n > limit) fail(what);
-  end
-endtask
-
-// a chain of writes of one port to one line takes one snoop
-task automatic t_handover_port();
-  line_addr_t a;
-  int s;
-  int t_first;
-  a = line_of(240);
-  s = wr_tail[0];
-  for (int k = 0; k < 8; k++) put_write(0, a, rand_strb(k == 2), rand_line());
-  wait_wr_cpl(0, s, 2000, "first write of the chain not completed");
-  t_first = cyc;
-  wait_wr_cpl(0, s + 7, 4000, "chain of writes not completed");
-  $display("chain of 8 writes to one line: %0d cycles per write after the first", (cyc - t_first) / 7);
-  drain(4000);
-  if (osnp_count[a] != 1) fail("writes of one port to one line took more than one snoop");
-
-  // the hold ends when the line is freed with no waiter
-  put_write(0, a, rand_strb(0), rand_line());
-  drain(4000);
-  if (osnp_count[a] != 2) fail("write to a line freed with no waiter was not snooped");
-endtask
-
-// writes of two ports to one line, the second port's head waiting, take one snoop
-task automatic t_handover_ports();
-  line_addr_t a;
-  int s0;
-  int s1;
-  a = line_of(245);
-  cpu_own(a);
-  s0 = wr_tail[0];
-  put_write(0, a, rand_strb(0), rand_line());
-  wait_cycles(5);
-  s1 = wr_tail[1];
-  put_write(1, a, rand_strb(0), rand_line());
-  put_write(2, a, rand_strb(1), rand_line());
-  drain(4000);
-  if (osnp_count[a] != 1) fail("writes of several ports to one line took more than one snoop");
-  if (wr[1][s1%SEQ_MOD].owned_count != 1) fail("write that took the line by handover not owned once");
-endtask
-
-// an inbound snoop waiting on the freed write stops the handover; the next write snoops after
-// the answer
-task automatic t_handover_insnp();
-  line_addr_t a;
-  int s0;
-  int t;
-  a = line_of(250);
-  s0 = wr_tail[0];
-  put_write(0, a, rand_strb(0), rand_line());
-  put_write(1, a, rand_strb(0), rand_line());
-  mem_w_pct = 0;
-  wait_for_committed(0, s0, 500);
-  agent_snoop(a, ISNP_READ);
-  t = last_tag(a);
-  wait_cycles(20);
-  mem_w_pct = 100;
-  wait_until_answered(t, 200);
-  if (ins[t].resp != IRESP_RELEASED) fail("committed write: RELEASED");
-  drain(4000);
-  if (osnp_count[a] != 2) fail("write took the line by handover past an inbound snoop");
-  if (osnp_hs[a][1] <= ins[t].t_resp) fail("next write snooped before the inbound answer");
-endtask
-
-task automatic wait_for_committed(int p, int s, int limit);
-  int n;
-  n = 0;
-  while (!wr[p][s%SEQ_MOD].committed) begin
-    @(posedge clk);
-    if (++n > limit) fail("write not committed");
-  end
-endtask
-
-// a write that fails begins no hold: its successor snoops again
-task automatic t_handover_failed();
-  line_addr_t a;
-  a = line_of(255);
-  cpu_st[a] = CPU_S;
-  clean_pct = 100;
-  put_write(0, a, rand_strb(0), rand_line());
-  put_write(1, a, rand_strb(0), rand_line());
-  while (!osnp_count.exists(a)) @(posedge clk);
-  clean_pct = 0;
-  drain(4000);
-  if (!err_count.exists(ERR_CLEAN_INV) || err_count[ERR_CLEAN_INV] != 1) fail("failure record");
-  if (osnp_count[a] != 2) fail("write after a failed write took the line without a snoop");
-
-  // timed out in the same way: the successor snoops after the quarantine
-  a = line_of(256);
-  req_tmo  = TIMEOUT_MIN;
-  late_min = 200;
-  late_pct = 100;
-  put_write(2, a, rand_strb(1), rand_line());
-  put_write(3, a, rand_strb(0), rand_line());
-  while (!osnp_count.exists(a)) @(posedge clk);
-  late_pct = 0;
-  drain(8000);
-  if (osnp_count[a] != 2) fail("write after a timed-out write took the line without a snoop");
-endtask
-
-// a read past the yield limit is elected ahead of an older yielded write and of a stream of
-// commit heads
-task automatic t_elect_late();
-  line_addr_t head;
-  line_addr_t a;
-  int w;
-  int r;
-  int t0;
-  int n_cycles;
-  int left;
-  head = line_of(260);
-  a    = line_of(261);
-  ord_stop[0] = 1'b1;
-  put_write(0, head, rand_strb(0), rand_line());
-  w = wr_tail[0];
-  put_write(0, a, rand_strb(0), rand_line());
-  wait_cycles(100);
-  if (!wr[0][w % SEQ_MOD].owned) fail("write behind the held head not owned");
-  r = rd_tail[1];
-  t0 = cyc;
-  put_read(1, a);
-  n_cycles = 0;
-  while (rd[1][r % RD_LINES].st != RD_DONE) begin
-    @(posedge clk);
-    if (wr[0][w % SEQ_MOD].rel_reqs != 0 && cyc - t0 < YIELD_LIMIT) fail("write yielded to a read before the yield limit");
-    if (++n_cycles > YIELD_LIMIT + 300) fail("read past the yield limit not served");
-  end
-  wait_cycles(200);
-  if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("yielded write took the line back from the read");
-  if (wr[0][w % SEQ_MOD].owned_count != 2) fail("yielded write not owned again");
-  ord_stop[0] = 1'b0;
-  drain(4000);
-
-  // a stream of commit heads of port 0; the read of port 1 is served while the stream lasts
-  a = line_of(262);
-  for (int k = 0; k < 6; k++) put_write(0, a, rand_strb(0), rand_line());
-  r = rd_tail[1];
-  put_read(1, a);
-  for (int k = 0; k < 60; k++) put_write(0, a, rand_strb(k % 5 == 0), rand_line());
-  n_cycles = 0;
-  while (rd[1][r % RD_LINES].st != RD_DONE) begin
-    @(posedge clk);
-    if (++n_cycles > 20000) fail("read behind a stream of commit heads not served");
-  end
-  left = wr_tail[0] - wr_head[0];
-  $display("read of a streamed line served after %0d cycles, %0d writes of the stream left", n_cycles, left);
-  if (left == 0) fail("read served only at the end of the write stream");
-  if (n_cycles > YIELD_LIMIT + 1000) fail("read behind a stream of commit heads waited past its bound");
-  drain(40000);
-endtask
-
-// a commit head that owns its line and has not committed never yields to a read
-task automatic t_no_yield_head();
-  line_addr_t a;
-  int w;
-  int r;
-  a = line_of(270);
-  ord_stop[0] = 1'b1;
-  w = wr_tail[0];
-  put_write(0, a, rand_strb(0), rand_line());
-  wait_cycles(100);
-  if (!wr[0][w % SEQ_MOD].owned) fail("commit head not owned");
-  r = rd_tail[1];
-  put_read(1, a);
-  wait_cycles(YIELD_LIMIT + 300);
-  if (wr[0][w % SEQ_MOD].rel_reqs != 0) fail("commit head yielded to a read");
-  if (rd[1][r % RD_LINES].st == RD_DONE) fail("read served while the commit head owned its line");
-  ord_stop[0] = 1'b0;
-  drain(4000);
-endtask
-
-// a released write snoops its line again only after its RELEASED answer, also when answers to
-// other lines queue ahead of it
-task automatic t_release_order();
-  line_addr_t head;
-  int base;
-  int t[4];
-  head = line_of(280);
-  ord_stop[0] = 1'b1;
-  put_write(0, head, rand_strb(0), rand_line());
-  base = wr_tail[0];
-  for (int k = 0; k < 4; k++) put_write(0, line_of(281 + k), rand_strb(k == 1), rand_line());
-  wait_cycles(100);
-  for (int k = 0; k < 4; k++) begin
-    if (!wr[0][(base + k) % SEQ_MOD].owned) fail("write behind the held head not owned");
-  end
-  for (int k = 0; k < 4; k++) agent_snoop(line_of(281 + k), ISNP_INVALIDATE);
-  for (int k = 0; k < 4; k++) t[k] = last_tag(line_of(281 + k));
-  for (int k = 0; k < 4; k++) wait_until_answered(t[k], 200);
-  for (int k = 0; k < 4; k++) begin
-    if (ins[t[k]].resp != IRESP_RELEASED) fail("owned write: RELEASED");
-  end
-  wait_cycles(200);
-  ord_stop[0] = 1'b0;
-  drain(4000);
-  for (int k = 0; k < 4; k++) begin
-    line_addr_t a;
-    a = line_of(281 + k);
-    if (osnp_count[a] != 2) fail("released write did not snoop its line again");
-    if (osnp_hs[a][1] <= ins[t[k]].t_resp) fail("reacquire snoop ahead of the RELEASED answer");
-  end
 endtask
 
 // one new line per cycle into the slice from four ports
@@ -1018,13 +806,6 @@ task automatic run_test();
     "no_yield_ahead": t_no_yield_ahead();
     "no_ping_pong": t_no_ping_pong();
     "stale_poison_fatal": t_stale_poison_fatal();
-    "handover_port": t_handover_port();
-    "handover_ports": t_handover_ports();
-    "handover_insnp": t_handover_insnp();
-    "handover_failed": t_handover_failed();
-    "elect_late": t_elect_late();
-    "no_yield_head": t_no_yield_head();
-    "release_order": t_release_order();
     default:     fail("unknown test");
   endcase
 endtask
