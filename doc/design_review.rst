@@ -20,7 +20,10 @@ transaction, inbound snoop, quarantine, ordering and same-line sections of the i
 specification and rows C-2 to C-6. The protocol models (see *Protocol models*) found the cases of
 rows M1, M6 and P1 to P5, and their findings M2 to M5 repeat rows R2-2, R2-3 and R2-5. A model named in the last column checks the fixed architecture at
 small size. For the rows with a model finding it also produces the failing case when the fix is
-switched off. A row whose covering test has not been written yet says so and names the planned test.
+switched off. A row whose covering test has not been written yet says so and names the planned test. The fixes of rows C-3, C-5, C-6 and
+SL-1 to SL-5 are rules of the interface specification that the tracker does not implement yet
+(see the known issues of the README), so their covering tests run against the earlier same-line
+rules.
 
 .. list-table::
    :header-rows: 1
@@ -248,7 +251,8 @@ switched off. A row whose covering test has not been written yet says so and nam
      - requirement missed
      - None yet. The yield now needs a read that has waited YIELD_LIMIT cycles, which makes the case
        rarer but does not remove it. Listed in the known issues.
-     - no test yet (planned: top_c4_yield_quarantine_chain)
+     - top_c4_yield_quarantine_chain (written this round; result in the known issues and the test
+       plan)
    * - C-5
      - A write at its port's commit head that owns its line but whose burst is not yet validated
        yields to a passed read, is elected again at once as the commit head, and reacquires, once per

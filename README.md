@@ -65,9 +65,10 @@ targets, with the elaboration beside the others.
 | `make elab` | Yosys reads the whole design at the reduced tracker counts and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make coverage` | every test with Verilator line and user coverage in `$(BUILD)/cov`, merged into the RTL line figure and the testbench's cover points (not in CI) |
 | `make regress` | the random top-level tests at ten times their length over 20 seeds (`SEEDS=<n>`), each run with its seed and command (not in CI) |
+| `make formal` | SymbiYosys proofs of the FIFO, arbiter, first-set search, window decode, tracker quota, port credits and inbound snoop queue, and the same properties in Verilator (not in CI) |
 | `make model` | the Murphi models under rumur (not in CI) |
 | `make synth`, `make synth-<block>` | synthesis and setup timing on ASAP7 (not in CI) |
-| `make pnr`, `make gls` | layout of the reduced slice and of one port group, and the gate-level reset check (not in CI) |
+| `make pnr`, `make gls` | layout of bhm_err, bhm_mem and bhm_csr at full size, of the reduced slice and of one port group, and the gate-level reset check (not in CI) |
 
 ## Measured results
 
@@ -77,26 +78,67 @@ targets, with the elaboration beside the others.
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 58 of 2,989 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints, both mapped hierarchically. The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints, both mapped hierarchically. The own, snoop and memory figures are of the RTL before this round's write path changes. The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
+| hold slack after clock tree synthesis, both corners | no negative slack | bhm_err +32.6 ps (slow), +28.5 ps (fast), with placement parasitics. No routed figure | `syn/pnr_signoff.tcl` on the clock tree result of `make pnr-err` |
+| RTL line coverage | at least 90 % | not measured over the whole test list (96.8 % on a subset of 15 tests) | `make coverage` |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
 ## Known issues
 
+- The tracker does not implement the amended same-line rules of the interface specification
+  (Requests that meet: election by age with reads past YIELD_LIMIT, the yield to a read only after
+  YIELD_LIMIT, no yield of a commit head to a read, and the handover of ownership from write to
+  write). It still yields at once to a passed read and snoops for every write of a line. The change
+  was built and passes the slice unit tests, `top_handover_same_port`, `top_handover_two_ports`,
+  `top_p2_cam_back_to_back` and `top_c3_reads_against_owned_stream`, but with it `top_uc4_ro_ido`
+  and `top_uc4_contended` stop at the request watchdog (and `top_uc4_ro_ido`, together with this
+  round's write path changes, at the ordering unit's assertion that a release request names an
+  owned or committed write), so it is held back until the cause is fixed. The same-line tests of
+  design review rows SL-1 to SL-5 and C-2 to C-6 therefore run against the earlier rules.
+- With the held-back tracker change, `top_uc4_ro_ido` showed that bhm_own can send a write's
+  release request (here for a yield) while the write's OWNED report still waits in its event
+  arbiter, so the release reaches the ordering unit first and its assertion `a_rel_owned` fires.
+  The same order is possible in the landed RTL whenever several writes become owned in one cycle
+  and one of them must release at once, although no test has shown it there. Holding the release
+  request until the OWNED report has been sent fixes it in that run (with the tracker change,
+  `top_uc4_ro_ido`, `top_uc4_strict`, `top_uc4_ro` and `top_uc4_fatal` then pass), but the fix is
+  not in the landed RTL.
+- With the held-back tracker change, `top_uc4_contended` and `top_c4_yield_quarantine_chain` stop
+  at the request watchdog although the tracker follows the specification: a write that yields to a
+  read past YIELD_LIMIT waits out that read's quarantine (about 1,040 cycles, independent of the
+  timeout) when the read's snoop times out, on top of YIELD_LIMIT and the wait behind its port's
+  head, and every request ordered behind the write waits too. The specification's yield rule and its
+  completion bound conflict in this case (design review row C-4).
+- The message model found a new case (design review row M6): a successor write's SRI can overtake a
+  RELEASED answer of its line that waits behind other answers. The specification now says a line
+  elects no request while an answer to one of its inbound snoops waits to be sent. The RTL has not
+  been examined for it, and its planned test `top_m6_successor_behind_queued_answer` is not written.
+- The specification puts the end of a quarantine at most 16 cycles after the later of the response
+  bound and the return of the speculative read, and the testbench's inbound answer allowance uses
+  that figure. The snoop unit's timer scan (microarchitecture, section Snoop unit) ends it 4 cycles
+  past the response bound at the earliest, plus up to 15 cycles of scan and one for every other
+  timer event served ahead, so the figure can be exceeded when many timer events fall due together.
+  No test has shown it.
 - `top_perf_write_rate`: ports 0 to 3 sustain 0.745, 0.763, 0.768 and 0.761 lines per cycle against
   0.76, so port 0 misses by 0.015. The shorter snoop result path and commit path cut the snoop step
   by about 2 cycles and the commit to W handshake step by about 0.5 cycles in the mean, but the
-  write trackers are still held about 80 cycles against their budget of 84, because the wait for
-  commit grew (22.4 cycles in slice 0, 28.9 on port 0 with 175 releases granted). That wait grows
-  with releases of owned lines to the agents' loads and with the backlog behind each such stall,
-  drained at one commit per cycle. The figures come from a testbench build compiled with -O0 to
-  save compile time; the cycle counts do not depend on the C++ optimization.
+  write trackers of a slice are still held about 80 cycles against their budget of 84. Counters in a
+  private build of the tracker show where: 63 or more of a slice's 64 write trackers are in use in
+  about 42 % of the cycles, and port 0 is at its cap of 24 in about 6 % of them. Every released write
+  of this test is alone on its line, so it issues its new SI one cycle after the release and owns the
+  line again 46 cycles later, which is longer than its remaining wait to become commit head. Port 0's
+  commit head was a released write still acquiring its line in about 13 % of the cycles (175
+  releases). The early reacquire of the amended same-line rules cannot shorten this. More write
+  trackers per slice (72 or 80) with a higher per-port cap, which the plan allows as a redesign, have
+  not been built.
 - `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request
   exceeds the completion bound of the snoop timeout plus 2,000 cycles (3,546 cycles with the bound
   lifted). Every write of a line issues its own SRI or SI after the previous write's write-back, so
   each write holds the line about 72 cycles (47 of them the snoop), and strict ordering chains the
-  12 writes per line across the test's lines. Handing ownership from a committed write to the next
-  write of the line without a new snoop would remove most of it and has not been built.
+  12 writes per line across the test's lines. The handover of ownership from a committed write to
+  the next write of the line removes most of it (the test passes with it), and it is held back (see
+  the first item).
 - `top_random_calm`: exceeds the completion bound (4,910 cycles with the bound lifted). A strictly
   ordered read waits for every older write of its port, and a port commits only about one write per
   43 cycles, because most commit heads reach the head still waiting for their line and must acquire
@@ -141,23 +183,19 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   cycles (longest 67).
 - The inbound answer check is on in every test, with the allowance of the test plan (Inbound
   answer allowance) in place of the 64 cycles where a quarantine, memory AW or W backpressure or a
-  slow outbound answer delays the answer. The figures given above for answers after more than 64
-  cycles were taken with the bound lifted and have not been measured again against the allowance.
-  Up to their stop at the request watchdog, answers exceed their allowance in `top_random_strict`
-  (one, 69 cycles against 68), `top_random_ro` (three, up to 86 against 82) and
-  `top_fabric_poison_forward` (one, 66 against 65), none in a quarantine. Their cause has not been
-  examined. The tests that pass with the check on show longest answers of 1,005 cycles against
-  1,079 (`top_inbound_quarantine_answer`), 306 against 363 (`top_dr3_refresh_window`) and 71 to 79
-  against 84 to 90 (the `top_uc4` tests).
+  slow outbound answer delays the answer. No test answers over its allowance. Up to their stop at the
+  request watchdog, the random tests with backpressure answer up to 90 cycles against allowances of
+  94 to 98, and the fabric fault tests up to 1,027 cycles in a quarantine. The figures given above
+  for answers after more than 64 cycles with the bound lifted were taken on an earlier design and
+  have not been measured again.
 - `top_handover_same_port`: two writes of one port to one line take two outbound snoops instead of
-  one (2 on every one of the 8 lines), because the handover of ownership from write to write has
-  not been built.
+  one (2 on every one of the 8 lines), because the handover is held back (see the first item).
 - `top_handover_two_ports`: two writes of two ports to one line take two outbound snoops instead of
   one (2 on every one of the 8 lines), for the same reason.
-- `top_c3_reads_against_owned_stream`: stops at the request watchdog at cycle 2,816 (longest
-  request 2,607 cycles, bound 2,512). Port 0's owned writes yield at once to the passed reads of
-  ports 1 to 3 and acquire their lines again one by one at the commit head (design review row
-  C-3). The wait of a read for the yield limit and the early reacquire are not built yet.
+- `top_c3_reads_against_owned_stream`: stops at the request watchdog at cycle 2,816 (bound 2,512).
+  Port 0's owned writes yield at once to the passed reads of ports 1 to 3 and acquire their lines
+  again one by one at the commit head (design review row C-3). The test passes with the held-back
+  tracker change.
 - The random fabric fault tests check that every enabled fault kind was applied, and at one fault
   per 1,000 snoops whether a kind is drawn at all depends on the seed. The occupancy test
   `top_occ_no_leak_after_random` queues one directed fault of every kind ahead of its random phase
@@ -166,9 +204,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   port's commit head acquire its line again at the head, one snoop round trip per line, and a yield
   lets a read's snoop timeout and quarantine delay a write of another port. Either can exceed the
   completion bound. `top_c3_reads_against_owned_stream` builds C-3 and fails (listed above).
-  `top_c4_yield_quarantine_chain` builds C-4 for the yield limit and passes on the current design
-  (longest request 1,957 of 2,064 cycles), where a write yields at once, so it has not yet shown the
-  case under the specified limit. Row C-5: an owned commit head whose burst is not validated yet
+  `top_c4_yield_quarantine_chain` builds C-4 and passes on the landed design (longest request 1,951
+  of 2,064 cycles), and stops at the request watchdog with the held-back tracker change, as the
+  design review expects of C-4. Row C-5: an owned commit head whose burst is not validated yet
   yields to a passed read and acquires the line again, once per snoop round trip
   (`top_c6_abort_after_yield` shows 23 outbound snoops on its line: 19 SRs of its reads and 4 SIs
   of the write).
@@ -197,15 +235,14 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   not finish within 15 minutes. The full-size design is read by `make lint` and by the first step
   of `make synth`, which reads and elaborates the whole block at full size in 17 minutes.
 - The tracker misses setup at 575 MHz after its second attempt. Synthesized alone and hierarchical
-  (`make synth-trk SYNTH_HIERARCHICAL=1`), it misses by 87.4 ps at 226 endpoints, against 104.9 ps
-  at 784 endpoints for the first attempt mapped flat, and inside the hierarchical full slice by 25.6
-  ps at 180 endpoints. The flat `make synth-trk` run of the reworked RTL ended without a result
-  after at least 36 minutes in ABC. The remaining paths run from the allocation through the yield
-  check's done bits, from the read return's pull wait into the wake request register (a new register
-  loaded from the table's next state), and through the 192-wide round-robin mask of the snoop issue
-  arbiter. Proposed next steps, not built: clear the allocated tracker's seen bit after the
-  per-entry loop instead of before it, compute the wake request one cycle late with the taken entry
-  masked, and a two-level pick in `bhm_rr_arb`.
+  (`make synth-trk SYNTH_HIERARCHICAL=1`), it misses by 87.4 ps at 226 endpoints, and inside the
+  hierarchical full slice by 25.6 ps at 180 endpoints, both before this round's arbiter change. The
+  remaining paths run from the allocation through the yield check's done bits, from the read
+  return's pull wait into the wake request register, and through the 192-wide round-robin mask of the
+  snoop issue arbiter. `bhm_rr_arb` now picks in groups of 16 above 32 requesters, with a grant equal
+  to the flat pick, and alone at 192 requesters it improves from +228.5 to +394.4 ps (`make
+  synth-rr_arb`). The tracker has not been synthesized again with it. The seen-bit and wake request
+  changes are not in the landed RTL.
 - The full slice does not finish flat on this machine (`make synth-slice_full`, stopped after about
   42 minutes in ABC, the third time). Hierarchical (`make synth-slice_full SYNTH_HIERARCHICAL=1`) it
   finishes, without optimization across unit boundaries, and misses setup. With the reworked tracker
@@ -214,32 +251,51 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   (112.5 ps), a path that meets setup by 83.2 ps when the own unit is mapped flat. The own unit
   now registers its commit input, which cuts that path at the unit boundary, and the write path
   changes to the own, snoop and memory units have not been synthesized yet.
-- The whole block (`make synth`) does not finish on this machine. It read and elaborated in 17
-  minutes at 3.2 GB, passed the coarse optimization and was stopped after 1 hour 31 minutes of
-  synthesis in fine optimization at 8.6 GB, ahead of technology mapping. Block timing stands on the
+- The whole block (`make synth`) does not finish flat on this machine (stopped after 1 hour 31
+  minutes of synthesis at 8.6 GB in an earlier round). Hierarchical (`make synth
+  SYNTH_HIERARCHICAL=1`, on the RTL before this round's changes) it read and elaborated in 45
+  minutes and was still in its second coarse synthesis pass, ahead of technology mapping, after 2
+  hours of synthesis at 11.1 GB, when it was stopped with the session. Block timing stands on the
   units of `syn/results.rst` and their boundary constraints.
-- With the clock insertion delay in the minimum input delay, inputs meet hold at the fast corner
-  after clock tree synthesis of bhm_err, but 988 inputs miss hold at the slow corner by up to 55 ps,
-  because one minimum input delay cannot follow the insertion delay from corner to corner. The
-  insertion delay is taken from the error unit's clock tree, not from a tree of the whole block.
+- Port delays are now taken from the clock pin of one of the block's own flops (`syn/bhm.sdc`), so
+  that after clock tree synthesis they carry each corner's insertion delay. On bhm_err after clock
+  tree synthesis, with placement parasitics and the sign-off script run by hand, inputs meet hold at
+  both corners (worst +32.6 ps at the slow corner and +28.5 ps at the fast corner), where 988 inputs
+  missed by up to 55 ps before. The reference flop is an arbitrary one, so the input hold margin can
+  be optimistic by the tree's skew (about 30 to 40 ps). No routed block has been checked yet.
 - The crossbar (299,400 cells) and the port group (321,464) are still above the flow's 40,000-cell
-  size for layout. Most crossbar cells hold the 16 write queues' lines. Register files for the
-  queued lines cut the crossbar to 163,430 cells (one per port) or 177,819 (two per port), but each
-  lowered the write rate of at least one port, so neither was kept. A head and a next register per
-  queue with the rest in register files has not been built.
+  size for layout. A crossbar with a head and a next register per write queue and the rest of each
+  queue in two register files per port was built (219,861 cells, +55.8 ps, `make synth-xbar`) and
+  passes the crossbar unit tests with `xbar_drain` at its figure, but it is not in the landed RTL,
+  because its effect on `top_perf_write_rate` has not been measured.
 - The port group change that merged the first-set searches was checked for equivalence only in
   part: `bhm_ord_pick` is equivalent (123 of 123 partitions), `bhm_ord` before the class-search
   change proved 91 of 102 partitions (the 11 open ones are the repacked tables and their readers),
   and neither the read return unit nor the class-search change was checked formally. They rest on
   the unit and top-level tests. The ordering unit's generated simulation model grew from 3.2 to 5.4
   MB with the per-group mask decodes.
-- Layout (`make pnr`) has not been run on the current RTL. The gate-level reset check passes for the
-  reduced slice on the RTL before the tracker rework and for the port group on the current RTL.
-- Coverage and formal proofs are not built yet.
-- The message and pipeline model runs took 62 to 148 seconds under a load average near 19, close to
-  the five-minute limit, so each pipeline program runs on its own. The read-behind-write run
-  (`bhm_msg_v1`) did not finish within the limit after reads began to leave their line at MISS or
-  CLEAN, so its agents request only its shared line.
+- No layout (`make pnr`) has finished on the current RTL. `make pnr` now also takes bhm_err, bhm_mem
+  and bhm_csr at full size, and `syn/pnr_check.py` fails a block unless every net is routed, the
+  router reports no DRC violation, and setup and hold slack are not negative at either corner. It has
+  been run only on hand-made inputs. The gate-level reset check passes for the reduced slice on the
+  RTL before the tracker rework and for the port group before this round's changes.
+- `make formal` passes (eight proofs by induction or PDR, and the same properties under random
+  stimulus in Verilator), but it took 746 s on a loaded machine, above the five minutes that would
+  put it into CI, so CI does not run it. The inbound snoop queue's proof is of safety only (answered
+  at most once, never without an accepted snoop, its entry never freed unanswered); that every
+  accepted snoop is answered is not proved. The credit proofs are of the port-side counters
+  against a model of the crossbar queues.
+- `make coverage` has not been run over the whole test list. On a subset of 15 tests it gave 96.8 %
+  of the RTL's lines and 93.3 % of its branches, with 110 of 150 cover bins hit. In the coverage
+  build `top_uc4_strict` stopped at the request watchdog at cycle 6,144, while it passes in `make
+  test`. The cause has not been examined.
+- `make regress` has not been run in full. Two seeds of `top_fabric_poison_fatal_one_line` at ten
+  times its length both stopped at the request watchdog at cycle 2,816.
+- The protocol model runs took 6 to 219 seconds each under a load average of 30 to 40. The
+  message model's program with a free yield-limit event did not finish within five minutes, so
+  programs v0 to v3 and the pipeline model treat every waiting read as past the yield limit at once.
+  The models leave out the timeout and quarantine, non-snooped writes, aborts and write chains longer
+  than two (see the protocol models document, section Limits).
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
   the design answers an inbound snoop MISS in that state, as the interface specification states, and
   makes sure the MISS reaches the fabric ahead of the snoop. The models do not cover that choice.
