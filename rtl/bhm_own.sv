@@ -385,7 +385,7 @@ module bhm_own
   ) u_rel_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (rel_need_r),
+      .i_req      (rel_need_r & ~ev_owned_r),
       .i_advance  (1'b1),
       .o_grant    (rel_grant),
       .o_grant_idx(rel_idx),
@@ -738,6 +738,13 @@ module bhm_own
       end
     end
   end
+
+  // the ordering unit takes a release only for a write whose owned report it has, so a release
+  // waits until that report has left the event queue
+  a_rel_after_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rel_v |-> !ev_owned_r[rel_idx])
+  else $error("release sent ahead of its owned report");
 
   a_dir_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
