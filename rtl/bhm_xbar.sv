@@ -72,63 +72,93 @@ module bhm_xbar
 
   localparam int WLINE_W = $bits(wline_t);
   localparam int RLINE_W = $bits(rline_t);
+  localparam int WPAY_W = STRB_W + DATA_W;
+  localparam int WHDR_W = WLINE_W - WPAY_W;
+  localparam int XQ_PTR_W = $clog2(XQ_DEPTH);
+  localparam int XQ_CNT_W = $clog2(XQ_DEPTH + 1);
+
+  // write payload register files, two per port, each shared by WRF_QUEUES slices
+  localparam int WRF_PER_PORT = 2;
+  localparam int WRF_QUEUES = NUM_SLICES / WRF_PER_PORT;
+  localparam int WRF_QUEUE_W = $clog2(WRF_QUEUES);
+  localparam int WRF_DEPTH = WRF_QUEUES * XQ_DEPTH;
+  localparam int WRF_AW = $clog2(WRF_DEPTH);
 
   // four completions per (slice, port) queue, because a slice waits while any of its queues is full
   localparam int WCPL_SKID_DEPTH = 4;
 
   // request queues
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] wq_empty;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] wq_full;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] rq_empty;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] rq_full;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] wline_credit_r;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] rline_credit_r;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               wq_empty;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               wq_full;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0][XQ_CNT_W-1:0] wq_count;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0][  WHDR_W-1:0] wq_header;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wq_shown;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0][  WPAY_W-1:0] wq_payload;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               rq_empty;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               rq_full;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wline_credit_r;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               rline_credit_r;
 
   // sideband registers
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] ord_evt_valid_r;
-  own_evt_t [NUM_SLICES-1:0]                 evt_r;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] ord_rel_valid_r;
-  rel_req_t [NUM_SLICES-1:0]                 rel_r;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slice_rel_rsp_valid_r;
-  rel_rsp_t [ NUM_PORTS-1:0][NUM_SLICES-1:0] rel_rsp_r;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0] slice_commit_valid_r;
-  commit_t  [ NUM_PORTS-1:0]                 commit_r;
-  seq_t     [ NUM_PORTS-1:0]                 heads_r;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               ord_evt_valid_r;
+  own_evt_t [NUM_SLICES-1:0]                               evt_r;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               ord_rel_valid_r;
+  rel_req_t [NUM_SLICES-1:0]                               rel_r;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               slice_rel_rsp_valid_r;
+  rel_rsp_t [ NUM_PORTS-1:0][NUM_SLICES-1:0]               rel_rsp_r;
+  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               slice_commit_valid_r;
+  commit_t  [ NUM_PORTS-1:0]                               commit_r;
+  seq_t     [ NUM_PORTS-1:0]                               heads_r;
 
   // response routing
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0] wcpl_dest;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] wcpl_room_nxt;
-  logic     [NUM_SLICES-1:0]                 wcpl_ready_r;
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0] place_dest;
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0] pdata_dest;
-  logic     [ NUM_PORTS-1:0][   SLICE_W-1:0] pull_dest;
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0]               wcpl_dest;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wcpl_room;
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0]               place_dest;
+  logic     [NUM_SLICES-1:0][    PORT_W-1:0]               pdata_dest;
+  logic     [ NUM_PORTS-1:0][   SLICE_W-1:0]               pull_dest;
 
   // per (slice, port) request queues
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-      logic wq_push;
-      logic rq_push;
+      logic              wq_push;
+      logic              rq_push;
+      logic [WHDR_W-1:0] header_in;
 
+      assign header_in = {
+        i_wline[p].port,
+        i_wline[p].addr,
+        i_wline[p].seq,
+        i_wline[p].snoop,
+        i_wline[p].poison,
+        i_wline[p].timeout
+      };
       assign wq_push = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(s));
       assign rq_push = i_rline_valid[p] && (i_rline_slice[p] == SLICE_W'(s));
 
-      // the queue count is not needed, the port keeps its own credits
-      /* verilator lint_off PINCONNECTEMPTY */
+      // write line headers, the payloads are held per port below
       bhm_fifo #(
-          .WIDTH(WLINE_W),
+          .WIDTH(WHDR_W),
           .DEPTH(XQ_DEPTH)
       ) u_wq (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
           .i_push (wq_push),
-          .i_data (i_wline[p]),
+          .i_data (header_in),
           .o_full (wq_full[s][p]),
           .i_pop  (i_wq_pop[s][p]),
-          .o_data (o_wq[s][p]),
+          .o_data (wq_header[s][p]),
           .o_empty(wq_empty[s][p]),
-          .o_count()
+          .o_count(wq_count[s][p])
       );
 
+      always_comb begin
+        {o_wq[s][p].port, o_wq[s][p].addr, o_wq[s][p].seq, o_wq[s][p].snoop, o_wq[s][p].poison,
+         o_wq[s][p].timeout} = wq_header[s][p];
+        {o_wq[s][p].strb, o_wq[s][p].data} = wq_payload[p][s];
+      end
+
+      // the read queue count is not needed, the port keeps its own credits
+      /* verilator lint_off PINCONNECTEMPTY */
       bhm_fifo #(
           .WIDTH(RLINE_W),
           .DEPTH(XQ_DEPTH)
@@ -145,8 +175,181 @@ module bhm_xbar
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
-      assign o_wq_valid[s][p] = !wq_empty[s][p];
+      assign o_wq_valid[s][p] = wq_shown[p][s];
       assign o_rq_valid[s][p] = !rq_empty[s][p];
+    end
+  end
+
+  // the register file rows of a queue are addressed by a wrapping pointer
+  if (2 ** XQ_PTR_W != XQ_DEPTH || WRF_QUEUES * WRF_PER_PORT != NUM_SLICES) begin : g_wrf_size
+    $error(
+        "queue depth must be a power of two and the slices must share the register files evenly"
+    );
+  end
+
+  // write line payloads. the first two payloads of every queue are held in its head and next
+  // registers, the rest wait in a register file shared by WRF_QUEUES queues of the port. a read
+  // is issued only while the queue keeps at most one register full after this cycle, so the
+  // payload read lands in head or next in the cycle after, whether or not the queue is popped then
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wpay
+    logic [WPAY_W-1:0] pay_in;
+
+    assign pay_in = {i_wline[p].strb, i_wline[p].data};
+
+    for (genvar f = 0; f < WRF_PER_PORT; f++) begin : g_rf
+      logic [     WPAY_W-1:0]               rd_data;
+      logic                                 wr_en;
+      logic [     WRF_AW-1:0]               wr_addr;
+      logic                                 rd_en;
+      logic [     WRF_AW-1:0]               rd_addr;
+      logic [ WRF_QUEUES-1:0]               arrive;
+      logic [ WRF_QUEUES-1:0]               pop;
+      logic [ WRF_QUEUES-1:0][         1:0] kept;
+      logic [ WRF_QUEUES-1:0]               direct;
+      logic [ WRF_QUEUES-1:0]               spill;
+      logic [ WRF_QUEUES-1:0]               fill_req;
+      logic [ WRF_QUEUES-1:0]               fill_urgent;
+      logic [ WRF_QUEUES-1:0]               fill_pick;
+      logic [ WRF_QUEUES-1:0]               fill_grant;
+      logic [WRF_QUEUE_W-1:0]               fill_idx;
+      logic                                 fill_any;
+      logic [ WRF_QUEUES-1:0]               fill_r;
+      logic [ WRF_QUEUES-1:0]               head_valid_r;
+      logic [ WRF_QUEUES-1:0]               next_valid_r;
+      logic [ WRF_QUEUES-1:0][  WPAY_W-1:0] head_r;
+      logic [ WRF_QUEUES-1:0][  WPAY_W-1:0] next_r;
+      logic [ WRF_QUEUES-1:0][XQ_CNT_W-1:0] held_r;
+      logic [ WRF_QUEUES-1:0][XQ_PTR_W-1:0] wr_ptr_r;
+      logic [ WRF_QUEUES-1:0][XQ_PTR_W-1:0] rd_ptr_r;
+      logic [WRF_QUEUE_W-1:0]               wr_queue;
+
+      for (genvar q = 0; q < WRF_QUEUES; q++) begin : g_queue
+        localparam int S = f * WRF_QUEUES + q;
+
+        // kept counts the registers still full after a pop. a payload read in the last cycle
+        // lands behind them, and an arriving payload lands behind that while no payload of the
+        // queue waits in the register file
+        assign arrive[q] = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(S));
+        assign pop[q] = i_wq_pop[S][p];
+        assign kept[q] = 2'(head_valid_r[q]) + 2'(next_valid_r[q]) - 2'(pop[q]);
+        assign direct[q] = arrive[q] && (held_r[q] == '0) && (kept[q] + 2'(fill_r[q]) <= 2'd1);
+        assign spill[q] = arrive[q] && !direct[q];
+
+        // a read waits for room in head or next, and one whose queue is left with no register
+        // full goes first
+        assign fill_req[q] = (held_r[q] != '0) && (kept[q] + 2'(fill_r[q]) <= 2'd1);
+        assign fill_urgent[q] = fill_req[q] && (kept[q] + 2'(fill_r[q]) == 2'd0);
+
+        assign wq_shown[p][S] = head_valid_r[q];
+        assign wq_payload[p][S] = head_r[q];
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            head_valid_r[q] <= 1'b0;
+            next_valid_r[q] <= 1'b0;
+            fill_r[q]       <= 1'b0;
+            held_r[q]       <= '0;
+            wr_ptr_r[q]     <= '0;
+            rd_ptr_r[q]     <= '0;
+          end else begin
+            head_valid_r[q] <= (kept[q] + 2'(fill_r[q]) + 2'(direct[q])) != 2'd0;
+            next_valid_r[q] <= (kept[q] + 2'(fill_r[q]) + 2'(direct[q])) == 2'd2;
+            fill_r[q] <= fill_grant[q];
+            held_r[q] <= held_r[q] + XQ_CNT_W'(spill[q]) - XQ_CNT_W'(fill_grant[q]);
+            if (spill[q]) begin
+              wr_ptr_r[q] <= wr_ptr_r[q] + 1'b1;
+            end
+            if (fill_grant[q]) begin
+              rd_ptr_r[q] <= rd_ptr_r[q] + 1'b1;
+            end
+          end
+        end
+
+        // head and next loads, in queue order: the kept registers, the payload read, the arrival
+        always_ff @(posedge i_clk) begin
+          if (pop[q] && next_valid_r[q]) begin
+            head_r[q] <= next_r[q];
+          end else if (kept[q] == 2'd0 && fill_r[q]) begin
+            head_r[q] <= rd_data;
+          end else if (kept[q] == 2'd0 && direct[q]) begin
+            head_r[q] <= pay_in;
+          end
+        end
+
+        always_ff @(posedge i_clk) begin
+          if (kept[q] == 2'd1 && fill_r[q]) begin
+            next_r[q] <= rd_data;
+          end else if (kept[q] + 2'(fill_r[q]) == 2'd1 && direct[q]) begin
+            next_r[q] <= pay_in;
+          end
+        end
+      end
+
+      // one payload read per register file and cycle
+      assign fill_pick = (fill_urgent != '0) ? fill_urgent : fill_req;
+
+      bhm_rr_arb #(
+          .N(WRF_QUEUES)
+      ) u_fill_arb (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_req      (fill_pick),
+          .i_advance  (1'b1),
+          .o_grant    (fill_grant),
+          .o_grant_idx(fill_idx),
+          .o_valid    (fill_any)
+      );
+
+      // the port sends at most one line per cycle
+      always_comb begin
+        wr_queue = '0;
+        for (int q = 0; q < WRF_QUEUES; q++) begin
+          wr_queue |= spill[q] ? WRF_QUEUE_W'(q) : '0;
+        end
+      end
+
+      assign wr_en   = spill != '0;
+      assign wr_addr = {wr_queue, wr_ptr_r[wr_queue]};
+      assign rd_en   = fill_any;
+      assign rd_addr = {fill_idx, rd_ptr_r[fill_idx]};
+
+      // each queue has XQ_DEPTH rows, because a queue waiting for reads can hold all its
+      // payloads in the register file
+      bhm_ram_1r1w #(
+          .DEPTH(WRF_DEPTH),
+          .WIDTH(WPAY_W)
+      ) u_pay (
+          .i_clk    (i_clk),
+          .i_wr_en  (wr_en),
+          .i_wr_addr(wr_addr),
+          .i_wr_data(pay_in),
+          .i_rd_en  (rd_en),
+          .i_rd_addr(rd_addr),
+          .o_rd_data(rd_data)
+      );
+
+`ifndef SYNTHESIS
+      for (genvar q = 0; q < WRF_QUEUES; q++) begin : g_queue_check
+        localparam int S = f * WRF_QUEUES + q;
+
+        a_fill_lands :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r[q] |-> kept[q] <= 2'd1)
+        else $error("payload read with no head or next register to land in");
+        a_next_behind_head :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          next_valid_r[q] |-> head_valid_r[q])
+        else $error("next register full with an empty head");
+        a_payload_count :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          int'(wq_count[S][p]) == int'(head_valid_r[q]) + int'(next_valid_r[q]) + int'(fill_r[q]) +
+            int'(held_r[q]))
+        else $error("write payloads and headers out of step");
+      end
+
+      a_one_spill :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(spill))
+      else $error("two payloads written to one register file in a cycle");
+`endif
     end
   end
 
@@ -186,47 +389,34 @@ module bhm_xbar
                         (wcpl_dest[s] == PORT_W'(p));
     end
 
-    // the per-queue ready is replaced by the slice-wide one below
-    /* verilator lint_off PINCONNECTEMPTY */
     bhm_xbar_route #(
         .N_IN      (NUM_SLICES),
         .N_OUT     (1),
         .WIDTH     ($bits(wcpl_t)),
         .SKID_DEPTH(WCPL_SKID_DEPTH)
     ) u_wcpl (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_valid   (valid),
-        .o_ready   (),
-        .o_room_nxt(wcpl_room_nxt[p]),
-        .i_dest    ('0),
-        .i_data    (i_slice_wcpl),
-        .o_valid   (o_port_wcpl_valid[p]),
-        .i_ready   (1'b1),
-        .o_data    (o_port_wcpl[p])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid),
+        .o_ready(wcpl_room[p]),
+        .i_dest ('0),
+        .i_data (i_slice_wcpl),
+        .o_valid(o_port_wcpl_valid[p]),
+        .i_ready(1'b1),
+        .o_data (o_port_wcpl[p])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   // a slice may send a completion only while every one of its port queues has room. the ready
-  // then leaves a register and does not depend on the port of the completion on offer
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wcpl_ready_r <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        wcpl_ready_r[s] <= 1'b1;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          if (!wcpl_room_nxt[p][s]) wcpl_ready_r[s] <= 1'b0;
-        end
+  // then comes from registers only and does not depend on the port of the completion on offer
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      o_slice_wcpl_ready[s] = 1'b1;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!wcpl_room[p][s]) o_slice_wcpl_ready[s] = 1'b0;
       end
     end
   end
-
-  assign o_slice_wcpl_ready = wcpl_ready_r;
-
-  // the next-cycle room is used by the completion routes only
-  /* verilator lint_off PINCONNECTEMPTY */
 
   // read placement reports to the ports
   bhm_xbar_route #(
@@ -234,16 +424,15 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(place_t))
   ) u_place (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_slice_place_valid),
       .o_ready(o_slice_place_ready),
-      .o_room_nxt(),
-      .i_dest(place_dest),
-      .i_data(i_slice_place),
+      .i_dest (place_dest),
+      .i_data (i_slice_place),
       .o_valid(o_port_place_valid),
       .i_ready('1),
-      .o_data(o_port_place)
+      .o_data (o_port_place)
   );
 
   // pulled data to the ports
@@ -252,16 +441,15 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(pdata_t))
   ) u_pdata (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_slice_pdata_valid),
       .o_ready(o_slice_pdata_ready),
-      .o_room_nxt(),
-      .i_dest(pdata_dest),
-      .i_data(i_slice_pdata),
+      .i_dest (pdata_dest),
+      .i_data (i_slice_pdata),
       .o_valid(o_port_pdata_valid),
       .i_ready('1),
-      .o_data(o_port_pdata)
+      .o_data (o_port_pdata)
   );
 
   // pulls to the slices
@@ -274,18 +462,16 @@ module bhm_xbar
       .N_OUT(NUM_SLICES),
       .WIDTH($bits(pull_t))
   ) u_pull (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_port_pull_valid),
       .o_ready(o_port_pull_ready),
-      .o_room_nxt(),
-      .i_dest(pull_dest),
-      .i_data(i_port_pull),
+      .i_dest (pull_dest),
+      .i_data (i_port_pull),
       .o_valid(o_slice_pull_valid),
       .i_ready(i_slice_pull_ready),
-      .o_data(o_slice_pull)
+      .o_data (o_slice_pull)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ordering sideband, one register stage in each direction
   always_ff @(posedge i_clk) begin
