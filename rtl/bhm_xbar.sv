@@ -88,7 +88,6 @@ module bhm_xbar
   localparam int WCPL_SKID_DEPTH = 4;
 
   // request queues
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               wq_empty;
   logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               wq_full;
   logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0][XQ_CNT_W-1:0] wq_count;
   logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0][  WHDR_W-1:0] wq_header;
@@ -135,7 +134,9 @@ module bhm_xbar
       assign wq_push = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(s));
       assign rq_push = i_rline_valid[p] && (i_rline_slice[p] == SLICE_W'(s));
 
-      // write line headers, the payloads are held per port below
+      // write line headers, the payloads are held per port below. the queue is shown by its head
+      // register, not by the header count
+      /* verilator lint_off PINCONNECTEMPTY */
       bhm_fifo #(
           .WIDTH(WHDR_W),
           .DEPTH(XQ_DEPTH)
@@ -147,9 +148,10 @@ module bhm_xbar
           .o_full (wq_full[s][p]),
           .i_pop  (i_wq_pop[s][p]),
           .o_data (wq_header[s][p]),
-          .o_empty(wq_empty[s][p]),
+          .o_empty(),
           .o_count(wq_count[s][p])
       );
+      /* verilator lint_on PINCONNECTEMPTY */
 
       always_comb begin
         {o_wq[s][p].port, o_wq[s][p].addr, o_wq[s][p].seq, o_wq[s][p].snoop, o_wq[s][p].poison,
