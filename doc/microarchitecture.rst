@@ -285,16 +285,61 @@ bhm_xbar holds a write queue and a read queue of four entries for every (slice, 
 queues in all. A port holds a credit per queue and sends only with one. The credit returns one
 cycle after the slice pops the entry. Placement reports and pulled data run from the slices to the
 ports, and pulls from the ports to the slices, each through a route with a two-entry skid buffer
-per source, a round-robin arbiter per destination and an output register. Write completions take
-a route of the same kind per port, with a four-entry queue for every slice, so a completion for a
-busy port seldom holds back the completions of its slice for the other ports. A slice may hand over
-a completion only while every one of its four port queues has room, so its ready is a register and
-does not depend on the port of the completion on offer. With one queue per
-slice the completions of a full write stream, close to one per slice and cycle, would block
-behind each other and be served at about two thirds of that rate. An item that finds its queue
-empty and its destination free passes in one cycle. The routes are independent, because a
-placement report always reaches bhm_dat before the line can be pulled. The sideband runs through
-one register in each direction.
+per source, a round-robin arbiter per destination and an output register. A source's ready is the
+inverse of its skid buffer's full flag. Write completions take a route of the same kind per port,
+with a four-entry queue for every slice, so a completion for a busy port seldom holds back the
+completions of its slice for the other ports. A slice may hand over a completion only while every
+one of its four port queues has room, so its ready comes from registers only and does not depend
+on the port of the completion on offer. With one queue per slice the completions of a full write
+stream, close to one per slice and cycle, would block behind each other and be served at about two
+thirds of that rate. An item that finds its queue empty and its destination free passes in one
+cycle. The routes are independent, because a placement report always reaches bhm_dat before the
+line can be pulled. The sideband runs through one register in each direction.
+
+Write queues
+------------
+
+A write line is split into its header (port, address, sequence number, snoop, poison and timeout)
+and its payload (data and strobes, 576 bits). The headers of a queue are held in a four-entry flop
+FIFO, whose count and full flag are the queue's. The payloads of the first two lines are held in a
+head and a next register per queue, and the payloads behind them in a register file. Every port has
+two register files (bhm_ram_1r1w), one shared by slices 0 and 1 and one by slices 2 and 3. A slice
+sees the header FIFO's head and the head register, and a line is shown while the head register is
+full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Per queue
+     - Size
+   * - header FIFO
+     - 1
+     - 4 x 65 flops
+   * - head and next registers
+     - 1 each
+     - 576 flops each
+   * - payload register file
+     - shared by two queues
+     - 8 x 576, four rows per queue
+
+An arriving payload is written to the head or next register when no payload of its queue waits in
+the register file and a register is free behind the payloads kept after this cycle's pop. Otherwise
+it is written to the queue's next register file row. The rows of a queue form a ring of four,
+because a queue whose reads are delayed can hold all its payloads in the register file. A port
+sends at most one line per cycle, so a register file takes at most one write per cycle.
+
+A register file has one read per cycle. A queue asks for a read while payloads of it wait in the
+register file and at most one of its head and next registers is full after this cycle's pop and
+loads. The read data leaves the register file in the next cycle and is loaded into head or next at
+the end of it, behind the payloads still held. A read is therefore issued only when its payload has
+a register to land in whether or not the queue is popped in that cycle. A queue left with both
+registers empty goes first, and otherwise the two queues alternate. A queue popped every cycle
+gets a payload every cycle while the other queue takes no reads, because each pop leaves at most
+one register full. When both queues of
+a register file are drained at once, the next register covers the cycle in which one of them waits
+for the read. A port's full backlog of 16 lines is drained within seven cycles by slices that
+each pop every other cycle (crossbar unit test xbar_drain).
 
 Slice
 =====
