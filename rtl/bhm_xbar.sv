@@ -111,7 +111,8 @@ module bhm_xbar
 
   // response routing
   logic     [NUM_SLICES-1:0][    PORT_W-1:0]               wcpl_dest;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wcpl_room;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wcpl_room_nxt;
+  logic     [NUM_SLICES-1:0]                               wcpl_ready_r;
   logic     [NUM_SLICES-1:0][    PORT_W-1:0]               place_dest;
   logic     [NUM_SLICES-1:0][    PORT_W-1:0]               pdata_dest;
   logic     [ NUM_PORTS-1:0][   SLICE_W-1:0]               pull_dest;
@@ -391,34 +392,47 @@ module bhm_xbar
                         (wcpl_dest[s] == PORT_W'(p));
     end
 
+    // the per-queue ready is replaced by the slice-wide one below
+    /* verilator lint_off PINCONNECTEMPTY */
     bhm_xbar_route #(
         .N_IN      (NUM_SLICES),
         .N_OUT     (1),
         .WIDTH     ($bits(wcpl_t)),
         .SKID_DEPTH(WCPL_SKID_DEPTH)
     ) u_wcpl (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(valid),
-        .o_ready(wcpl_room[p]),
-        .i_dest ('0),
-        .i_data (i_slice_wcpl),
-        .o_valid(o_port_wcpl_valid[p]),
-        .i_ready(1'b1),
-        .o_data (o_port_wcpl[p])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (valid),
+        .o_ready   (),
+        .o_room_nxt(wcpl_room_nxt[p]),
+        .i_dest    ('0),
+        .i_data    (i_slice_wcpl),
+        .o_valid   (o_port_wcpl_valid[p]),
+        .i_ready   (1'b1),
+        .o_data    (o_port_wcpl[p])
     );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   // a slice may send a completion only while every one of its port queues has room. the ready
-  // then comes from registers only and does not depend on the port of the completion on offer
-  always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      o_slice_wcpl_ready[s] = 1'b1;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (!wcpl_room[p][s]) o_slice_wcpl_ready[s] = 1'b0;
+  // then leaves a register and does not depend on the port of the completion on offer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wcpl_ready_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        wcpl_ready_r[s] <= 1'b1;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (!wcpl_room_nxt[p][s]) wcpl_ready_r[s] <= 1'b0;
+        end
       end
     end
   end
+
+  assign o_slice_wcpl_ready = wcpl_ready_r;
+
+  // the next-cycle room is used by the completion routes only
+  /* verilator lint_off PINCONNECTEMPTY */
 
   // read placement reports to the ports
   bhm_xbar_route #(
@@ -426,15 +440,16 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(place_t))
   ) u_place (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_slice_place_valid),
       .o_ready(o_slice_place_ready),
-      .i_dest (place_dest),
-      .i_data (i_slice_place),
+      .o_room_nxt(),
+      .i_dest(place_dest),
+      .i_data(i_slice_place),
       .o_valid(o_port_place_valid),
       .i_ready('1),
-      .o_data (o_port_place)
+      .o_data(o_port_place)
   );
 
   // pulled data to the ports
@@ -443,15 +458,16 @@ module bhm_xbar
       .N_OUT(NUM_PORTS),
       .WIDTH($bits(pdata_t))
   ) u_pdata (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_slice_pdata_valid),
       .o_ready(o_slice_pdata_ready),
-      .i_dest (pdata_dest),
-      .i_data (i_slice_pdata),
+      .o_room_nxt(),
+      .i_dest(pdata_dest),
+      .i_data(i_slice_pdata),
       .o_valid(o_port_pdata_valid),
       .i_ready('1),
-      .o_data (o_port_pdata)
+      .o_data(o_port_pdata)
   );
 
   // pulls to the slices
@@ -464,16 +480,18 @@ module bhm_xbar
       .N_OUT(NUM_SLICES),
       .WIDTH($bits(pull_t))
   ) u_pull (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_port_pull_valid),
       .o_ready(o_port_pull_ready),
-      .i_dest (pull_dest),
-      .i_data (i_port_pull),
+      .o_room_nxt(),
+      .i_dest(pull_dest),
+      .i_data(i_port_pull),
       .o_valid(o_slice_pull_valid),
       .i_ready(i_slice_pull_ready),
-      .o_data (o_slice_pull)
+      .o_data(o_slice_pull)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ordering sideband, one register stage in each direction
   always_ff @(posedge i_clk) begin

@@ -12,6 +12,7 @@ module bhm_xbar_route #(
     // sources
     input  logic [N_IN-1:0]             i_valid,
     output logic [N_IN-1:0]             o_ready,
+    output logic [N_IN-1:0]             o_room_nxt,
     input  logic [N_IN-1:0][DEST_W-1:0] i_dest,
     input  logic [N_IN-1:0][ WIDTH-1:0] i_data,
 
@@ -22,6 +23,7 @@ module bhm_xbar_route #(
 );
 
   localparam int ENTRY_W = DEST_W + WIDTH;
+  localparam int COUNT_W = $clog2(SKID_DEPTH + 1);
 
   typedef struct packed {
     logic [DEST_W-1:0] dest;
@@ -29,24 +31,27 @@ module bhm_xbar_route #(
   } entry_t;
 
   // source side
-  logic   [ N_IN-1:0]            src_full;
-  logic   [ N_IN-1:0]            src_empty;
-  logic   [ N_IN-1:0]            src_taken;
-  logic   [ N_IN-1:0]            src_push;
-  logic   [ N_IN-1:0]            src_pop;
-  entry_t [ N_IN-1:0]            src_head;
-  entry_t [ N_IN-1:0]            src_in;
-  logic   [ N_IN-1:0]            cand_valid;
-  entry_t [ N_IN-1:0]            cand;
+  logic   [ N_IN-1:0]              src_full;
+  logic   [ N_IN-1:0]              src_empty;
+  logic   [ N_IN-1:0]              src_taken;
+  logic   [ N_IN-1:0]              src_push;
+  logic   [ N_IN-1:0]              src_pop;
+  entry_t [ N_IN-1:0]              src_head;
+  entry_t [ N_IN-1:0]              src_in;
+  logic   [ N_IN-1:0]              cand_valid;
+  entry_t [ N_IN-1:0]              cand;
+  logic   [ N_IN-1:0][COUNT_W-1:0] src_count;
+  logic   [ N_IN-1:0][COUNT_W-1:0] src_count_nxt;
+  logic   [ N_IN-1:0]              src_ready_r;
 
   // destination side
-  logic   [N_OUT-1:0][ N_IN-1:0] request;
-  logic   [N_OUT-1:0][ N_IN-1:0] grant;
-  logic   [N_OUT-1:0][ IN_W-1:0] grant_idx;
-  logic   [N_OUT-1:0]            grant_valid;
-  logic   [N_OUT-1:0]            load;
-  logic   [N_OUT-1:0]            out_valid_r;
-  logic   [N_OUT-1:0][WIDTH-1:0] out_data_r;
+  logic   [N_OUT-1:0][   N_IN-1:0] request;
+  logic   [N_OUT-1:0][   N_IN-1:0] grant;
+  logic   [N_OUT-1:0][   IN_W-1:0] grant_idx;
+  logic   [N_OUT-1:0]              grant_valid;
+  logic   [N_OUT-1:0]              load;
+  logic   [N_OUT-1:0]              out_valid_r;
+  logic   [N_OUT-1:0][  WIDTH-1:0] out_data_r;
 
   // source skid buffers; an arriving item skips an empty buffer when its destination takes it
   for (genvar s = 0; s < N_IN; s++) begin : g_src
@@ -66,8 +71,6 @@ module bhm_xbar_route #(
     assign src_pop[s]  = src_taken[s] && !src_empty[s];
     assign src_push[s] = i_valid[s] && o_ready[s] && !(src_taken[s] && src_empty[s]);
 
-    // the count is not needed, the full flag is the ready
-    /* verilator lint_off PINCONNECTEMPTY */
     bhm_fifo #(
         .WIDTH(ENTRY_W),
         .DEPTH(SKID_DEPTH)
@@ -80,11 +83,22 @@ module bhm_xbar_route #(
         .i_pop  (src_pop[s]),
         .o_data (src_head[s]),
         .o_empty(src_empty[s]),
-        .o_count()
+        .o_count(src_count[s])
     );
-    /* verilator lint_on PINCONNECTEMPTY */
 
-    assign o_ready[s] = !src_full[s];
+    // ready is a register, loaded from the count of the next cycle
+    assign src_count_nxt[s] = src_count[s] + COUNT_W'(src_push[s]) - COUNT_W'(src_pop[s]);
+    assign o_room_nxt[s] = (src_count_nxt[s] != COUNT_W'(SKID_DEPTH));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        src_ready_r[s] <= 1'b0;
+      end else begin
+        src_ready_r[s] <= o_room_nxt[s];
+      end
+    end
+
+    assign o_ready[s] = src_ready_r[s];
   end
 
   // destination arbitration
@@ -132,6 +146,12 @@ module bhm_xbar_route #(
     a_dest_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[s] |-> int'(i_dest[s]) < N_OUT)
     else $error("destination out of range");
+    a_count_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(src_count[s]) <= SKID_DEPTH)
+    else $error("skid count out of range");
+    a_ready_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready[s] |-> !src_full[s])
+    else $error("ready with a full skid buffer");
     a_taken_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) src_taken[s] |-> cand_valid[s])
     else $error("grant to a source with nothing to send");
