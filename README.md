@@ -243,6 +243,11 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   to the flat pick, and alone at 192 requesters it improves from +228.5 to +394.4 ps (`make
   synth-rr_arb`). The tracker has not been synthesized again with it. The seen-bit and wake request
   changes are not in the landed RTL.
+- This round's write path changes add three paths that have not been synthesized: from the commit
+  input register through a pick over the ports and a 64-way select of the write's state into the
+  write buffer's read command (bhm_own), from the memory write input into the AW and W registers
+  (bhm_mem), and from the result queue's pushes through its head into the snoop answer register
+  (bhm_snp, which met setup by only 67.7 ps before). Their setup slack is unknown.
 - The full slice does not finish flat on this machine (`make synth-slice_full`, stopped after about
   42 minutes in ABC, the third time). Hierarchical (`make synth-slice_full SYNTH_HIERARCHICAL=1`) it
   finishes, without optimization across unit boundaries, and misses setup. With the reworked tracker
