@@ -78,7 +78,7 @@ targets, with the elaboration beside the others.
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 58 of 2,989 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +806 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints, both mapped hierarchically. The own, snoop and memory figures are of the RTL before this round's write path changes. The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints, both mapped hierarchically. The own, snoop and memory figures are of the RTL before this round's write path changes. The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
 | hold slack after clock tree synthesis, both corners | no negative slack | bhm_err +32.6 ps (slow), +28.5 ps (fast), with placement parasitics. No routed figure | `syn/pnr_signoff.tcl` on the clock tree result of `make pnr-err` |
 | RTL line coverage | at least 90 % | not measured over the whole test list (96.8 % on a subset of 15 tests) | `make coverage` |
 
@@ -91,19 +91,14 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   YIELD_LIMIT, no yield of a commit head to a read, and the handover of ownership from write to
   write). It still yields at once to a passed read and snoops for every write of a line. The change
   was built and passes the slice unit tests, `top_handover_same_port`, `top_handover_two_ports`,
-  `top_p2_cam_back_to_back` and `top_c3_reads_against_owned_stream`, but with it `top_uc4_ro_ido`
-  and `top_uc4_contended` stop at the request watchdog (and `top_uc4_ro_ido`, together with this
-  round's write path changes, at the ordering unit's assertion that a release request names an
-  owned or committed write), so it is held back until the cause is fixed. The same-line tests of
-  design review rows SL-1 to SL-5 and C-2 to C-6 therefore run against the earlier rules.
-- With the held-back tracker change, `top_uc4_ro_ido` showed that bhm_own can send a write's
-  release request (here for a yield) while the write's OWNED report still waits in its event
-  arbiter, so the release reaches the ordering unit first and its assertion `a_rel_owned` fires.
-  The same order is possible in the landed RTL whenever several writes become owned in one cycle
-  and one of them must release at once, although no test has shown it there. Holding the release
-  request until the OWNED report has been sent fixes it in that run (with the tracker change,
-  `top_uc4_ro_ido`, `top_uc4_strict`, `top_uc4_ro` and `top_uc4_fatal` then pass), but the fix is
-  not in the landed RTL.
+  `top_p2_cam_back_to_back`, `top_c3_reads_against_owned_stream` and the other use case 4 tests,
+  but with it `top_uc4_contended` and `top_c4_yield_quarantine_chain` stop at the request watchdog
+  (the item after next), so it is held back. The same-line tests of design review rows SL-1 to SL-5 and C-2 to
+  C-6 therefore run against the earlier rules.
+- bhm_own now holds a write's release request until the write's OWNED report has left its event
+  queue. Before, a release could reach the ordering unit ahead of a queued OWNED report and fire its
+  assertion `a_rel_owned`, which the held-back tracker change showed in `top_uc4_ro_ido`. No test of
+  the landed design had shown it, and no directed test of that order has been written.
 - With the held-back tracker change, `top_uc4_contended` and `top_c4_yield_quarantine_chain` stop
   at the request watchdog although the tracker follows the specification: a write that yields to a
   read past YIELD_LIMIT waits out that read's quarantine (about 1,040 cycles, independent of the
@@ -268,11 +263,11 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   both corners (worst +32.6 ps at the slow corner and +28.5 ps at the fast corner), where 988 inputs
   missed by up to 55 ps before. The reference flop is an arbitrary one, so the input hold margin can
   be optimistic by the tree's skew (about 30 to 40 ps). No routed block has been checked yet.
-- The crossbar (299,400 cells) and the port group (321,464) are still above the flow's 40,000-cell
-  size for layout. A crossbar with a head and a next register per write queue and the rest of each
-  queue in two register files per port was built (219,861 cells, +55.8 ps, `make synth-xbar`) and
-  passes the crossbar unit tests with `xbar_drain` at its figure, but it is not in the landed RTL,
-  because its effect on `top_perf_write_rate` has not been measured.
+- The crossbar keeps each write queue's head and next lines in registers and the rest in two
+  register files per port. It maps to 219,861 cells (299,400 before) and meets setup by 55.8 ps
+  (`make synth-xbar`, run on the first version of the change, which differs from the landed one in
+  the routes' registered ready), so it and the port group (321,464) are still above the flow's
+  40,000-cell size for layout. `xbar_drain` and `top_perf_write_rate` keep their figures.
 - The port group change that merged the first-set searches was checked for equivalence only in
   part: `bhm_ord_pick` is equivalent (123 of 123 partitions), `bhm_ord` before the class-search
   change proved 91 of 102 partitions (the 11 open ones are the repacked tables and their readers),
