@@ -77,13 +77,14 @@ regress:
 	$(PYTHON) dv/run_tests.py --build $(if $(COVERAGE),$(COV_BUILD),$(BUILD)) --jobs $(JOBS) \
 	  --tests '$(TESTS)' --regress --seeds $(SEEDS) $(if $(COVERAGE),--coverage)
 
-# proofs of dv/formal/*.sby, and the same properties under random stimulus in Verilator
-SBY       ?= sby
-FV_SEEDS  ?= 1 2 3
-FV_CYCLES ?= 200000
-
-formal: $(addprefix sim-fv_,$(FV_UNITS))
-	TMPDIR=/tmp SBY=$(SBY) dv/formal/run.sh $(abspath $(BUILD)) '$(FV_UNITS)' '$(FV_SEEDS)' $(FV_CYCLES)
+# proofs of dv/formal/*.sby, and the same properties under random stimulus in Verilator, FV_JOBS
+# checks at a time
+formal:
+	rm -rf $(FV_DIR)
+	mkdir -p $(FV_DIR)
+	$(MAKE) --no-print-directory -k -j$(FV_JOBS) \
+	  $(addprefix fv-sim-,$(FV_SEEDS)) $(addprefix fv-proof-,$(FV_PROOFS)) || true
+	dv/formal/run.sh $(FV_DIR) '$(FV_PROOFS)' '$(FV_SEEDS)'
 
 define SIM_RULE
 sim-$(1): $(BUILD)/sim/$(1)/sim

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top bhm_credit_fv bhm_pkg.sv bhm_port_pkg.sv bhm_fifo.sv bhm_port_w.sv bhm_credit_fv.sv
+read_slang -D FORMAL --top bhm_credit_fv bhm_pkg.sv bhm_port_pkg.sv bhm_fifo.sv bhm_port_w.sv bhm_xq_model_fv.sv bhm_credit_fv.sv
 prep -top bhm_credit_fv
 
 [files]
@@ -20,4 +20,5 @@ prep -top bhm_credit_fv
 ../../rtl/bhm_port_pkg.sv
 ../../rtl/bhm_fifo.sv
 ../../rtl/bhm_port_w.sv
+bhm_xq_model_fv.sv
 bhm_credit_fv.sv

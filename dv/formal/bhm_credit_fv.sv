@@ -75,50 +75,29 @@ module bhm_credit_fv
       .o_idle          ()
   );
 
-  // crossbar queue of each slice: any pop delay, and any delay from a pop to its credit
-  logic [NUM_SLICES-1:0][CREDIT_W-1:0] queued_r;
-  logic [NUM_SLICES-1:0][CREDIT_W-1:0] owed_r;
-  logic [NUM_SLICES-1:0]               arrive;
-  logic [NUM_SLICES-1:0]               pop;
+  logic [NUM_SLICES-1:0]       arrive;
+  logic [NUM_SLICES-1:0][31:0] port_credit;
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
-    assign arrive[s] = wline_valid && wline_slice == SLICE_W'(s);
-    assign pop[s]    = i_stim[4+s] && queued_r[s] != '0;
-    assign credit[s] = i_stim[8+s] && owed_r[s] != '0;
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_tap
+    assign arrive[s]      = wline_valid && wline_slice == SLICE_W'(s);
+    assign port_credit[s] = 32'(u_port_w.credit_r[s]);
+  end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        queued_r[s] <= '0;
-        owed_r[s]   <= '0;
-      end else begin
-        queued_r[s] <= queued_r[s] + CREDIT_W'(arrive[s]) - CREDIT_W'(pop[s]);
-        owed_r[s]   <= owed_r[s] + CREDIT_W'(pop[s]) - CREDIT_W'(credit[s]);
-      end
-    end
-
-    // credits in the port, lines on the way, lines queued and credits on the way back
-    logic [31:0] loop_sum;
-    assign loop_sum = 32'(u_port_w.credit_r[s]) + 32'(arrive[s]) + 32'(queued_r[s]) +
-                      32'(owed_r[s]);
-
-    // formal properties
-    a_loop :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) loop_sum == 32'(XQ_DEPTH));
-    a_credit_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(u_port_w.credit_r[s]) <= 32'(XQ_DEPTH));
-    a_no_overrun :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !arrive[s] || 32'(queued_r[s]) < 32'(XQ_DEPTH));
-
-
-    if (s == 0) begin : g_cover
-      c_all_out :
-      cover property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_port_w.credit_r[s] == '0 && queued_r[s] == CREDIT_W'(XQ_DEPTH));
-    end
+  bhm_xq_model_fv #(
+      .SLICES(NUM_SLICES),
+      .DEPTH (XQ_DEPTH)
+  ) u_queues (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_arrive     (arrive),
+      .i_pop_try    (i_stim[4+:NUM_SLICES]),
+      .i_credit_try (i_stim[8+:NUM_SLICES]),
+      .i_port_credit(port_credit),
+      .o_credit     (credit)
+  );
 
 `ifndef FORMAL
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     // the same properties as concurrent assertions
     s_send_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -129,18 +108,7 @@ module bhm_credit_fv
         u_port_w.credit_r[s] == $past(
         u_port_w.credit_r[s]
     ) + 1'b1 && u_port_w.credit_r[s] <= CREDIT_W'(XQ_DEPTH));
-    s_no_overrun :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      arrive[s] |-> queued_r[s] < CREDIT_W'(XQ_DEPTH) || pop[s]);
-`endif
   end
-
-`ifndef FORMAL
-  int unsigned lines_sent;
-
-  always_ff @(posedge i_clk) lines_sent <= lines_sent + 32'($countones(arrive));
-
-  final $display("lines sent to the crossbar: %0d", lines_sent);
 `endif
 
 endmodule

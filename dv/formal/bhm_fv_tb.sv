@@ -7,7 +7,102 @@ module bhm_fv_tb;
   logic        [STIM_W-1:0] stim;
   int unsigned              cycles;
 
-  `FV_WRAPPER u_wrapper (
+  // every wrapper at the sizes of its proofs, all driven by the same stimulus
+  bhm_fifo_fv #(
+      .DEPTH(3)
+  ) u_fifo_d3 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_fifo_fv #(
+      .DEPTH(4)
+  ) u_fifo_d4 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_rr_arb_fv #(
+      .N(3)
+  ) u_rr_arb_n3 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_rr_arb_fv #(
+      .N(4)
+  ) u_rr_arb_n4 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_rr_arb_fv #(
+      .N(16)
+  ) u_rr_arb_n16 (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_ord_first_fv u_ord_first (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_win_fv u_win (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_trk_quota_fv #(
+      .TOTAL(64),
+      .RESERVE(1),
+      .CAP(24)
+  ) u_trk_quota_wr (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_trk_quota_fv #(
+      .TOTAL(128),
+      .RESERVE(4),
+      .CAP(64)
+  ) u_trk_quota_rd (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_trk_quota_fv #(
+      .TOTAL(12),
+      .RESERVE(2),
+      .CAP(5)
+  ) u_trk_quota_small (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_credit_fv u_credit (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_rcredit_fv u_rcredit (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_stim (stim)
+  );
+
+  bhm_own_isnp_fv u_own_isnp (
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_stim (stim)

@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 2
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL --top bhm_ord_first_fv bhm_ord_first.sv bhm_ord_first_fv.sv

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top bhm_rcredit_fv bhm_pkg.sv bhm_port_pkg.sv bhm_fifo.sv bhm_win.sv bhm_port_ar.sv bhm_rcredit_fv.sv
+read_slang -D FORMAL --top bhm_rcredit_fv bhm_pkg.sv bhm_port_pkg.sv bhm_fifo.sv bhm_win.sv bhm_port_ar.sv bhm_xq_model_fv.sv bhm_rcredit_fv.sv
 prep -top bhm_rcredit_fv
 
 [files]
@@ -21,4 +21,5 @@ prep -top bhm_rcredit_fv
 ../../rtl/bhm_fifo.sv
 ../../rtl/bhm_win.sv
 ../../rtl/bhm_port_ar.sv
+bhm_xq_model_fv.sv
 bhm_rcredit_fv.sv

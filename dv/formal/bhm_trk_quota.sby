@@ -1,6 +1,6 @@
 [tasks]
-prove_wr prove wr
 prove_rd prove rd
+prove_wr prove wr
 prove_small prove small
 cover_small cover small
 
@@ -11,7 +11,7 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 wr: read_slang -D FORMAL -G TOTAL=64 -G RESERVE=1 -G CAP=24 --top bhm_trk_quota_fv bhm_pkg.sv bhm_trk_quota.sv bhm_trk_quota_fv.sv

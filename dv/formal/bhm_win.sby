@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 4
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL --top bhm_win_fv bhm_pkg.sv bhm_win.sv bhm_win_fv.sv
