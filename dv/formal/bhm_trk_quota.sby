@@ -6,7 +6,7 @@ cover_small cover small
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 2
 cover: mode cover
 cover: depth 16
 

@@ -132,6 +132,21 @@ module bhm_trk_quota_fv
     a_others_table :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) others_tap[p] == owed_others[p]);
 
+    // helper invariants on the quota's cached compares, which let induction close early
+    h_below :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_quota.below_r[p] == (held_r[p] < CNT_W'(RESERVE)));
+    h_within :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_quota.within_r[p] == (held_r[p] <= CNT_W'(RESERVE)));
+    h_admit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !admit_r[p] || (held_r[p] < CNT_W'(CAP) && free_r != '0 &&
+          (held_r[p] < CNT_W'(RESERVE) || free_r > owed_others[p])));
+    h_owed_admit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !owed_admit_r[p] || held_r[p] < CNT_W'(RESERVE));
+
     c_at_cap :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) held_r[p] == CNT_W'(CAP));
   end
