@@ -9,7 +9,7 @@ cover: depth 11
 
 [engines]
 prove: abc pdr
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top bhm_credit_fv bhm_pkg.sv bhm_port_pkg.sv bhm_fifo.sv bhm_port_w.sv bhm_xq_model_fv.sv bhm_credit_fv.sv

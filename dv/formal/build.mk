@@ -18,14 +18,15 @@ fv_CSRCS    :=
 fv_VFLAGS   :=
 
 # one make target per sby task and per simulation seed, so that make -j runs them side by side.
-# a failed check does not stop the others, and the summary decides the result
+# a failed check does not stop the others, and the summary decides the result. every task has
+# its own folder, because tasks of one file that share a prefix also share a status database
 FV_DIR     = $(BUILD)/formal
 fv_tasks   = $(shell sed -n '/^\[tasks\]/,/^\[/s/^\([a-z][a-z0-9_]*\).*/\1/p' dv/formal/bhm_$(1).sby)
 FV_PROOFS := $(foreach u,$(FV_UNITS),$(addprefix $(u).,$(call fv_tasks,$(u))))
 
 define FV_PROOF
 fv-proof-$(1).$(2):
-	cd dv/formal && TMPDIR=/tmp timeout $$(FV_TIMEOUT) $$(SBY) -f --prefix $$(abspath $$(FV_DIR))/bhm_$(1) \
+	cd dv/formal && TMPDIR=/tmp timeout $$(FV_TIMEOUT) $$(SBY) -f -d $$(abspath $$(FV_DIR))/bhm_$(1)_$(2) \
 	  bhm_$(1).sby $(2) > $$(abspath $$(FV_DIR))/bhm_$(1)_$(2).log 2>&1 || true
 endef
 $(foreach u,$(FV_UNITS),$(foreach t,$(call fv_tasks,$(u)),$(eval $(call FV_PROOF,$(u),$(t)))))
