@@ -8,7 +8,7 @@ cover_bounded cover bounded
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 24
+cover: depth 20
 
 [engines]
 prove: smtbmc bitwuzla
