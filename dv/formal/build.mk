@@ -1,6 +1,6 @@
 SBY        ?= sby
-FV_JOBS    ?= 4
-FV_TIMEOUT ?= 240
+FV_JOBS    ?= 6
+FV_TIMEOUT ?= 300
 FV_SEEDS   ?= 1 2 3
 FV_CYCLES  ?= 200000
 
