@@ -1278,16 +1278,29 @@ part of the proofs, because ``read_slang`` elaborates the design with ``SYNTHESI
 Every proof starts from reset and may meet further resets at any cycle. A proof is complete only
 when its engine proves the property for every reachable state: ``abc pdr`` by property-directed
 reachability, and ``smtbmc`` by k-induction at the depth given below (the base case and the
-induction step both at that depth). A failed, undecided or timed-out task fails the target. Each
-unit also has cover statements, which show that the interesting cases (a full queue, the longest
-wait, a tracked entry leaving from the back of the queue) are reachable under the wrapper's
-environment.
+induction step both at that depth). Where a property is not inductive on its own, helper
+invariants, asserted and proved with it, make the induction close at that depth. Each unit also has
+cover statements, which show that the interesting cases (a full queue, the longest wait, a tracked entry leaving from the back of the queue, a late
+answer) are reachable under the wrapper's environment.
 
-The simulation half builds one Verilator testbench (``dv/formal/bhm_fv_tb.sv``) per wrapper. It
-drives every free input with random values, applies a reset in about one cycle of 2,000, and runs
-200,000 cycles on each of the seeds 1, 2 and 3 with the unit's own assertions on. A run passes when
-it prints ``TEST PASSED``. The credit testbenches also print the number of lines sent (about
-99,000 writes and 1,300 reads with seed 1, the reads being limited by the burst tags).
+Every SymbiYosys task and every simulation seed is a make target of its own, and ``make formal``
+runs them ``FV_JOBS`` (6) at a time. A task that has not ended after ``FV_TIMEOUT`` (300) seconds is
+stopped. The summary (``dv/formal/run.sh``) lists every task with its result and time and every
+simulation seed with its result, and the target fails unless every task ended in PASS and every
+simulation passed. A failed, undecided, stopped or missing task therefore fails the target. CI runs
+``make formal`` beside the tests.
+
+The induction steps run on bitwuzla, and the covers on yices except those of the quota and the
+write credits, which are quicker on bitwuzla. The inbound snoop queue's induction step, which took
+about 330 seconds on yices and was most of the earlier run time, takes about 20 on bitwuzla.
+
+The simulation half is one Verilator testbench (``dv/formal/bhm_fv_tb.sv``) that holds every wrapper
+at the sizes of its proofs, all driven by the same random stimulus. It applies a reset in about one
+cycle of 2,000 and runs 200,000 cycles on each of the seeds 1, 2 and 3 with the unit's own
+assertions on. A run passes when it prints ``TEST PASSED`` and reports no error. The credit
+wrappers also print the number of lines sent (99,176 writes and 1,267 reads with seed 1, the reads
+being limited by the burst tags). The inbound snoop queue wrapper draws its environment at every
+reset, so about half of the cycles run under the bounded environment and check the answer bound.
 
 Environments
 ------------
@@ -1315,27 +1328,79 @@ Environments
        left after the cycle's take.
    * - bhm_credit_fv
      - bhm_port_w with full-line incrementing bursts inside one page, constant data and strobes,
-       and a model of the four crossbar write queues of the port. A queue is popped at random, and
-       the credit of a pop returns after any delay, one credit per slice and cycle.
+       and the crossbar queue model (bhm_xq_model_fv) for the four slices. A queue is popped at
+       random, and the credit of a pop returns after any delay, one credit per slice and cycle.
    * - bhm_rcredit_fv
      - bhm_port_ar with a free window table and free AR requests of up to 16 beats, no writes
        outstanding (so every read passes its ordering point at once), burst tags that come back
        only with a reset, a read return unit that keeps an offered index until it is taken, and the
        same queue model as bhm_credit_fv.
-   * - bhm_own_isnp_fv
+   * - bhm_own_isnp_fv, free
      - A fabric that does not reuse the watched tag while it is outstanding. A tracker CAM that
        accepts lookups at random and answers each accepted lookup, and each WAIT, with one result
        per cycle in any order (MISS, WAIT or HOLD, and a retry with HOLD at random). Owned writes
        that answer every held snoop once, RELEASED or MISS, after any delay.
+   * - bhm_own_isnp_fv, bounded
+     - The free environment with the bounds of the next table on the fabric and on the watched
+       snoop. Every other snoop keeps the free environment's delays, WAIT results and retries.
+
+The bounded environment of the inbound snoop queue stands for the specification's waits of an
+inbound snoop: a WAIT ends when the outbound snoop of the line is answered, and a held snoop is
+answered after a write-back data handshake or the release round trip. Each wait is given a small
+bound so that the proof stays short. The fairness of the lookup arbiter is proved for bhm_rr_arb at
+16 requesters (see Proofs) and is assumed here.
+
+.. list-table:: Bounded environment of the inbound snoop queue
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Neighbour
+     - Bound
+     - Parameter
+   * - fabric
+     - no inbound snoop in the cycle after an accepted one
+     - (fixed)
+   * - tracker CAM, lookup port
+     - i_ilk_ready is low for at most 1 cycle while a lookup waits
+     - STALL_MAX = 1
+   * - tracker CAM, results
+     - the watched snoop gets MISS or HOLD within 4 cycles of its lookup handshake, with any WAIT
+       results in between
+     - RESULT_MAX = 4
+   * - owned writes
+     - a held watched snoop is answered within 5 cycles of the first cycle it is held
+     - HOLD_MAX = 4
+   * - retry
+     - the watched snoop is sent back for another lookup at most once
+     - RETRY_MAX = 1
+   * - lookup arbiter
+     - at most 15 lookups of other entries while the watched entry waits for its own
+     - (assumed)
+
+Under these bounds the watched snoop is answered at most 114 cycles after its handshake. The bound
+is the sum of the longest stay in each state of its entry: 32 cycles in the lookup queue (16 lookups
+of 2 cycles), 6 in the lookup (1 stalled, 4 to the result and the result cycle), 5 held by a write
+and 32 in the answer queue. The lookup queue and the lookup are passed twice because of the retry,
+and the handshake adds one cycle. The answer queue is bounded by the queue depth rather than by its
+arbiter, because while an answer waits some answer is sent in every cycle, and the fabric adds at
+most one snoop every two cycles. The wrapper computes the bound from its parameters, but it has
+been proved only for the values in the table. It is an upper bound, and a cover shows an answer
+at least 16 cycles after its handshake. The specification's 64 cycles are a figure of the whole
+block under its own conditions and are measured by the top-level tests, not by this proof.
 
 Proofs
 ------
 
-Times are wall-clock seconds of one ``make formal`` run on a shared, heavily loaded machine with
-two solver processes, one figure per case in the order the property names them. The covers took
-3 (FIFO), 1 (arbiter), 26 (first-set search), 2 (windows), 72 (quota), 48 and 5 (credits) and
-17 (inbound snoop queue) seconds. The whole target, with the simulations and the Verilator
-builds that were out of date, took 617 seconds, and 746 seconds from an empty build folder.
+Times are wall-clock seconds of one ``make formal`` run from an empty build folder on the shared
+machine (load average 27 to 36 on 8 cores), one figure per case in the order the property names
+them. The covers took 3 (FIFO), 2 (arbiter), 75 (first-set search), 4 (windows), 36 (quota), 60 and
+12 (credits), and 49 and 93 (inbound snoop queue, free and bounded) seconds. The whole target took
+236 seconds (``time make formal``).
+
+The time depends on the machine's load, because every task gets only a share of a core. With four
+checks at a time the same proofs took 274 seconds at a load average of about 28 and 369 seconds at
+about 34. The read tracker quota proof is the longest task and used 226 of its 300 seconds in the
+run above.
 
 .. list-table::
    :header-rows: 1
@@ -1353,64 +1418,75 @@ builds that were out of date, took 617 seconds, and 746 seconds from an empty bu
        entry. Depths 3 and 4.
      - abc pdr
      - unbounded
-     - 2, 2
+     - 3, 7
    * - bhm_rr_arb
      - The grant is one-hot, zero exactly when nothing is requested, only to a requester, and
        matches ``o_grant_idx``. A requester that keeps requesting sees at most N - 1 grants to
        others before its own. N of 3, 4 and 16.
      - abc pdr
      - unbounded
-     - 1, 2, 5
+     - 2, 3, 15
    * - bhm_ord_first
      - ``o_any`` is the or of the vector, and ``o_idx`` is the lowest set bit by a reference loop.
-     - smtbmc yices
+     - smtbmc bitwuzla
      - 1
-     - 32
+     - 105
    * - bhm_win
      - After a load, the hit flag, the kind and the NS flag are those of the enabled window with
        the lowest index that contains the page, and the slice is the fold of the specification's
        slice selection. A blocked window is returned as blocked, and no window as a miss.
-     - smtbmc yices
+     - smtbmc bitwuzla
      - 2
-     - 1
+     - 5
    * - bhm_trk_quota
      - No port holds more than its cap. The free trackers always cover the reserve still owed to
        the ports below it, and a port below its reserve is admitted in the next cycle whenever a
        tracker is free. The admission output follows the specification's rule, and the free count
-       and the per-port counts equal those of the table. Write trackers (64, reserve 1, cap 24),
-       read trackers (128, reserve 4, cap 64), and a small set (12, 2, 5) that the covers also use.
-     - smtbmc yices
-     - 3
-     - 68, 101, 53
+       and the per-port counts equal those of the table. Read trackers (128, reserve 4, cap 64),
+       write trackers (64, reserve 1, cap 24), and a small set (12, 2, 5) that the covers also use.
+     - smtbmc bitwuzla
+     - 2
+     - 226, 71, 31
    * - bhm_port_w credits
      - For every slice, the port's credit counter, the line on its way, the queued lines and the
        credits on their way back add up to the queue depth (4). The counter therefore never exceeds
        the depth and never wraps below zero, and no line arrives at a full queue.
      - abc pdr
      - unbounded
-     - 24
+     - 46
    * - bhm_port_ar credits
      - The same for the read credit counter, which both of its send paths (through the line queue
        and straight from the issue stage) decrement.
      - abc pdr
      - unbounded
-     - 31
-   * - bhm_own_isnp
+     - 137
+   * - bhm_own_isnp, free
      - Ready is never asserted while the 16 entries are in use, and no answer is sent without an
-       accepted snoop. The snoop with the watched tag is answered at most once, and its entry is
-       never freed without its answer. Helper invariants over the entry states make the
-       properties inductive.
-     - smtbmc yices
+       accepted snoop. The snoop with the watched tag is answered only while it is outstanding, so
+       never without its own acceptance and never twice, and its entry is never freed without its
+       answer.
+     - smtbmc bitwuzla
      - 2
-     - 330
+     - 60
+   * - bhm_own_isnp, bounded
+     - The properties of the free environment, and the snoop with the watched tag is answered at
+       most 114 cycles after its handshake. With the properties above, every accepted snoop is
+       answered exactly once.
+     - smtbmc bitwuzla
+     - 2
+     - 76
 
 Not proved
 ----------
 
-The proofs of bhm_own_isnp show that a snoop is never dropped and never answered twice. That it is
-answered at all depends on the tracker CAM and the owned writes answering, which is a liveness
-property that these proofs do not cover. The top-level test ``top_perf_write_rate`` measures the
-answer time.
+The answer bound holds only under the bounded environment above, and only for its parameter
+values. The specification does not limit how often the fabric sends inbound snoops. When a snoop
+is accepted in every cycle and each one misses at once, the MISS of the previous cycle's lookup
+takes the single answer slot in every cycle, ahead of queued answers, so a RELEASED answer waiting
+in the queue is held for as long as the stream lasts. This was found by reasoning while the bound
+was set up, which is why the bounded fabric leaves a cycle between snoops. It has not been shown in
+a trace or a top-level test, and whether the tracker's lookup port can return a MISS in every cycle
+was not examined.
 
 The crossbar holds the request queues and returns a credit one cycle after a pop, but the credit
 counters are in the root port (bhm_port_w for writes, bhm_port_ar for reads). They are therefore

@@ -65,7 +65,7 @@ targets, with the elaboration beside the others.
 | `make elab` | Yosys reads the whole design at the reduced tracker counts and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make coverage` | every test with Verilator line and user coverage in `$(BUILD)/cov`, merged into the RTL line figure and the testbench's cover points (not in CI) |
 | `make regress` | the random top-level tests at ten times their length over 20 seeds (`SEEDS=<n>`), each run with its seed and command (not in CI) |
-| `make formal` | SymbiYosys proofs of the FIFO, arbiter, first-set search, window decode, tracker quota, port credits and inbound snoop queue (with its answer bound), and the same properties in Verilator, `FV_JOBS` (4) checks at a time |
+| `make formal` | SymbiYosys proofs of the FIFO, arbiter, first-set search, window decode, tracker quota, port credits and inbound snoop queue (with its answer bound), and the same properties in Verilator, `FV_JOBS` (6) checks at a time |
 | `make model` | the Murphi models under rumur (not in CI) |
 | `make synth`, `make synth-<block>` | synthesis and setup timing on ASAP7 (not in CI) |
 | `make pnr`, `make gls` | layout of bhm_err, bhm_mem and bhm_csr at full size, of the reduced slice and of one port group, and the gate-level reset check (not in CI) |
