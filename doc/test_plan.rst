@@ -1442,8 +1442,9 @@ run above.
      - No port holds more than its cap. The free trackers always cover the reserve still owed to
        the ports below it, and a port below its reserve is admitted in the next cycle whenever a
        tracker is free. The admission output follows the specification's rule, and the free count
-       and the per-port counts equal those of the table. Read trackers (128, reserve 4, cap 64),
-       write trackers (64, reserve 1, cap 24), and a small set (12, 2, 5) that the covers also use.
+       and the per-port counts equal those of the table. The read and the write tracker counts of
+       the package (at present 128 trackers, reserve 4, cap 64, and 64, 1, 24), and a small set
+       (12, 2, 5) that the covers also use.
      - smtbmc bitwuzla
      - 2
      - 226, 71, 31

@@ -61,9 +61,7 @@ module bhm_fv_tb;
   );
 
   bhm_trk_quota_fv #(
-      .TOTAL(64),
-      .RESERVE(1),
-      .CAP(24)
+      .READ(1'b0)
   ) u_trk_quota_wr (
       .i_clk  (clk),
       .i_rst_n(rst_n),
@@ -71,9 +69,7 @@ module bhm_fv_tb;
   );
 
   bhm_trk_quota_fv #(
-      .TOTAL(128),
-      .RESERVE(4),
-      .CAP(64)
+      .READ(1'b1)
   ) u_trk_quota_rd (
       .i_clk  (clk),
       .i_rst_n(rst_n),

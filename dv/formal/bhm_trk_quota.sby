@@ -14,8 +14,8 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-wr: read_slang -D FORMAL -G TOTAL=64 -G RESERVE=1 -G CAP=24 --top bhm_trk_quota_fv bhm_pkg.sv bhm_trk_quota.sv bhm_trk_quota_fv.sv
-rd: read_slang -D FORMAL -G TOTAL=128 -G RESERVE=4 -G CAP=64 --top bhm_trk_quota_fv bhm_pkg.sv bhm_trk_quota.sv bhm_trk_quota_fv.sv
+wr: read_slang -D FORMAL -G READ=0 --top bhm_trk_quota_fv bhm_pkg.sv bhm_trk_quota.sv bhm_trk_quota_fv.sv
+rd: read_slang -D FORMAL -G READ=1 --top bhm_trk_quota_fv bhm_pkg.sv bhm_trk_quota.sv bhm_trk_quota_fv.sv
 small: read_slang -D FORMAL -G TOTAL=12 -G RESERVE=2 -G CAP=5 --top bhm_trk_quota_fv bhm_pkg.sv bhm_trk_quota.sv bhm_trk_quota_fv.sv
 prep -top bhm_trk_quota_fv
 

@@ -1,9 +1,11 @@
 module bhm_trk_quota_fv
   import bhm_pkg::*;
 #(
-    parameter int TOTAL   = NUM_WR_TRK,
-    parameter int RESERVE = WR_TRK_RSV,
-    parameter int CAP     = WR_TRK_CAP,
+    // the read or the write tracker counts of the package, unless given
+    parameter bit READ    = 1'b0,
+    parameter int TOTAL   = READ ? NUM_RD_TRK : NUM_WR_TRK,
+    parameter int RESERVE = READ ? RD_TRK_RSV : WR_TRK_RSV,
+    parameter int CAP     = READ ? RD_TRK_CAP : WR_TRK_CAP,
     parameter int STIM_W  = 2048
 ) (
     input logic              i_clk,
