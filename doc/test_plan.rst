@@ -1284,7 +1284,7 @@ cover statements, which show that the interesting cases (a full queue, the longe
 answer) are reachable under the wrapper's environment.
 
 Every SymbiYosys task and every simulation seed is a make target of its own, and ``make formal``
-runs them ``FV_JOBS`` (6) at a time. A task that has not ended after ``FV_TIMEOUT`` (300) seconds is
+runs them ``FV_JOBS`` (6) at a time. A task that has not ended after ``FV_TIMEOUT`` (600) seconds is
 stopped. The summary (``dv/formal/run.sh``) lists every task with its result and time and every
 simulation seed with its result, and the target fails unless every task ended in PASS and every
 simulation passed. A failed, undecided, stopped or missing task therefore fails the target. CI runs

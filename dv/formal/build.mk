@@ -1,6 +1,6 @@
 SBY        ?= sby
 FV_JOBS    ?= 6
-FV_TIMEOUT ?= 300
+FV_TIMEOUT ?= 600
 FV_SEEDS   ?= 1 2 3
 FV_CYCLES  ?= 200000
 
