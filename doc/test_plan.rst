@@ -1344,11 +1344,12 @@ Environments
      - The free environment with the bounds of the next table on the fabric and on the watched
        snoop. Every other snoop keeps the free environment's delays, WAIT results and retries.
 
-The bounded environment of the inbound snoop queue stands for the specification's waits of an
-inbound snoop: a WAIT ends when the outbound snoop of the line is answered, and a held snoop is
-answered after a write-back data handshake or the release round trip. Each wait is given a small
-bound so that the proof stays short. The fairness of the lookup arbiter is proved for bhm_rr_arb at
-16 requesters (see Proofs) and is assumed here.
+The inbound snoop queue wrapper watches one fabric tag, picked by a free input at reset, so a
+property proved of the watched snoop holds for every snoop. The bounded environment stands for the
+specification's waits of an inbound snoop: a WAIT ends when the outbound snoop of the line is
+answered, and a held snoop is answered after a write-back data handshake or the release round trip.
+Each wait is given a small bound so that the proof stays short. The fairness of the lookup arbiter
+is proved for bhm_rr_arb at 16 requesters (see Proofs) and is assumed here.
 
 .. list-table:: Bounded environment of the inbound snoop queue
    :header-rows: 1
@@ -1392,15 +1393,16 @@ Proofs
 ------
 
 Times are wall-clock seconds of one ``make formal`` run from an empty build folder on the shared
-machine (load average 27 to 36 on 8 cores), one figure per case in the order the property names
-them. The covers took 3 (FIFO), 2 (arbiter), 75 (first-set search), 4 (windows), 36 (quota), 60 and
-12 (credits), and 49 and 93 (inbound snoop queue, free and bounded) seconds. The whole target took
-236 seconds (``time make formal``).
+machine (load average 34 to 39 on 8 cores), one figure per case in the order the property names
+them. The covers took 3 (FIFO), 5 (arbiter), 97 (first-set search), 5 (windows), 35 (quota), 84 and
+16 (credits), and 64 and 121 (inbound snoop queue, free and bounded) seconds. The whole target took
+290 seconds (``time make formal``).
 
-The time depends on the machine's load, because every task gets only a share of a core. With four
-checks at a time the same proofs took 274 seconds at a load average of about 28 and 369 seconds at
-about 34. The read tracker quota proof is the longest task and used 226 of its 300 seconds in the
-run above.
+The time depends on the machine's load, because every task gets only a share of a core. The same
+target took 236 seconds at a load average of 27 to 36. At about 40 it took 338 seconds, and the read
+tracker quota proof, the longest task, was stopped at an earlier limit of 300 seconds, so the limit
+is now 600 seconds. With four checks at a time the same proofs took 274 seconds at a load average
+of about 28 and 369 seconds at about 34.
 
 .. list-table::
    :header-rows: 1
@@ -1418,26 +1420,26 @@ run above.
        entry. Depths 3 and 4.
      - abc pdr
      - unbounded
-     - 3, 7
+     - 5, 9
    * - bhm_rr_arb
      - The grant is one-hot, zero exactly when nothing is requested, only to a requester, and
        matches ``o_grant_idx``. A requester that keeps requesting sees at most N - 1 grants to
        others before its own. N of 3, 4 and 16.
      - abc pdr
      - unbounded
-     - 2, 3, 15
+     - 3, 4, 20
    * - bhm_ord_first
      - ``o_any`` is the or of the vector, and ``o_idx`` is the lowest set bit by a reference loop.
      - smtbmc bitwuzla
      - 1
-     - 105
+     - 131
    * - bhm_win
      - After a load, the hit flag, the kind and the NS flag are those of the enabled window with
        the lowest index that contains the page, and the slice is the fold of the specification's
        slice selection. A blocked window is returned as blocked, and no window as a miss.
      - smtbmc bitwuzla
      - 2
-     - 5
+     - 6
    * - bhm_trk_quota
      - No port holds more than its cap. The free trackers always cover the reserve still owed to
        the ports below it, and a port below its reserve is admitted in the next cycle whenever a
@@ -1447,20 +1449,20 @@ run above.
        (12, 2, 5) that the covers also use.
      - smtbmc bitwuzla
      - 2
-     - 226, 71, 31
+     - 266, 82, 34
    * - bhm_port_w credits
      - For every slice, the port's credit counter, the line on its way, the queued lines and the
        credits on their way back add up to the queue depth (4). The counter therefore never exceeds
        the depth and never wraps below zero, and no line arrives at a full queue.
      - abc pdr
      - unbounded
-     - 46
+     - 54
    * - bhm_port_ar credits
      - The same for the read credit counter, which both of its send paths (through the line queue
        and straight from the issue stage) decrement.
      - abc pdr
      - unbounded
-     - 137
+     - 142
    * - bhm_own_isnp, free
      - Ready is never asserted while the 16 entries are in use, and no answer is sent without an
        accepted snoop. The snoop with the watched tag is answered only while it is outstanding, so
@@ -1468,14 +1470,14 @@ run above.
        answer.
      - smtbmc bitwuzla
      - 2
-     - 60
+     - 79
    * - bhm_own_isnp, bounded
      - The properties of the free environment, and the snoop with the watched tag is answered at
        most 114 cycles after its handshake. With the properties above, every accepted snoop is
        answered exactly once.
      - smtbmc bitwuzla
      - 2
-     - 76
+     - 100
 
 Not proved
 ----------
