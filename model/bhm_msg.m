@@ -44,6 +44,17 @@ const
   -- a write that gains a line marks only the fetched reads whose ordering point is ahead
   STALE_AHEAD_ONLY: true;
 
+  -- a yielding write keeps the line held and passes the hold to the next election
+  HOLD_SURVIVES_YIELD: true;
+  -- a yielding write with a cpu line leaves its line only after the refresh's data handshake
+  YIELD_AFTER_REFRESH: true;
+  -- a read elected on a held line issues its memory read alone and passes the hold on
+  SKIP_HELD_READ: true;
+  -- only a read whose ordering point has passed skips its SR
+  SKIP_PASSED_ONLY: true;
+  -- no skip while an inbound snoop to the line is open at the bridge
+  SKIP_WAITS_INBOUND: true;
+
 type
   port_t: 0..NPORT-1;
   req_t: 0..NREQ-1;
@@ -147,6 +158,8 @@ var
   areqs: 0..AREQS;
   faults: 0..FAULTS;
   lhold: array[line_t] of boolean;
+  srduty: array[line_t] of boolean;
+  lref: array[line_t] of wb_t;
   ans_pend: array[line_t] of boolean;
   failed: array[req_t] of boolean;
 
@@ -477,6 +490,17 @@ begin
   send(m);
 end;
 
+-- a read elected on a held line: memory holds the current line and no agent holds it, so the
+-- memory read alone fetches it and the read leaves the line at once, as after MISS
+procedure skip_snoop(r: req_t);
+begin
+  trk[r].st := T_MEMWAIT;
+  trk[r].mr := MR_PEND;
+  trk[r].ordered := true;
+  trk[r].lowv := false;
+  open_window(r);
+end;
+
 -- the fabric orders an outbound snoop against the agents of its line
 procedure fabric_snoop(m: msg_t);
 var l: line_t; found: boolean; data: val_t; shared: boolean; r: resp_t;
@@ -504,6 +528,7 @@ begin
   end;
 
   if m.snp = SR then
+    srduty[l] := true;
     for a: agent_t do
       if cache[a][l].st = C_M then
         cache[a][l].st := C_S;
@@ -565,6 +590,9 @@ ruleset v: variant_t do
       undefine inb[l].k;
       holder[l] := H_NONE;
       lhold[l] := false;
+      srduty[l] := false;
+      lref[l].valid := false;
+      undefine lref[l].v;
       ans_pend[l] := false;
       busy[l].st := B_IDLE;
       undefine busy[l].agent;
@@ -652,15 +680,21 @@ ruleset l: line_t do
     trk[pick].past := false;
     undefine trk[pick].bypass;
 
-    -- handover from a freed write that held the line
+    -- handover to a write, or a read that skips its snoop and passes the hold on
     if lhold[l] & is_write(pick) & (!HANDOVER_WAITS_INBOUND | !inbound_open(l)) then
       trk[pick].st := T_OWNED;
       trk[pick].hold := true;
       mark_stale(l, false);
+      lhold[l] := false;
+    elsif SKIP_HELD_READ & lhold[l] & !is_write(pick) &
+          (!SKIP_PASSED_ONLY | older_writes_done(pick)) &
+          (!SKIP_WAITS_INBOUND | !inbound_open(l)) then
+      skip_snoop(pick);
+      lhold[l] := exists o: req_t do line_of(o) = l & trk[o].st = T_WAIT end;
     else
       issue_snoop(pick);
+      lhold[l] := false;
     end;
-    lhold[l] := false;
   end;
 
   rule "read waits past the yield limit"
@@ -862,6 +896,7 @@ ruleset r: req_t do
     trk[r].buf_valid := false;
     undefine trk[r].buf;
     trk[r].st := T_WAIT;
+    lhold[l] := trk[r].hold;
     clear_trk(r);
     if inb[l].valid then
       answer_inbound(l, IR_RELEASED);
@@ -873,20 +908,40 @@ ruleset r: req_t do
     YIELD & trk[r].st = T_OWNED & !committable(r) &
     exists o: req_t do o != r & line_of(o) = line_of(r) & yield_cause(o) end
   ==>
+  var l: line_t;
   begin
-    trk[r].hold := false;
-    if trk[r].buf_valid then
+    l := line_of(r);
+    if !HOLD_SURVIVES_YIELD then
+      trk[r].hold := false;
+    end;
+    if trk[r].buf_valid & YIELD_AFTER_REFRESH then
       trk[r].st := T_WBREL;
     else
+      -- as a switch only: the refresh is still in flight when the write leaves
+      if trk[r].buf_valid then
+        lref[l].valid := true;
+        lref[l].v := trk[r].buf;
+      end;
       trk[r].st := T_WAIT;
+      lhold[l] := trk[r].hold;
       clear_trk(r);
     end;
   end;
+
 end;
 
 -- inbound snoops at the bridge
 
 ruleset l: line_t do
+  rule "refresh of a left line data handshake"
+    lref[l].valid
+  ==>
+  begin
+    mem[l] := lref[l].v;
+    lref[l].valid := false;
+    undefine lref[l].v;
+  end;
+
   rule "bridge answers inbound snoop"
     inb[l].valid & !exists r: req_t do line_of(r) = l &
       (trk[r].st = T_SNOOP | trk[r].st = T_REFRESH | trk[r].st = T_OWNED |
@@ -941,11 +996,15 @@ ruleset i: 0..QMAX-1 do
       if busy[m.line].st != B_WAIT_IN then
         error "inbound response the fabric does not expect";
       end;
-      -- after an inbound READ the bridge may still hold a watched read of the line
-      if busy[m.line].getm | !RULE_READ_KEEPS_SHARER then
+      -- after an inbound READ the bridge may still hold a watched read of the line, but the
+      -- fabric owes the INVALIDATE only for an SR since the last answered INVALIDATE (rule 3)
+      if busy[m.line].getm | !RULE_READ_KEEPS_SHARER | !srduty[m.line] then
         holder[m.line] := H_NONE;
       else
         holder[m.line] := H_SHARER;
+      end;
+      if busy[m.line].getm then
+        srduty[m.line] := false;
       end;
       busy[m.line].st := B_GRANT;
     end;
@@ -1112,8 +1171,15 @@ invariant "memory holds the current line when nobody holds it dirty"
     (!exists a: agent_t do cache[a][l].st = C_M | wb[a][l].valid end &
      !exists r: req_t do line_of(r) = l &
        (trk[r].rsp_valid | trk[r].st = T_REFRESH | trk[r].st = T_COMMIT | trk[r].st = T_WBREL |
-        (trk[r].st = T_OWNED & trk[r].buf_valid)) end)
+        (trk[r].st = T_OWNED & trk[r].buf_valid)) end & !lref[l].valid)
     -> (mem[l].d = gv[l].d & mem[l].c = gv[l].c)
+  end;
+
+invariant "a held line is current in memory and cached by no agent"
+  forall l: line_t do
+    lhold[l] ->
+      (mem[l].d = gv[l].d & mem[l].c = gv[l].c & !lref[l].valid &
+       forall a: agent_t do cache[a][l].st = C_I & !wb[a][l].valid end)
   end;
 
 -- progress: a state that is not finished always has a move that does not depend on an agent
@@ -1145,6 +1211,7 @@ begin
       return true;
     end;
     if busy[l].st = B_GRANT & !exists a: agent_t do wb[a][l].valid end then return true; end;
+    if lref[l].valid then return true; end;
   end;
   for i: 0..QMAX-1 do
     if i < qn & (!RULE_IN_ORDER | i = 0) &

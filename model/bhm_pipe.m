@@ -29,6 +29,14 @@ const
   -- no handover while an inbound snoop to the line is in either cam stage, queued, or answered
   -- and not yet sent
   HANDOVER_WAITS_INBOUND: true;
+  -- a yielding write keeps the line held and passes the hold to the next election
+  HOLD_SURVIVES_YIELD: true;
+  -- a read elected on a held line with its ordering point passed issues its memory read alone,
+  -- leaves the line in the cycle after its election, and passes the hold on
+  SKIP_HELD_READ: true;
+  -- no skip while an inbound snoop to the line is in either cam stage, queued, or answered and not
+  -- yet sent
+  SKIP_WAITS_INBOUND: true;
 
 type
   port_t: 0..NPORT-1;
@@ -53,6 +61,7 @@ type
     owned_since: boolean;
     relpend: boolean;
     hold: boolean;
+    skip: boolean;
   end;
 
   match_t: array[trk_id_t] of boolean;
@@ -116,6 +125,10 @@ var
 
   finished: boolean;
   idle_tick: boolean;
+
+  -- reference: a write gained the line with its snoop and no inbound answer or read snoop of the
+  -- line has been decided since, so the fabric still records the bridge as the line's owner
+  gained: array[line_t] of boolean;
 
 function port_of(r: req_t): port_t;
 begin
@@ -276,6 +289,7 @@ begin
     end;
   end;
   answer_out[l] := true;
+  gained[l] := false;
 end;
 
 -- the decision for an inbound snoop against the live state; true when answered
@@ -298,8 +312,8 @@ begin
   return false;
 end;
 
-procedure elect(l: line_t; handover: boolean);
-var any: boolean; best: rank_t; pick: trk_id_t;
+procedure elect(l: line_t; held: boolean; quiet: boolean);
+var any: boolean; best: rank_t; pick: trk_id_t; handover: boolean; skip: boolean;
 begin
   for u: trk_id_t do
     if is_active(u) & tline(u) = l then return; end;
@@ -325,8 +339,11 @@ begin
     end;
   end;
   if any then
+    handover := held & (quiet | !HANDOVER_WAITS_INBOUND);
+    skip := SKIP_HELD_READ & held & (quiet | !SKIP_WAITS_INBOUND) & passed_r[trk[pick].req];
     if handover & kind_of(trk[pick].req) = K_WRITE then
-      -- the freed write's hold passes on: owned at once, without a snoop
+      -- the hold passes on: owned at once, without a snoop
+      assert gained[l] "handover of a line that the fabric no longer records as the bridge's";
       trk[pick].st := T_OWN;
       trk[pick].hold := true;
       owned_msg[trk[pick].req] := true;
@@ -336,6 +353,11 @@ begin
           trk[u].owned_since := true;
         end;
       end;
+    elsif skip & kind_of(trk[pick].req) = K_READ then
+      assert gained[l] "read skips its snoop on a line that the fabric no longer records as the bridge's";
+      trk[pick].st := T_ACT;
+      trk[pick].skip := true;
+      trk[pick].hold := true;
     else
       trk[pick].st := T_ACT;
     end;
@@ -373,6 +395,7 @@ ruleset v: variant_t do
       undefine iq[l];
       iq[l].valid := false;
       answer_out[l] := false;
+      gained[l] := false;
     end;
     inbounds := INBOUNDS;
     finished := false;
@@ -516,7 +539,9 @@ ruleset ib: 0..2*NLINE do
             error "release grant in a state that does not expect it";
           end;
           assert ost[trk[t].req] != O_COMMITTED "write both released and committed";
-          trk[t].hold := false;
+          if !HOLD_SURVIVES_YIELD then
+            trk[t].hold := false;
+          end;
           if trk[t].dirty then
             trk[t].st := T_WBX;
           else
@@ -527,6 +552,8 @@ ruleset ib: 0..2*NLINE do
               undefine iq[tline(t)];
               iq[tline(t)].valid := false;
             end;
+            passes[tline(t)] := trk[t].hold;
+            trk[t].hold := false;
           end;
         elsif relans_in[trk[t].req] = A_REFUSE then
           if trk[t].st != T_CMT then
@@ -553,6 +580,7 @@ ruleset ib: 0..2*NLINE do
         if kind_of(trk[pick].req) = K_WRITE then
           trk[pick].st := T_OWN;
           trk[pick].hold := true;
+          gained[l] := true;
           trk[pick].dirty := rsp_dirty;
           owned_msg[trk[pick].req] := true;
           mark_stale(l, false);
@@ -600,6 +628,8 @@ ruleset ib: 0..2*NLINE do
             undefine iq[l];
             iq[l].valid := false;
           end;
+          passes[l] := trk[pick].hold;
+          trk[pick].hold := false;
         else
           trk[pick].st := T_RDY;
           vacated[l] := true;
@@ -658,10 +688,20 @@ ruleset ib: 0..2*NLINE do
       end;
     end;
 
-    -- slice: snoop issue of trackers elected last cycle
+    -- slice: snoop issue of trackers elected last cycle; a read that skips its snoop issues its
+    -- memory read instead and leaves its line
     for t: trk_id_t do
-      if trk[t].st = T_ACT then
+      if trk[t].st = T_ACT & trk[t].skip then
+        trk[t].st := T_MRD;
+        trk[t].skip := false;
+        vacated[tline(t)] := true;
+        passes[tline(t)] := trk[t].hold;
+        trk[t].hold := false;
+      elsif trk[t].st = T_ACT then
         trk[t].st := T_SNP;
+        if kind_of(trk[t].req) = K_READ then
+          gained[tline(t)] := false;
+        end;
       end;
     end;
 
@@ -697,6 +737,7 @@ ruleset ib: 0..2*NLINE do
         trk[alloc_trk].owned_since := false;
         trk[alloc_trk].relpend := false;
         trk[alloc_trk].hold := false;
+        trk[alloc_trk].skip := false;
       end;
       if any then
         trk[alloc_trk].st := T_WAIT;
@@ -722,9 +763,8 @@ ruleset ib: 0..2*NLINE do
     -- elections on lines whose active tracker left
     for x: line_t do
       if vacated[x] then
-        elect(x, passes[x] &
-                 (!HANDOVER_WAITS_INBOUND |
-                  !((is1.valid & is1.line = x) | (is2.valid & is2.line = x) | iq[x].valid | answer_out[x])));
+        elect(x, passes[x],
+              !((is1.valid & is1.line = x) | (is2.valid & is2.line = x) | iq[x].valid | answer_out[x]));
       end;
     end;
 
