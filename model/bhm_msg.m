@@ -54,6 +54,9 @@ const
   SKIP_PASSED_ONLY: true;
   -- no skip while an inbound snoop to the line is open at the bridge
   SKIP_WAITS_INBOUND: true;
+  -- on a held line a read whose ordering point has not passed is elected only when no other
+  -- request of the line is eligible
+  HOLD_DEFERS_AHEAD: true;
 
 type
   port_t: 0..NPORT-1;
@@ -325,6 +328,18 @@ end;
 function inbound_open(l: line_t): boolean;
 begin
   return inb[l].valid | ans_pend[l];
+end;
+
+-- the hold of the line can be used by the next election
+function hold_usable(l: line_t): boolean;
+begin
+  return lhold[l] & (!SKIP_WAITS_INBOUND | !inbound_open(l));
+end;
+
+-- a read that would end a usable hold with its SR waits while another request can be elected
+function deferred(r: req_t): boolean;
+begin
+  return HOLD_DEFERS_AHEAD & hold_usable(line_of(r)) & !is_write(r) & !older_writes_done(r);
 end;
 
 procedure clear_trk(r: req_t);
@@ -651,19 +666,15 @@ ruleset l: line_t do
     any := false;
     best := 0;
     undefine pick;
-    for r: req_t do
-      if line_of(r) = l & eligible(r) & elect_first(r) & (!any | trk[r].age < best) then
-        any := true;
-        best := trk[r].age;
-        pick := r;
-      end;
-    end;
-    if !any then
-      for r: req_t do
-        if line_of(r) = l & eligible(r) & (!any | trk[r].age < best) then
-          any := true;
-          best := trk[r].age;
-          pick := r;
+    for pass: 0..3 do
+      if !any then
+        for r: req_t do
+          if line_of(r) = l & eligible(r) & (pass % 2 = 1 | elect_first(r)) &
+             (pass >= 2 | !deferred(r)) & (!any | trk[r].age < best) then
+            any := true;
+            best := trk[r].age;
+            pick := r;
+          end;
         end;
       end;
     end;
@@ -671,7 +682,7 @@ ruleset l: line_t do
     -- bounded wait of reads past the yield limit
     for o: req_t do
       if o != pick & line_of(o) = l & trk[o].st = T_WAIT & trk[o].past then
-        assert !BYPASS_AGE_CHECK | trk[pick].age < trk[o].age
+        assert !BYPASS_AGE_CHECK | trk[pick].age < trk[o].age | deferred(o)
           "younger request elected ahead of a read past the yield limit";
         assert trk[o].bypass < BYPASS_MAX "read past the yield limit passed over without bound";
         trk[o].bypass := trk[o].bypass + 1;

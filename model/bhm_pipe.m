@@ -37,6 +37,9 @@ const
   -- no skip while an inbound snoop to the line is in either cam stage, queued, or answered and not
   -- yet sent
   SKIP_WAITS_INBOUND: true;
+  -- on a held line a read whose ordering point has not passed is elected only when no other
+  -- request of the line waits
+  HOLD_DEFERS_AHEAD: true;
 
 type
   port_t: 0..NPORT-1;
@@ -313,7 +316,7 @@ begin
 end;
 
 procedure elect(l: line_t; held: boolean; quiet: boolean);
-var any: boolean; best: rank_t; pick: trk_id_t; handover: boolean; skip: boolean;
+var any: boolean; best: rank_t; pick: trk_id_t; handover: boolean; skip: boolean; usable: boolean;
 begin
   for u: trk_id_t do
     if is_active(u) & tline(u) = l then return; end;
@@ -321,26 +324,25 @@ begin
   any := false;
   best := 0;
   undefine pick;
-  for u: trk_id_t do
-    if trk[u].st = T_WAIT & tline(u) = l &
-       (kind_of(trk[u].req) = K_READ | head_r[trk[u].req]) & (!any | trk[u].rank < best) then
-      any := true;
-      best := trk[u].rank;
-      pick := u;
-    end;
-  end;
-  if !any then
-    for u: trk_id_t do
-      if trk[u].st = T_WAIT & tline(u) = l & (!any | trk[u].rank < best) then
-        any := true;
-        best := trk[u].rank;
-        pick := u;
+  usable := held & (quiet | !SKIP_WAITS_INBOUND);
+  for pass: 0..3 do
+    if !any then
+      for u: trk_id_t do
+        if trk[u].st = T_WAIT & tline(u) = l &
+           (pass % 2 = 1 | kind_of(trk[u].req) = K_READ | head_r[trk[u].req]) &
+           (pass >= 2 | !(HOLD_DEFERS_AHEAD & usable & kind_of(trk[u].req) = K_READ &
+                          !passed_r[trk[u].req])) &
+           (!any | trk[u].rank < best) then
+          any := true;
+          best := trk[u].rank;
+          pick := u;
+        end;
       end;
     end;
   end;
   if any then
     handover := held & (quiet | !HANDOVER_WAITS_INBOUND);
-    skip := SKIP_HELD_READ & held & (quiet | !SKIP_WAITS_INBOUND) & passed_r[trk[pick].req];
+    skip := SKIP_HELD_READ & usable & passed_r[trk[pick].req];
     if handover & kind_of(trk[pick].req) = K_WRITE then
       -- the hold passes on: owned at once, without a snoop
       assert gained[l] "handover of a line that the fabric no longer records as the bridge's";
