@@ -17,13 +17,20 @@ that review. Rows SL-1 to SL-5 come from the review of a later change of the sam
 age election with an early reacquire, the yield to a read only after YIELD_LIMIT, and the handover
 of ownership from write to write), which read the requirements, the changed plan, the fabric, line
 transaction, inbound snoop, quarantine, ordering and same-line sections of the interface
-specification and rows C-2 to C-6. The protocol models (see *Protocol models*) found the cases of
-rows M1, M6 and P1 to P5, and their findings M2 to M5 repeat rows R2-2, R2-3 and R2-5. A model named in the last column checks the fixed architecture at
-small size. For the rows with a model finding it also produces the failing case when the fix is
-switched off. A row whose covering test has not been written yet says so and names the planned test. The fixes of rows C-3, C-5, C-6 and
-SL-1 to SL-5 are rules of the interface specification that the tracker does not implement yet
-(see the known issues of the README), so their covering tests run against the earlier same-line
-rules.
+specification and rows C-2 to C-6. Rows H-1 to H-3 come from working cases through the fix of row
+C-4 (the hold kept through a yield, and the read that takes a held line without a snoop): inbound
+snoops at each point around the yield, the refresh, the read's memory read outstanding, memory
+errors and poison on it, speculation on and off, IDO reads, a handover after the read and a chain of
+yields. That work read the changed sections of the interface specification (Line transactions,
+Requests that meet, Inbound snoops, Snoop timeout and quarantine) and the snoop unit of the
+microarchitecture. The protocol models (see *Protocol models*) found the cases of rows M1, M6 to M8
+and P1 to P5, and their findings M2 to M5 repeat rows R2-2, R2-3 and R2-5. A model named in the
+last column checks the fixed architecture at small size. For the rows with a model finding it also
+produces the failing case when the fix is switched off. A row whose covering test has not been
+written yet says so and names the planned test. The fixes of rows C-3 to C-6, SL-1 to SL-5, H-1,
+M7 and M8 are rules of the interface specification that the tracker of this revision does not
+implement yet (see the known issues of the README), so their covering tests run against the earlier
+same-line rules.
 
 .. list-table::
    :header-rows: 1
@@ -249,10 +256,16 @@ rules.
        port's third write completes after about 2,230 cycles, past the 2,064-cycle bound. Before the
        change neither read would have snooped.
      - requirement missed
-     - None yet. The yield now needs a read that has waited YIELD_LIMIT cycles, which makes the case
-       rarer but does not remove it. Listed in the known issues.
-     - top_c4_yield_quarantine_chain (written this round; result in the known issues and the test
-       plan)
+     - A yielding write keeps the bridge's hold on the line and passes it to the next election, after
+       the data handshake of the refresh of a held CPU line. A read whose ordering point has passed
+       and that is elected with the hold reads memory without a snoop and leaves the line at once, so
+       the read that the write yields to never snoops or times out, and the write takes the line back
+       by handover (Requests that meet, Yield, and Hold and handover). Rows H-1 and H-2 give the
+       cases that remain.
+     - top_c4_yield_quarantine_chain (result in the known issues and the test plan), and
+       top_c4_yield_no_snoop (being written: a yield to a passed read with SR faults injected,
+       checking that no SR is issued for the yielded line and that every request meets the
+       completion bound). Message and pipeline model runs (Protocol models), findings M7 and M8
    * - C-5
      - A write at its port's commit head that owns its line but whose burst is not yet validated
        yields to a passed read, is elected again at once as the commit head, and reacquires, once per
@@ -281,7 +294,7 @@ rules.
      - No handover while an inbound snoop to the line is queued, being looked up, waiting on the
        freed write or answered and not yet sent, and a write's hold ends when the slice answers an
        inbound snoop to its line. The successor then issues SI or SRI after the answer (Requests
-       that meet, Handover, and Inbound snoops).
+       that meet, Hold and handover, and Inbound snoops).
      - top_sl1_handover_inbound_offsets (written this round; result in the known issues and the
        test plan), message and pipeline model runs (Protocol models)
    * - SL-2
@@ -309,7 +322,7 @@ rules.
      - data corruption from one injected fault
      - A hold begins only when MISS or MODIFIED makes a write owner and passes only from a write
        freed after its commit or abort. A failed write, a write in quarantine and a write that
-       skipped its snoop hold nothing (Requests that meet, Handover).
+       skipped its snoop hold nothing (Requests that meet, Hold and handover).
      - top_sl4_failed_first_of_chain (written this round; result in the known issues and the test
        plan), message model run of the handover program with CLEAN on SRI (Protocol models). The
        models do not cover the timeout and the non-snooped write
@@ -336,6 +349,77 @@ rules.
        This contains the fix of SL-5.
      - message model run of the handover program (Protocol models). No top-level test yet
        (planned: top_m6_successor_behind_queued_answer)
+
+   * - M7
+     - Port 0's full-line write of A commits and is freed while port 1's read of A waits, so the read
+       is elected with the hold. The read's ordering point is ahead, behind port 1's write of B, and
+       it reads memory without SR. An agent loads A and the inbound READ is answered MISS. With no
+       SR since the hold began, the fabric owes no INVALIDATE, so it then grants A to the agent for
+       writing without one, and the agent stores. The write of B commits, and the read returns A
+       without the store, which came before its ordering point.
+     - ordering violation
+     - Only a read whose ordering point has passed takes a held line without a snoop. Any other read
+       issues SR, and the hold ends (Requests that meet, Hold and handover).
+     - message model, finding M7 (Protocol models). No top-level test yet (planned:
+       top_m7_held_read_ahead_snoops)
+   * - M8
+     - An agent holds A modified. Port 0's write of A is answered MODIFIED and yields to a passed
+       read of port 1. If the write passed the hold on before its refresh of the CPU line had its
+       data handshake, the read would take A without a snoop, read memory ahead of the refresh and
+       return the old line.
+     - data corruption
+     - None beyond the rule of row C-2, which now also orders the hold: a yielding write leaves its
+       line, and passes the hold, only after that refresh's data handshake (Requests that meet, Hold
+       and handover).
+     - message model, finding M8 (Protocol models), and top_c2_yield_refresh_backpressure
+       (result in the known issues and the test plan)
+   * - H-1
+     - With a timeout of 64 cycles, port 0's write W owns X behind a commit head that is held up. A
+       read R2 of X from port 2, whose ordering point is ahead because an older write of port 2 has
+       not committed, has waited YIELD_LIMIT cycles. A read R1 of X from port 1 whose ordering point
+       has passed then waits as long, and W yields. R2 is older and ranks with R1 in group 1, so it
+       is elected first and issues SR, which ends the hold. When that SR gets no response, W waits
+       out R2's quarantine as in row C-4. After R1 has left the line the same happens with R2 in
+       group 2 when it is older than W.
+     - requirement missed
+     - While the hold can be used, a read whose ordering point has not passed is elected only when
+       no other request of the line can be elected (Requests that meet, Election). R2 then waits
+       until W has taken X back and yields to it once its ordering point has passed.
+     - message and pipeline model runs (Protocol models) check that the rule is safe. No top-level
+       test yet (planned: top_h1_ahead_read_behind_yield, the case above with R2's SR unanswered,
+       checking that no SR is issued for X while W waits and that every request meets the
+       completion bound)
+   * - H-2
+     - As row C-4, but an agent loads X in the cycles between W's yield and R1's election, so the
+       inbound READ ends the hold, or W is a write that skipped its snoop (a non-snooped window, or NS
+       honoured), which holds nothing. R1 issues SR, gets no response, and W waits out R1's
+       quarantine. An inbound snoop that releases W before any yield has the same effect, because R1
+       ranks ahead of the released write. Two such cases on consecutive lines of a strict port
+       complete its third write after about 2,230 cycles, past the 2,064-cycle bound.
+     - requirement missed (two injected faults, each meeting an inbound snoop or a write without a
+       hold)
+     - None yet. Electing a released write ahead of the reads would let repeated agent accesses to
+       the line hold the read back instead.
+     - no test yet (planned: top_h2_inbound_around_yield)
+   * - H-3
+     - The snoop unit finds expired timers by scanning one group of 16 trackers per cycle and serves
+       the entries it finds one per cycle, timeouts first, before it scans the next group. When a
+       quarantine end falls due while many trackers have timer events due, for example after a
+       responder has stopped answering, it waits for the rest of the current group, 11 other groups
+       of up to 16 events, and up to 15 events of its own group. At full size it is served up to
+       about 210 cycles late, about 1,240 cycles after the snoop handshake, and queued results ahead
+       of it add one cycle each. Even with no other event it is served up to 15 cycles after its
+       end at 1,028 cycles, so it reaches the tracker more than 16 cycles after the 1,024-cycle
+       response bound. The specification allows 16.
+     - requirement missed (the quarantine end, and the completion bound of the requests waiting on
+       the line)
+     - Not fixed. Every quarantine ends a fixed 1,028 cycles after its snoop handshake, and a slice
+       completes at most one snoop handshake per cycle, so the ends can be taken off the scan: a
+       delay line written every cycle with the tracker and generation of that cycle's handshake (a
+       RAM wrapper of about 1,040 entries of 17 bits) and read 1,028 cycles later finds each end in
+       its own cycle. The end must also pass the result queue, waiting only for a queued result of
+       its own tracker, and the margin that is left for the tracker's election is then a few cycles.
+     - no test yet
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.

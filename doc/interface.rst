@@ -397,9 +397,9 @@ Writes
 
 A write line is served as follows:
 
-1. A non-snooped write is owned at once. A write that follows a write holding its line is owned at
-   once by handover, without a snoop and with no CPU line held (see Requests that meet). Any other
-   full line issues SI and any other partial line issues SRI.
+1. A non-snooped write is owned at once. A write elected on a line that the bridge holds is owned
+   at once by handover, without a snoop and with no CPU line held (see Requests that meet, Hold and
+   handover). Any other full line issues SI and any other partial line issues SRI.
 2. MISS makes the bridge the owner. MODIFIED makes it the owner and delivers the CPU's line, which
    the bridge keeps with its poison marks. CLEAN is illegal and fails the line (see Errors).
 3. The owned write waits for its commit (see Ordering). A committed write is the line's value for
@@ -422,9 +422,11 @@ it.
 An owned write that has not committed can lose its ownership by a release. A release happens when
 an inbound snoop reaches the line, and when a request of the same line waits that the write must
 yield to (see Requests that meet). A released write first writes a held CPU line back to memory (a
-refresh, all strobes), keeps its device bytes, and acquires the line again through the waiter set
-with a new SI or SRI. It stays its line's active request until that refresh has completed its data
-handshake. A write that is aborted or fails writes a held CPU line back in the same way before it
+refresh, all strobes), keeps its device bytes, and acquires the line again through the waiter set.
+It stays its line's active request until that refresh has completed its data handshake. A write
+released by an inbound snoop acquires the line again with a new SI or SRI. A write that yields
+leaves the bridge's hold on the line to the next request, so it normally takes the line back by
+handover. A write that is aborted or fails writes a held CPU line back in the same way before it
 completes.
 
 Reads
@@ -432,14 +434,17 @@ Reads
 
 A read line is served as follows:
 
-1. A non-snooped read issues the memory read alone. Any other read issues SR. When speculation is
-   enabled (CTRL.SPEC_EN, sampled at the AR handshake) the memory read is issued with the SR as a
-   speculative read. Otherwise it is issued after MISS or CLEAN.
+1. A non-snooped read issues the memory read alone. So does a read whose ordering point has passed
+   and that is elected on a line that the bridge holds (see Requests that meet, Hold and handover).
+   Any other read issues SR. When speculation is enabled (CTRL.SPEC_EN, sampled at the AR
+   handshake) the memory read is issued with the SR as a speculative read. Otherwise it is issued
+   after MISS or CLEAN.
 2. MISS or CLEAN uses the memory data. MODIFIED uses the snoop data, discards the memory data, and
    writes the line to memory as a refresh with all strobes and the snoop data's poison marks.
-3. The read stops being its line's active request when its SR is answered MISS or CLEAN, while its
-   memory read may still be outstanding. After MODIFIED it stops when the refresh has completed its
-   data handshake. The line's next request is elected at that point (see Requests that meet).
+3. The read stops being its line's active request when its SR is answered MISS or CLEAN, or when
+   it issues the memory read alone, while its memory read may still be outstanding. After MODIFIED
+   it stops when the refresh has completed its data handshake. The line's next request is elected
+   at that point (see Requests that meet).
 4. From its fetch until it is returned, the read watches its line.
 5. The read is returned when its data is held, it is next in its ID's order, and its ordering
    point has passed (see Ordering). A read whose watch has fired is not returned but fetched again
@@ -664,10 +669,10 @@ outbound snoop answer or a memory data handshake.
 
 An answer reaches the fabric before any outbound snoop that the slice sends for the same line after
 deciding it. The line therefore elects no request while an answer to one of its inbound snoops waits
-to be sent, so a released write snoops again only after its RELEASED has been sent. A handover
-waits in the same way for an inbound snoop to its line that is queued, being looked up, waiting on
-the freed write or answered and not yet sent, and the successor then issues SI or SRI (see Requests
-that meet).
+to be sent, so a released write snoops again only after its RELEASED has been sent. The bridge's
+hold on a line is not used while an inbound snoop to the line is queued, being looked up, waiting on
+the active request or answered and not yet sent, and the elected request then snoops (see Requests
+that meet, Hold and handover).
 
 Each slice queues up to 16 inbound snoops. o_isnp_ready is low only while the queue is full and
 during reset. Answers are not returned in the order the snoops arrived.
@@ -729,8 +734,8 @@ Requests that meet
 
 Within a slice the requests to one line are served one at a time. The active request of a line
 leaves it when it is freed, when it is released or yields, and when it is a read whose SR was
-answered MISS or CLEAN or whose refresh after MODIFIED has completed its data handshake. The line's
-waiter set then elects the next active request.
+answered MISS or CLEAN, whose refresh after MODIFIED has completed its data handshake, or that has
+issued its memory read alone. The line's waiter set then elects the next active request.
 
 Election
 --------
@@ -758,6 +763,12 @@ nobody while an answer to one of its inbound snoops waits to be sent (see Inboun
 that is fetched again rejoins its line as a new request would, ahead of new requests, so it becomes
 active at once on a line without an active request.
 
+While the bridge holds the line and the hold can be used (see Hold and handover), a read whose
+ordering point has not passed is passed over as long as another request of the line can be
+elected. Its SR would end the hold, so a write that yielded to a read would have to snoop again,
+and a timeout of that SR would keep the write waiting through a quarantine. The read cannot be
+returned before its ordering point in any case.
+
 Yield
 -----
 
@@ -772,34 +783,70 @@ election, so the yielding write, which is not a commit head, is elected only aft
 port whose commit head is held up therefore keeps the lines it owns ahead of its head until a read
 of one of them has waited YIELD_LIMIT cycles.
 
-Handover
---------
+A yielding write keeps the bridge's hold on its line and passes it on (see Hold and handover). A
+commit head that it yields to owns the line by handover. A read that it yields to reads memory
+without a snoop and leaves the line at once, and the write then takes the line back by handover.
+That read never snoops, so it can neither time out nor keep the write waiting through a
+quarantine, and the yield costs no snoop. Only an inbound snoop to the line around the yield ends
+the hold, and the requests of the line then snoop as after a release.
 
-The bridge stays the holder of a line after the memory data handshake of a committed write until it
-answers an inbound snoop to the line (Fabric rules, rule 3), so ownership passes from write to
-write. A write begins to hold its line when MISS or MODIFIED makes it owner, and its hold ends when
-it is released or yields and when the slice answers an inbound snoop to the line. When a write that
-holds its line is freed after its commit or its abort, and the election picks a write, that write
-owns the line at once, without SI or SRI and with no CPU line held. It then holds the line in the
-same way. A chain of writes to one line therefore costs one snoop, not one per write. A handover
-counts as gaining ownership for the watch of the line's reads (see Line transactions, Reads).
+Hold and handover
+-----------------
 
-.. list-table:: When no handover happens
+The bridge holds a line from the MISS or MODIFIED answer that makes a write its owner until the
+slice answers an inbound snoop to the line (Fabric rules, rule 3). While the bridge holds a line and
+has no CPU line of it still to write back, memory holds the line's current value and no agent has a
+copy. The hold therefore passes from the line's active request to the request that the election
+picks next when the active request leaves:
+
+- a write freed after its commit or its abort, at its memory write's data handshake,
+- a write that yields, at once, or after the data handshake of the refresh of a held CPU line,
+- a read that was elected with the hold and has issued its memory read alone.
+
+.. list-table:: Request elected while the bridge holds the line
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Request
+     - Service
+   * - write
+     - Owned at once, without SI or SRI and with no CPU line held (a handover). It then holds the
+       line.
+   * - read whose ordering point has passed
+     - Issues its memory read alone and leaves the line at once, as a read answered MISS. The hold
+       passes to the next election.
+   * - read whose ordering point has not passed (elected only when no other request can be, see
+       Election)
+     - Issues SR. The hold ends.
+
+The memory read of a read elected with the hold is issued at its election, with speculation
+enabled or not, and the read watches its line as after any other fetch. A read whose ordering point
+has not passed must issue SR, because its watch relies on the INVALIDATE that the fabric owes after
+an SR (rule 3). Without that SR an agent could read the line once the hold has ended, then be
+granted it for writing without an inbound INVALIDATE, and the read would return a value older than
+its ordering point. A read whose ordering point has passed may return any value that the line holds
+after its election, so it needs no snoop.
+
+A chain of writes to one line therefore costs one snoop, whatever the reads with a passed ordering
+point that meet it. A handover counts as gaining ownership for the watch of the line's reads (see
+Line transactions, Reads).
+
+.. list-table:: When the hold is not used
    :header-rows: 1
    :widths: 55 45
 
    * - Case
      - The next request of the line
-   * - the election picks a read
-     - issues SR
-   * - no request of the line waits when the write is freed
-     - snoops when it arrives
-   * - the freed write failed (CLEAN on SRI or SI, or a snoop timeout), was in quarantine, or
+   * - no request of the line waits when the holder leaves
+     - snoops when it arrives, because the hold ends
+   * - the leaving write failed (CLEAN on SRI or SI, or a snoop timeout), was in quarantine, or
        skipped its snoop
      - snoops, because such a write never holds its line
-   * - an inbound snoop to the line is queued, being looked up, waiting on the freed write, or
+   * - the leaving write was released by an inbound snoop
+     - snoops, because the answer to that snoop ends the hold
+   * - an inbound snoop to the line is queued, being looked up, waiting on the active request, or
        answered with its answer not yet sent
-     - issues SI or SRI once the answer has been sent
+     - issues SI, SRI or SR once the answer has been sent, because the answer ends the hold
 
 Outcomes
 --------
@@ -826,11 +873,14 @@ Outcomes
    * - a read waiting for a line owned by a write that has not committed
      - If the read's ordering point has passed, it has waited YIELD_LIMIT cycles, and the write is
        not its port's commit head and does not commit first, the write yields and the read is
-       served ahead of it, without its bytes. Otherwise the read waits until the write has
-       completed or lost the line for another reason.
-   * - a write freed after its commit while a write of its line waits
-     - The waiting write owns the line by handover unless a case of the table above applies. The
-       two writes take effect in the order of their commits.
+       served ahead of it, without its bytes. The read then issues no snoop unless an inbound snoop
+       to the line ends the hold. Otherwise the read waits until the write has completed or lost
+       the line for another reason.
+   * - a request elected after a write that held the line, the write freed after its commit or
+       yielding
+     - A write owns the line by handover, and a read whose ordering point has passed reads memory
+       without a snoop, unless a case of the table above applies. Two writes take effect in the
+       order of their commits.
    * - inbound snoop while the bridge's outbound snoop to the line is outstanding
      - The bridge answers the inbound snoop after its outbound snoop is answered. The fabric
        answers the outbound snoop first (rule 6).

@@ -37,7 +37,8 @@ inside the time limit.
    * - ``bhm_msg_v2``
      - full-line write A, read B
      - partial write B, read A
-     - reads fetched ahead of their ordering point, full-line write with MODIFIED data
+     - reads fetched ahead of their ordering point, full-line write with MODIFIED data, reads
+       elected on a held line with their ordering point ahead
    * - ``bhm_msg_v3``
      - partial write A, read A with IDO in a requester class of its own
      - partial write B, read A
@@ -47,12 +48,14 @@ inside the time limit.
      - partial write B, partial write A
      - read A, partial write B
      - an owned write behind its port's commit head yields to a read whose ordering point has
-       passed and that has waited past the yield limit, and is released by inbound snoops
+       passed and that has waited past the yield limit, passes its hold to that read, which reads
+       memory without a snoop, and takes the line back by handover; inbound snoops around the
+       yield
    * - ``bhm_msg_v5``
      - partial write A, partial write A
      - read A (no second request)
-     - a chain of two writes to one line with the handover, a read of the line meeting the chain,
-       and one injected CLEAN answer to the first write's SRI
+     - a chain of two writes to one line with the handover, a read of the line meeting the chain
+       and reading memory under the hold, and one injected CLEAN answer to the first write's SRI
 
 A bridge tracker can be waiting in the line's waiter set, snooping (SR, SRI or SI with the
 speculative memory read on SR), owned, committed with its write-back outstanding, releasing with the
@@ -67,12 +70,20 @@ the answers to other lines, while MISS enters the queue at once. The combined re
 inbound snoops travel to the slice unordered. Agents may read, may write once in total, may write a
 dirty line back, and may start two requests in total. A response in a state that does not expect
 it, a second response, CLEAN on SRI or SI other than the injected one, and an inbound answer that
-the fabric does not wait for are errors.
+the fabric does not wait for are errors. The fabric keeps the bridge as a sharer after an answered
+inbound READ only when an SR of the line has been ordered since the last answered inbound
+INVALIDATE. That is the INVALIDATE duty of fabric rule 3 as the specification states it, and a
+fabric that does more would hide finding M7.
 
-A write holds its line from the MISS or MODIFIED answer that made it owner until it is released,
-yields, or the slice answers an inbound snoop to the line. A write freed after its commit while it
-holds the line leaves the hold to the line's next election, and a write elected with the hold owns
-the line at once without a snoop. In ``bhm_msg_v4`` and ``bhm_msg_v5`` a waiting read can pass the
+A write holds its line from the MISS or MODIFIED answer that made it owner until it is released by
+an inbound snoop or the slice answers an inbound snoop to the line. A write freed after its commit,
+and a write that yields (after the data handshake of the refresh of a held CPU line), leaves the
+hold to the line's next election. A write elected with the hold owns the line at once without a
+snoop. A read elected with it whose ordering point has passed issues its memory read alone, leaves
+the line at once and leaves the hold to the next election, and a read whose ordering point is ahead
+issues SR and ends the hold. The hold is not used while an inbound snoop to the line is queued or
+its RELEASED answer waits in the slice, and while it can be used, a read whose ordering point is
+ahead is elected only when no other request of the line is eligible. In ``bhm_msg_v4`` and ``bhm_msg_v5`` a waiting read can pass the
 yield limit at any step (one nondeterministic event per line), which stands for YIELD_LIMIT. The
 first four programs take every waiting read as past the limit at once, as the pipeline model does.
 In ``bhm_msg_v5`` the fabric can answer the first write's SRI with CLEAN once, leaving every agent
@@ -106,9 +117,13 @@ of the CPU generation, so two values can be compared by age.
    * - Progress
      - Every state in which a device request is outstanding has a move that needs no new agent request.
        Those moves cannot repeat without agent work, so every device request completes.
+   * - Held line
+     - While a hold waits for the line's next election, memory holds the line's current value and no
+       agent holds a copy or a write-back of it.
    * - Bounded wait past the yield limit
      - While a read waits past the yield limit, every request elected on its line ahead of it is older,
-       and at most six elections on the line pass it over (twice the number of other requests).
+       unless the read's ordering point is ahead and the election uses the line's hold, and at most
+       six elections on the line pass it over (twice the number of other requests).
 
 Pipeline model
 --------------
@@ -125,9 +140,13 @@ checks: the crossed writes of ``bhm_msg_v0`` (``bhm_pipe_v0``), the read-behind-
 ``bhm_msg_v1`` (``bhm_pipe_v1``), and in ``bhm_pipe_v2`` port 0 writing B then A and port 1 writing
 B then reading A. In ``bhm_pipe_v2`` the write of A owns its line behind its port's commit head while
 the read of A waits, first with its ordering point ahead and then passed. A write holds its line
-from its snoop answer as in the message model, and a committed write freed by the memory handshake
-passes the hold to the write that the election of that cycle picks, which is owned in that cycle. An
-inbound answer is decided in one cycle and leaves the slice at the start of the next, ahead of the
+from its snoop answer as in the message model. A committed write freed by the memory handshake
+passes the hold to the request that the election of that cycle picks. A write whose release is
+granted passes it in the cycle of the grant, or of its refresh's data handshake when it holds a CPU
+line, unless an inbound answer of the line has been decided by then. A write elected with the hold
+is owned in that cycle. A read elected with it, whose ordering point has passed by the registered
+head, is active for one cycle, then issues its memory read instead of SR, leaves the line and passes
+the hold to the election of that cycle. An inbound answer is decided in one cycle and leaves the slice at the start of the next, ahead of the
 snoops issued in that cycle. The pipeline model takes every waiting read as past the yield limit at
 once (a limit of zero cycles), so it checks the cycle timing of the yield and leaves the limit
 itself to the message model.
@@ -161,6 +180,10 @@ and its rank.
    * - Stale mark
      - A watched read is never returned after a write gained its line during the watch at a time when
        the read's ordering point had not passed in bhm_ord.
+   * - Held line
+     - A handover, and a read that skips its SR, happen only while the fabric still records the
+       bridge as the line's owner: a write's snoop answer made it owner, and neither an inbound answer
+       nor the SR of a read of the line has been decided since.
    * - Progress
      - No state before the last completion leaves every input without effect (rumur's stuttering
        deadlock check).
@@ -178,7 +201,8 @@ finding's counterexample. The other rules were chosen to write the models and we
    * - Rule
      - Reason
    * - The fabric treats the bridge as a sharer of a line after the bridge answers an inbound READ to it,
-       so it sends an inbound INVALIDATE before granting the line to an agent for writing.
+       so it sends an inbound INVALIDATE before granting the line to an agent for writing. It does so
+       only when an SR of the line has been ordered since the last answered inbound INVALIDATE.
      - Finding M1.
    * - While an inbound snoop to a line is unanswered, the fabric orders and answers an outbound snoop
        of the same line.
@@ -233,6 +257,26 @@ finding's counterexample. The other rules were chosen to write the models and we
    * - The handover makes the successor owner with no CPU line and counts as gaining the line for the
        watch of its reads.
      - Needed for the memory check and the stale mark.
+   * - A write that yields keeps its hold and passes it to the line's next election. When it holds a
+       CPU line, it passes the hold only after the data handshake of that line's refresh.
+     - Row C-4 of the design review. Passing the hold before the refresh's data handshake is
+       finding M8 (``YIELD_AFTER_REFRESH``).
+   * - A read elected with the hold issues its memory read alone and leaves the line at once, and the
+       hold passes to the next election, only when its ordering point has passed. Otherwise it issues
+       SR and the hold ends.
+     - Row C-4, and finding M7 (``SKIP_PASSED_ONLY``).
+   * - No read skips its SR while an inbound snoop to the line is queued, being looked up, waiting on
+       the active request, or answered and not yet sent.
+     - Kept so that a skip rests on the hold alone and has the condition of the handover. With it
+       switched off (``SKIP_WAITS_INBOUND``) the message model finds no violation in ``bhm_msg_v4``
+       and ``bhm_msg_v5``, because a read whose ordering point has passed may return any value the
+       line holds after its election, and the next election checks the inbound snoops again. The
+       pipeline model's held-line check fails (``bhm_pipe_v2``), which shows that the read then
+       skips on a line that an answer has already given up, not that a wrong value is returned.
+   * - While the hold can be used, a read whose ordering point is ahead is elected only when no other
+       request of the line is eligible.
+     - Row H-1 of the design review. The models check that the rule is safe. The quarantine that it
+       avoids lies outside them.
    * - The election runs in the cycle in which the active tracker is freed, is a read answered MISS or
        CLEAN, completes its refresh, or is released, after the allocation of that cycle.
      - A request allocated in that cycle must take part.
@@ -507,6 +551,30 @@ is fixed by the rule in the table above, and each one is a directed top-level te
        another read by a second port. Expected: every read within the completion bound, and the
        snoops per line counted.
 
+   * - M7 (``SKIP_PASSED_ONLY``)
+     - ``bhm_msg_v2``: port 0's full-line write of A, its commit head, owns A, commits and is freed
+       while port 1's read of A waits, so the read is elected with the hold. Its ordering point is
+       behind port 1's write of B, and with the rule switched off it reads memory without SR. An
+       agent loads A, and the inbound READ is answered MISS. No SR has been ordered since the hold
+       began, so the fabric drops the bridge and then grants A to the agent for writing without an
+       inbound INVALIDATE. The agent stores, the write of B commits, and the read returns A without
+       the store.
+     - Planned (``top_m7_held_read_ahead_snoops``): port 0 writes A while port 1 writes B with its
+       snoop answer held back and then reads A, so that the read waits while port 0's write commits
+       and is freed. After the read's election agent 1 reads A and then writes it, and then the
+       answer for B is released. Expected: the read issues SR, the agent's write draws an inbound
+       INVALIDATE, and the read is fetched again and returns agent 1's A.
+   * - M8 (``YIELD_AFTER_REFRESH``)
+     - ``bhm_msg_v4``: an agent stores A. Port 0's write of A, behind its commit head, is answered
+       MODIFIED and holds the agent's line. Port 1's read of A passes the yield limit and the write
+       yields, and with the rule switched off it leaves the line and passes the hold while its
+       refresh is still on its way to memory. The held-line check fails. With that check removed,
+       the read takes A without a snoop, reads memory ahead of the refresh, and returns A without
+       the agent's store.
+     - ``top_c2_yield_refresh_backpressure``: a yield to a read with a held CPU line under memory W
+       backpressure. Expected: the read is elected only after the refresh's data handshake and
+       returns the CPU line.
+
 Limits
 ------
 
@@ -515,26 +583,36 @@ RO writes and IDO writes, non-snooped windows, speculation switched off, every e
 the one CLEAN answer to an SRI in ``bhm_msg_v5`` (so the snoop timeout and its quarantine, poison,
 misplaced WLAST and aborts, and memory errors are left out), tracker reservations and per-port caps,
 the replay queue, the arbiter over the request queues, and the order of device responses. The
-handover is therefore checked only from a committed write. A write in quarantine, a write that
-skipped its snoop and an aborted write are not modelled, and neither is the handover from an
-aborted write. The message model gives every request its own tracker and performs each
-agent-to-agent transfer at the home node in one step. In ``bhm_msg_v1``, ``bhm_msg_v4`` and
-``bhm_msg_v5`` the agents request only line A, so agent accesses to line B are left out of those
-runs, and in ``bhm_msg_v5`` port 1 sends only its read. Agents meet full-line writes in
-``bhm_msg_v2``. Only RELEASED can wait in the slice, and a MISS is sent at once. The first four
-programs take the yield limit as reached at once, so their reads never wait below the limit.
+hold is therefore passed on only from a committed or a yielding write. A write in quarantine, a
+write that skipped its snoop and an aborted write are not modelled, and neither is the hold passed
+on from an aborted write, nor the read that takes a held line while a memory error or poison
+comes back for its memory read. Speculation is on for every read, so a read that takes a held line
+without a snoop issues its memory read exactly as the speculative read of an SR. The message model
+gives every request its own tracker and performs each agent-to-agent transfer at the home node in
+one step. In every program but ``bhm_msg_v0`` the agents request only line A, so agent accesses to
+line B are left out of those runs, and in ``bhm_msg_v5`` port 1 sends only its read. Agents meet
+full-line writes in ``bhm_msg_v2``. Only RELEASED can wait in the slice, and a MISS is sent at
+once. The first four programs take the yield limit as reached at once, so their reads never wait
+below the limit. No program has two reads of one line from different ports with a write of the line
+waiting, so the case of row H-1 of the design review is not reached, and the rule that fixes it is
+checked for safety only.
 
 These cuts were made after runs past the limit or close to it. With agents free to request both
 lines, ``bhm_msg_v1`` explored more than 3.3 million states in 356 seconds without finishing. With
 the yield-limit event free in every program, ``bhm_msg_v2`` explored 2.87 million states in 287
 seconds without finishing. With port 1's write of B and a CLEAN answer allowed on either write,
-``bhm_msg_v5`` explored 1,374,285 states in 257 seconds.
+``bhm_msg_v5`` explored 1,374,285 states in 257 seconds. The hold kept through a yield and the
+reads that take a held line without a snoop made ``bhm_msg_v2`` and ``bhm_msg_v3`` too large with
+agents on both lines: ``bhm_msg_v2`` explored more than 1.65 million states in 312 seconds, and
+``bhm_msg_v3`` more than 1.65 million states in 256 seconds with more than 100,000 states still
+queued, both without finishing. Their agents were then restricted to line A.
 
 The pipeline model carries no line data, so it checks the stale mark but not the values of reads,
 and admits one inbound snoop per run. It takes every waiting read as past the yield limit at once,
 so its election is the election of the message model with every read in the first group. Its
 answers always leave in the cycle after their decision, so it does not reach SL-5 or M6, which need
-an answer that waits in the slice.
+an answer that waits in the slice. It has no agents, so it cannot show finding M7, and it checks the
+read that takes a held line only by the held-line check.
 
 Neither model checks a bound in cycles. The message model bounds the wait of a read past the yield
 limit by elections (see Checks of the message model), which is what SL-2 and SL-3 break. With two

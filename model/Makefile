@@ -54,7 +54,8 @@ $(RUNS): %: $(BUILD)/%
 MSG_ABLATIONS = RULE_SNOOP_FIRST=false RULE_IN_ORDER=false RULE_CANCEL_WB=false \
   RULE_SAMPLE_AFTER=false RULE_READ_KEEPS_SHARER=false \
   HANDOVER_WAITS_INBOUND=false:5 HOLD_SNOOPED_ONLY=false:5 ELECT_AFTER_ANSWER=0:4 \
-  ELECT_AFTER_ANSWER=1:5 ELECT_PAST_READS=false:5 ELECT_PAST_READS=false,BYPASS_AGE_CHECK=false:4
+  ELECT_AFTER_ANSWER=1:5 ELECT_PAST_READS=false:5 ELECT_PAST_READS=false,BYPASS_AGE_CHECK=false:4 \
+  SKIP_PASSED_ONLY=false:2 YIELD_AFTER_REFRESH=false:4
 PIPE_ABLATIONS = FWD_ALLOC=false MASK_LEFT=false FWD_INBOUND=false HOLD_FOR_ANSWER=false \
   REJOIN_CAM=false HANDOVER_WAITS_INBOUND=false:0
 

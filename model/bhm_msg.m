@@ -231,11 +231,11 @@ begin
   end;
 end;
 
--- in the read-behind-write, yield-to-read and handover programs agents request only line A, so
--- that the runs stay inside the time limit
+-- in every program but the crossed writes agents request only line A, so that the runs stay
+-- inside the time limit
 function agent_may_request(l: line_t): boolean;
 begin
-  return (variant != 1 & variant != 4 & variant != 5) | l = 0;
+  return variant = 0 | l = 0;
 end;
 
 function faults_allowed(): boolean;
