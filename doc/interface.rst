@@ -793,8 +793,9 @@ the hold, and the requests of the line then snoop as after a release.
 Hold and handover
 -----------------
 
-The bridge holds a line from the MISS or MODIFIED answer that makes a write its owner until the
-slice answers an inbound snoop to the line (Fabric rules, rule 3). While the bridge holds a line and
+The bridge holds a line from the MISS or MODIFIED answer that makes a write its owner. The hold ends
+when the slice answers an inbound snoop to the line (Fabric rules, rule 3), when a read elected with
+it issues SR, and when the line is left with no request waiting. While the bridge holds a line and
 has no CPU line of it still to write back, memory holds the line's current value and no agent has a
 copy. The hold therefore passes from the line's active request to the request that the election
 picks next when the active request leaves:

@@ -304,9 +304,9 @@ Results
 -------
 
 ``make model`` measured the figures below with two verifier threads on an eight-core machine shared
-with other jobs, at a load average between 30 and 40, so the times are several times those of an
+with other jobs, at a load average between 24 and 31, so the times are several times those of an
 idle machine and vary with the load. Each run is limited to 300 seconds, and the whole target took
-971 seconds with the compilation of each model. Every run reported no error.
+530 seconds with the compilation of each model. Every run reported no error.
 
 .. list-table::
    :header-rows: 1
@@ -315,39 +315,41 @@ idle machine and vary with the load. Each run is limited to 300 seconds, and the
      - States
      - Time (s)
    * - ``bhm_msg_v0``
-     - 567,785
-     - 48
+     - 563,923
+     - 41
    * - ``bhm_msg_v1``
-     - 1,337,474
-     - 124
+     - 1,411,314
+     - 106
    * - ``bhm_msg_v2``
-     - 2,009,369
-     - 187
+     - 463,808
+     - 40
    * - ``bhm_msg_v3``
-     - 2,246,502
-     - 219
+     - 857,231
+     - 74
    * - ``bhm_msg_v4``
-     - 709,081
+     - 768,532
      - 69
    * - ``bhm_msg_v5``
-     - 71,319
+     - 75,860
      - 6
    * - ``bhm_pipe_v0``
-     - 58,819
-     - 41
+     - 60,621
+     - 33
    * - ``bhm_pipe_v1``
-     - 60,844
-     - 50
+     - 61,644
+     - 32
    * - ``bhm_pipe_v2``
-     - 54,282
-     - 40
+     - 55,191
+     - 30
 
-Three programs are cut down to stay inside the limit (see Limits).
+Five programs are cut down to stay inside the limit (see Limits).
 
 With its rule switched off, each model produced the counterexample of every finding below, at the
 same load, with the final models. The runs were the ``ablate.sh`` calls that
-``make -C model counterexamples`` makes, started one by one in another order. The state count is
-the verifier's when it stopped at the failing check.
+``make -C model counterexamples`` makes, started one by one in the same order. The state count is
+the verifier's when it stopped at the failing check. The held-line check now fails first in several
+of them, at the point where the hold is passed on while an agent holds the line or a write-back of
+it is pending, which comes before the wrong value that the same case reaches later.
 
 .. list-table::
    :header-rows: 1
@@ -358,41 +360,62 @@ the verifier's when it stopped at the failing check.
      - States
    * - SL-1
      - ``HANDOVER_WAITS_INBOUND`` off, ``bhm_msg_v5``
-     - at most one writable owner per line
-     - 7,289
+     - held line
+     - 5,642
    * - SL-1
      - ``HANDOVER_WAITS_INBOUND`` off, ``bhm_pipe_v0``
-     - inbound answers
-     - 1,251
+     - held line
+     - 6,561
    * - SL-2
      - ``ELECT_PAST_READS`` and ``BYPASS_AGE_CHECK`` off, ``bhm_msg_v4``
      - bounded wait past the yield limit (bound of elections)
-     - 223,022
+     - 209,417
    * - SL-3
      - ``ELECT_PAST_READS`` off, ``bhm_msg_v5``
      - bounded wait past the yield limit (younger request elected ahead)
-     - 209
+     - 172
    * - SL-4
      - ``HOLD_SNOOPED_ONLY`` off, ``bhm_msg_v5``
-     - at most one writable owner per line
-     - 3,292
+     - held line
+     - 612
    * - SL-5
      - ``ELECT_AFTER_ANSWER`` 0, ``bhm_msg_v4``
      - at most one writable owner per line
-     - 59,888
+     - 53,218
    * - M6
      - ``ELECT_AFTER_ANSWER`` 1, ``bhm_msg_v5``
-     - every cached copy holds the current line (an agent reads a stale value)
-     - 3,236
+     - at most one writable owner per line
+     - 12,066
+   * - M7
+     - ``SKIP_PASSED_ONLY`` off, ``bhm_msg_v2``
+     - port order of reads
+     - 136,622
+   * - M8
+     - ``YIELD_AFTER_REFRESH`` off, ``bhm_msg_v4``
+     - held line
+     - 17,429
    * - M1 to M5
      - each fabric rule off, all programs
-     - port order of reads (M1 and M5), progress (M2), one writable owner (M3), memory (M4)
-     - 3,324,128, 162,371, 255,790, 113,413 and 190,245
+     - port order of reads (M1 and M5), progress (M2), one writable owner (M3), held line (M4)
+     - 2,372,179, 75,952, 124,764, 97,469 and 55,831
    * - P1 to P5
      - each rule off, all programs
      - release and commit exclusive (P1), one active tracker (P2), waiter sets (P3 and P5),
        inbound answers (P4)
-     - 23,848, 420, 11,304, 890 and 11,461
+     - 22,835, 625, 10,590, 1,084 and 11,330
+
+With the held-line check removed, ``YIELD_AFTER_REFRESH`` off in ``bhm_msg_v4`` fails the port
+order of reads after 26,170 states: the read returns A without the agent's store. Runs with an error
+placed in the rule showed that the cases of the change are reached: a read takes a held line without
+a snoop in ``bhm_msg_v2`` to ``bhm_msg_v5`` and ``bhm_pipe_v2``, a write takes its line back by
+handover after such a read in ``bhm_msg_v4`` and ``bhm_msg_v5``, and a read whose ordering point is
+ahead is passed over under the hold in ``bhm_msg_v3``.
+
+Three settings produced no counterexample. With ``SKIP_WAITS_INBOUND`` off, the message model
+found no violation in ``bhm_msg_v4`` (NV4 states) and ``bhm_msg_v5`` (NV5 states), and the
+pipeline model's held-line check failed in ``bhm_pipe_v2`` after NVP states (see Decisions). With
+``HOLD_DEFERS_AHEAD`` off, ``bhm_msg_v3`` found no violation (NVD states), as expected of a rule
+that only keeps a read's SR from ending the hold.
 
 No run of the rules above found a counterexample to the read leaving its line at MISS or CLEAN or to
 the marking of only the reads whose ordering point has not passed. In particular, in ``bhm_msg_v1``
@@ -444,8 +467,9 @@ is fixed by the rule in the table above, and each one is a directed top-level te
    * - M4 (``RULE_CANCEL_WB``)
      - An agent holds A dirty and starts a write-back that the home node has not accepted. A partial
        device write's SRI reaches the agent, which answers MODIFIED from the write-back. The write
-       commits and completes its data handshake, and the home node then accepts the old write-back over
-       it. The device bytes are lost.
+       commits and completes its data handshake, and the home node can then accept the old write-back
+       over it, so the device bytes are lost. The run stops earlier, when the freed write passes its
+       hold while that write-back is still pending (the held-line check).
      - Hold an agent write-back of A at the home node, send a partial device write to A, and release the
        write-back after the bridge's data handshake. Repeat with a full-line write. Expected: the
        write-back is cancelled, and memory holds the device bytes over the agent line (the device line
@@ -499,22 +523,24 @@ is fixed by the rule in the table above, and each one is a directed top-level te
        (``top_p5_refetch_rejoins_idle_line``).
 
    * - SL-1 (``HANDOVER_WAITS_INBOUND``)
-     - ``bhm_msg_v5``: port 0's first write of A commits, and an agent's store draws an inbound
-       INVALIDATE that waits for its write-back. At the data handshake RELEASED is decided, and the
-       hold passes to the second write, which owns A without a snoop. The fabric takes RELEASED and
-       grants A to the agent for writing while the second write owns it. ``bhm_pipe_v0`` gives the
-       same case cycle by cycle (see Results).
+     - ``bhm_msg_v5``: port 0's first write of A commits, and an agent's load draws an inbound
+       READ that waits for its write-back. At the data handshake RELEASED is decided, and the hold
+       is left to the second write, which would own A without a snoop. The fabric takes RELEASED and
+       gives the agent a copy of A while the hold waits for that election (the held-line check).
+       ``bhm_pipe_v0`` gives the same case cycle by cycle: the second write is handed a line that
+       the fabric no longer records as the bridge's.
      - ``top_sl1_handover_inbound_offsets``: two writes of one line, with an agent load timed to
        wait on the first write's write-back, at every cycle offset around its data handshake.
        Expected: the second write issues SRI after the answer, and the agent's value and memory
        match the reference model.
    * - SL-4 (``HOLD_SNOOPED_ONLY``)
      - ``bhm_msg_v5``: the fabric answers the first write's SRI with CLEAN, so it never records the
-       bridge as owner of A, and the write fails unwritten. The failed write passes a hold, and the
-       second write owns A without a snoop. An agent's store is then granted A without an inbound
-       snoop while the second write owns it. A run made before port 1's second request was removed
-       from the program found the review's case itself: an agent held A clean and kept its copy
-       after the second write committed.
+       bridge as owner of A, and the write fails unwritten. The failed write passes a hold to the
+       second write, and an agent's load is granted A without an inbound snoop while that hold waits
+       for the election (the held-line check). Runs before the held-line check carried the case on:
+       the second write owned A without a snoop while an agent was granted A for writing, and a run
+       made before port 1's second request was removed from the program found the review's case
+       itself, an agent that held A clean and kept its copy after the second write committed.
      - ``top_sl4_failed_first_of_chain``: CLEAN on SRI, a missing answer and a non-snooped write,
        each as the first of a two-write chain on one line with an agent holding the line.
        Expected: the second write snoops, and the agent's copy is invalidated.
@@ -527,11 +553,12 @@ is fixed by the rule in the table above, and each one is a directed top-level te
        answers queue, with the early reacquire on. Expected: on every line RELEASED reaches the
        fabric before the line's next SRI or SI.
    * - M6 (``ELECT_AFTER_ANSWER`` 1)
-     - ``bhm_msg_v5``: port 0's first write of A commits, and an agent's load draws an inbound READ
-       that waits for its write-back. At the data handshake RELEASED is decided and waits in the
-       slice, and no handover happens. The second write, not the released one, is elected and its
-       SRI reaches the fabric first. It owns A and commits, and the fabric then gives the agent a
-       copy of A from memory with the first write's value.
+     - ``bhm_msg_v5``: port 0's first write of A commits, and an agent's store draws an inbound
+       INVALIDATE that waits for its write-back. At the data handshake RELEASED is decided and waits
+       in the slice, and no handover happens. The second write, not the released one, is elected
+       and its SRI reaches the fabric first. It owns A, and the fabric then takes RELEASED and
+       grants A to the agent for writing. An earlier run found the same order with an agent load,
+       which got a copy of A with the first write's value after the second write had committed.
      - Planned (``top_m6_successor_behind_queued_answer``): two writes of one line, an agent store
        timed to wait on the first write's write-back, and inbound snoops to other owned lines of the
        slice in the same cycles so that the answer queues. Expected: the second write's SRI reaches
