@@ -75,18 +75,19 @@ inbound READ only when an SR of the line has been ordered since the last answere
 INVALIDATE. That is the INVALIDATE duty of fabric rule 3 as the specification states it, and a
 fabric that does more would hide finding M7.
 
-A write holds its line from the MISS or MODIFIED answer that made it owner until it is released by
-an inbound snoop or the slice answers an inbound snoop to the line. A write freed after its commit,
+A write holds its line from the MISS or MODIFIED answer that made it owner until the slice answers
+an inbound snoop to the line. A write freed after its commit,
 and a write that yields (after the data handshake of the refresh of a held CPU line), leaves the
 hold to the line's next election. A write elected with the hold owns the line at once without a
 snoop. A read elected with it whose ordering point has passed issues its memory read alone, leaves
 the line at once and leaves the hold to the next election, and a read whose ordering point is ahead
 issues SR and ends the hold. The hold is not used while an inbound snoop to the line is queued or
 its RELEASED answer waits in the slice, and while it can be used, a read whose ordering point is
-ahead is elected only when no other request of the line is eligible. In ``bhm_msg_v4`` and ``bhm_msg_v5`` a waiting read can pass the
-yield limit at any step (one nondeterministic event per line), which stands for YIELD_LIMIT. The
-first four programs take every waiting read as past the limit at once, as the pipeline model does.
-In ``bhm_msg_v5`` the fabric can answer the first write's SRI with CLEAN once, leaving every agent
+ahead is elected only when no other request of the line is eligible.
+
+In ``bhm_msg_v4`` and ``bhm_msg_v5`` a waiting read can pass the yield limit at any step (one
+nondeterministic event per line), which stands for YIELD_LIMIT. The first four programs take every
+waiting read as past the limit at once, as the pipeline model does. In ``bhm_msg_v5`` the fabric can answer the first write's SRI with CLEAN once, leaving every agent
 copy in place, and the write then fails unwritten.
 
 Line values are abstract. A value holds the last device write to the line and a generation of the
@@ -109,8 +110,8 @@ of the CPU generation, so two values can be compared by age.
        outstanding. Every memory read returns a value no newer than the line.
    * - Port order of reads
      - A read returns a value that its line held at some instant after both its ordering point and the
-       issue of its last snoop: the value is no older than the line's value at the later of those two
-       events. The ordering point of the IDO read counts only the writes of its requester class.
+       issue of its last snoop (for a read that takes a held line, of its memory read): the value is
+       no older than the line's value at the later of those two events. The ordering point of the IDO read counts only the writes of its requester class.
    * - Flag-after-data
      - Once an agent has seen a write of a port, every later read by that agent of the line of an earlier
        write of that port returns that write or a later one.
@@ -411,11 +412,11 @@ a snoop in ``bhm_msg_v2`` to ``bhm_msg_v5`` and ``bhm_pipe_v2``, a write takes i
 handover after such a read in ``bhm_msg_v4`` and ``bhm_msg_v5``, and a read whose ordering point is
 ahead is passed over under the hold in ``bhm_msg_v3``.
 
-Three settings produced no counterexample. With ``SKIP_WAITS_INBOUND`` off, the message model
-found no violation in ``bhm_msg_v4`` (NV4 states) and ``bhm_msg_v5`` (NV5 states), and the
-pipeline model's held-line check failed in ``bhm_pipe_v2`` after NVP states (see Decisions). With
-``HOLD_DEFERS_AHEAD`` off, ``bhm_msg_v3`` found no violation (NVD states), as expected of a rule
-that only keeps a read's SR from ending the hold.
+Two rules produced no wrong value when switched off. With ``SKIP_WAITS_INBOUND`` off, the message
+model found no violation in ``bhm_msg_v4`` (757,825 states) or ``bhm_msg_v5`` (74,759 states), and
+the pipeline model's held-line check failed in ``bhm_pipe_v2`` after 18,328 states (see
+Decisions). With ``HOLD_DEFERS_AHEAD`` off, ``bhm_msg_v3`` found no violation (804,221 states), as
+expected of a rule that only keeps a read's SR from ending the hold.
 
 No run of the rules above found a counterexample to the read leaving its line at MISS or CLEAN or to
 the marking of only the reads whose ordering point has not passed. In particular, in ``bhm_msg_v1``
