@@ -801,7 +801,8 @@ copy. The hold therefore passes from the line's active request to the request th
 picks next when the active request leaves:
 
 - a write freed after its commit or its abort, at its memory write's data handshake,
-- a write that yields, at once, or after the data handshake of the refresh of a held CPU line,
+- a write that yields, when its release is granted, or after the data handshake of the refresh of
+  a held CPU line,
 - a read that was elected with the hold and has issued its memory read alone.
 
 .. list-table:: Request elected while the bridge holds the line

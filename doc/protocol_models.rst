@@ -610,8 +610,8 @@ The message model checks strict ordering, with one IDO read in ``bhm_msg_v3``. T
 RO writes and IDO writes, non-snooped windows, speculation switched off, every error path except
 the one CLEAN answer to an SRI in ``bhm_msg_v5`` (so the snoop timeout and its quarantine, poison,
 misplaced WLAST and aborts, and memory errors are left out), tracker reservations and per-port caps,
-the replay queue, the arbiter over the request queues, and the order of device responses. The
-hold is therefore passed on only from a committed or a yielding write. A write in quarantine, a
+the replay queue, the arbiter over the request queues, and the order of device responses. A write
+therefore passes its hold on only after its commit or when it yields. A write in quarantine, a
 write that skipped its snoop and an aborted write are not modelled, and neither is the hold passed
 on from an aborted write, nor the read that takes a held line while a memory error or poison
 comes back for its memory read. Speculation is on for every read, so a read that takes a held line
@@ -621,9 +621,8 @@ one step. In every program but ``bhm_msg_v0`` the agents request only line A, so
 line B are left out of those runs, and in ``bhm_msg_v5`` port 1 sends only its read. Agents meet
 full-line writes in ``bhm_msg_v2``. Only RELEASED can wait in the slice, and a MISS is sent at
 once. The first four programs take the yield limit as reached at once, so their reads never wait
-below the limit. No program has two reads of one line from different ports with a write of the line
-waiting, so the case of row H-1 of the design review is not reached, and the rule that fixes it is
-checked for safety only.
+below the limit. Without the snoop timeout the case of row H-1 of the design review cannot be
+reached, so the rule that fixes it is checked for safety only. ``bhm_msg_v3`` exercises it.
 
 These cuts were made after runs past the limit or close to it. With agents free to request both
 lines, ``bhm_msg_v1`` explored more than 3.3 million states in 356 seconds without finishing. With
