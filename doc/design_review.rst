@@ -378,9 +378,10 @@ same-line rules.
        read R2 of X from port 2, whose ordering point is ahead because an older write of port 2 has
        not committed, has waited YIELD_LIMIT cycles. A read R1 of X from port 1 whose ordering point
        has passed then waits as long, and W yields. R2 is older and ranks with R1 in group 1, so it
-       is elected first and issues SR, which ends the hold. When that SR gets no response, W waits
-       out R2's quarantine as in row C-4. After R1 has left the line the same happens with R2 in
-       group 2 when it is older than W.
+       is elected first and issues SR, which ends the hold. If R1 were older, R2 would still be
+       elected ahead of W once R1 has left the line. When that SR gets no response, W waits out
+       R2's quarantine, and two such cases on consecutive lines of a strict port break the
+       completion bound as in row C-4.
      - requirement missed
      - While the hold can be used, a read whose ordering point has not passed is elected only when
        no other request of the line can be elected (Requests that meet, Election). R2 then waits
