@@ -711,7 +711,9 @@ requests:
      - ARID is the read tracker index (0 to 127). At most one read per ARID is outstanding, so R
        may return in any order. A speculative read is presented no earlier than the cycle after the
        snoop handshake of its SR, and in that cycle when no other read waits on the channel. It is
-       the only read issued before its snoop is answered.
+       the only read issued before its snoop is answered. A non-snooped read and a read that takes
+       a line held by the bridge (see Requests that meet, Hold and handover) issue their line read
+       without a snoop.
    * - write-back
      - a committed device write, with the device strobes or all strobes for a merged line
    * - refresh
