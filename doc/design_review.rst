@@ -282,8 +282,9 @@ same-line rules.
      - none
      - A yielded write keeps its age and is elected again as soon as its line has no active
        request, ahead of younger reads that have not waited YIELD_LIMIT cycles, and an abort is
-       sent only to an owned write, so the line is acquired again and aborted at the cost of one
-       snoop (Requests that meet, Election).
+       sent only to an owned write, so the line is acquired again and aborted at the cost of at
+       most one snoop, none when the write takes the line back by handover (Requests that meet,
+       Election).
      - top_c6_abort_after_yield (written this round; result in the known issues and the test plan)
    * - SL-1
      - Port 0 writes line X twice. The first write W1 has committed and an agent's inbound READ of X
