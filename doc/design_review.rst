@@ -245,7 +245,8 @@ same-line rules.
      - requirement missed
      - A write yields to a read only once the read has waited YIELD_LIMIT cycles, and a released or
        yielded write is elected again by its age as soon as its line has no active request
-       (Requests that meet, Election and Yield).
+       (Requests that meet, Election and Yield). With the fix of row C-4 a yield also costs no
+       snoop unless an inbound snoop to the line comes between.
      - top_c3_reads_against_owned_stream (written this round; result in the known issues and the
        test plan). The message model checks the changed election and yield at small size
        (Protocol models)
