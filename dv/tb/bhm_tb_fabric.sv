@@ -89,6 +89,7 @@ module bhm_tb_fabric
     longint t_resp;
     longint t_data;
     bit     modified;
+    int     kind;
   } osnp_rec_t;
 
   typedef struct {
@@ -164,10 +165,24 @@ module bhm_tb_fabric
   longint   isnp_max;
   longint   isnp_released;
   longint   line_snoops[longint];
+  longint   line_srs[longint];
+  // per line: outbound snoop and inbound handshakes, inbound answers and their codes, memory
+  // write data handshakes
+  longint   snoop_times[longint][$];
+  longint   isnp_times[longint][$];
+  longint   answer_times[longint][$];
+  int       answer_codes[longint][$];
+  longint   mem_w_times[longint][$];
+  // inbound answer cycles of each slice, the last 4,096
+  longint   answer_log[NSLICE][$];
   longint   isnp_over;
   longint   isnp_max_allow;
   longint   isnp_quarantined;
   longint   release_order_checked;
+  // fabric rule 7: answers with an outbound snoop of their line sent after their handshake, and
+  // those of them sent while that snoop was still unanswered
+  longint   order_checked;
+  longint   order_violations;
 
   // observed history for the allowance
   osnp_rec_t osnp_rec[longint];
@@ -241,6 +256,44 @@ module bhm_tb_fabric
     f.delay = delay;
     if (s < 0) s = m_slice_of(line);
     force_q[s].push_back(f);
+  endfunction
+
+  // a kind is enabled when its rate is set on any slice
+  function automatic bit kind_enabled(int kind);
+    for (int s = 0; s < NSLICE; s++) if (fault_rate[s][kind] > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // one directed fault of every enabled kind ahead of random traffic, so that no seed leaves a
+  // kind unapplied, each on a slice where its rate is set
+  function automatic void inject_every_kind();
+    for (int k = 1; k < FAULT_KINDS; k++) begin
+      if (!kind_enabled(k)) continue;
+      for (int i = 0; i < NSLICE; i++)
+        if (fault_rate[(k + i) % NSLICE][k] > 0) begin
+          inject(k, -1, 0, k == F_CLEAN_INV ? 6 : 7, (k + i) % NSLICE);
+          break;
+        end
+    end
+  endfunction
+
+  // directed faults queued for a line and not applied, removed
+  function automatic int drop_faults(longint line);
+    int n = 0;
+    int s = m_slice_of(line);
+    for (int i = force_q[s].size() - 1; i >= 0; i--)
+      if (force_q[s][i].line == line) begin
+        force_q[s].delete(i);
+        n++;
+      end
+    return n;
+  endfunction
+
+  // inbound answers of a slice valid in cycles t0 to t1 - 1
+  function automatic int answers_between(int s, longint t0, longint t1);
+    int n = 0;
+    foreach (answer_log[s][i]) if (answer_log[s][i] >= t0 && answer_log[s][i] < t1) n++;
+    return n;
   endfunction
 
   function automatic bit faults_pending();
@@ -482,12 +535,35 @@ module bhm_tb_fabric
     return 1'b1;
   endfunction
 
+  // fabric rule 7: an outbound snoop of the line whose handshake lies between the inbound handshake
+  // and the answer was sent while the inbound snoop was open, so the slice must wait for its
+  // answer, or for the quarantine after its timeout, before it decides the inbound answer. An
+  // answer sent while such a snoop is still unanswered, and inside the response bound, was decided
+  // ahead of the snoop and reaches the fabric behind it
+  function automatic void check_answer_order(int s, int tag, isnp_t e, longint t_ans, int resp);
+    bit seen = 1'b0;
+    if (!line_recs.exists(e.line)) return;
+    foreach (line_recs[e.line][i]) begin
+      automatic osnp_rec_t r = osnp_rec[line_recs[e.line][i]];
+      if (r.t_snoop <= e.t_valid || r.t_snoop >= t_ans) continue;
+      seen = 1'b1;
+      if ((r.t_resp < 0 || r.t_resp >= t_ans) && t_ans - r.t_snoop < RESP_BOUND) begin
+        order_violations++;
+        m_fail($sformatf("slice %0d: inbound answer %s to line %h (tag %0d, handshake at cycle %0d) was sent at cycle %0d behind an outbound %s of the line sent at cycle %0d and not yet answered (fabric rule 7)",
+                         s, resp ? "RELEASED" : "MISS", e.line, tag, e.t_valid, t_ans,
+                         r.kind == 0 ? "SR" : r.kind == 1 ? "SRI" : "SI", r.t_snoop));
+      end
+    end
+    if (seen) order_checked++;
+  endfunction
+
   function automatic void record_snoop(int s, ref cresp_t c);
     osnp_rec_t r;
     r.t_snoop = i_cycle;
     r.t_resp = -1;
     r.t_data = -1;
     r.modified = 1'b0;
+    r.kind = c.kind;
     c.rec = next_rec;
     osnp_rec[next_rec] = r;
     if (line_recs.exists(c.line))
@@ -603,6 +679,7 @@ module bhm_tb_fabric
         while (mw_line_q[s].size() > 0 && mw_time_q[s].size() > 0) begin
           automatic longint line = mw_line_q[s].pop_front();
           mem_w_time[line] = mw_time_q[s].pop_front();
+          mem_w_times[line].push_back(mem_w_time[line]);
           mem_w_count[line] = mem_writes_of(line) + 1;
         end
         if (i_mem_r[s] && mr_open[s][i_mem_rid[s]]) begin
@@ -649,6 +726,10 @@ module bhm_tb_fabric
           osnp_count[i_osnp_type[s] % 3]++;
           if (line_snoops.exists(longint'(i_osnp_addr[s]))) line_snoops[longint'(i_osnp_addr[s])]++;
           else line_snoops[longint'(i_osnp_addr[s])] = 1;
+          if (i_osnp_type[s] == 2'd0)
+            line_srs[longint'(i_osnp_addr[s])] = (line_srs.exists(longint'(i_osnp_addr[s])) ?
+                                                  line_srs[longint'(i_osnp_addr[s])] : 0) + 1;
+          snoop_times[longint'(i_osnp_addr[s])].push_back(i_cycle);
           if (apply_fault(s, c)) cq[s].push_back(c);
           if (wb_race_pct > 0 && last_fault == F_NONE && c.resp == 2 && c.due - c.t_snoop > 2 &&
               chance(wb_race_pct)) begin
@@ -673,6 +754,7 @@ module bhm_tb_fabric
           outstanding[s][iq[s][0].tag].t_valid = i_cycle;
           outstanding[s][iq[s][0].tag].wait0 = mem_wait_count[s];
           outstanding[s][iq[s][0].tag].settled = line_settled(iq[s][0].line);
+          isnp_times[iq[s][0].line].push_back(i_cycle);
           void'(iq[s].pop_front());
         end
         if (i_iresp_valid[s]) begin
@@ -761,6 +843,11 @@ module bhm_tb_fabric
                    s, t, outstanding[s][t].line, lat, allow);
         end
         if (resp != 0) isnp_released++;
+        check_answer_order(s, t, outstanding[s][t], i_cycle - 1, resp);
+        answer_times[outstanding[s][t].line].push_back(i_cycle - 1);
+        answer_codes[outstanding[s][t].line].push_back(resp);
+        answer_log[s].push_back(i_cycle - 1);
+        if (answer_log[s].size() > 4096) void'(answer_log[s].pop_front());
         if (trace)
           $display("%0d slice %0d iresp %s tag %0d line %h after %0d", i_cycle - 1, s,
                    resp ? "RELEASED" : "MISS", t, outstanding[s][t].line, lat);

@@ -13,6 +13,8 @@
     $display("inbound snoops %0d, answered after more than %0d cycles %0d, longest answer %0d cycles (allowance %0d), over the allowance %0d, allowance extended by a quarantine %0d",
              u_fabric.isnp_count, u_fabric.isnp_limit, u_fabric.isnp_late, u_fabric.isnp_max,
              u_fabric.isnp_max_allow, u_fabric.isnp_over, u_fabric.isnp_quarantined);
+    $display("inbound answers with an outbound snoop of their line sent while they were open %0d, sent before that snoop was answered %0d",
+             u_fabric.order_checked, u_fabric.order_violations);
   endfunction
 
   task automatic fail(string why);
@@ -1307,6 +1309,9 @@
       "handover_same_port": t_handover_same_port();
       "handover_two_ports": t_handover_two_ports();
       "handover_agent_load": t_handover_agent_load();
+      "m6_successor_queued": t_m6_successor_queued();
+      "c4_yield_no_snoop": t_c4_yield_no_snoop();
+      "poison_stale_fetch": t_poison_stale_fetch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

@@ -480,6 +480,7 @@
     if ($test$plusargs("fatal")) set_policy(1'b1);
     for (int i = 0; i < pool_lines; i++) u_fabric.pool.push_back(coh_line(i));
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
+    u_fabric.inject_every_kind();
     for (int n = 0; n < per_port; n++) begin
       for (int p = 0; p < NPORT; p++) dev(p, rand_req(p, pool_lines, 32'hf_ffff));
       while (queued(0) > 6 || queued(1) > 6 || queued(2) > 6 || queued(3) > 6) @(posedge clk);
@@ -492,8 +493,7 @@
     for (int i = 0; i < pool_lines; i++) u_fabric.agent_op(i % 8, coh_line(i), OP_LOAD);
     // every enabled kind must have been applied, on contended lines where asked
     for (int k = 1; k < F_KINDS + 1; k++) begin
-      if (u_fabric.fault_rate[0][k] + u_fabric.fault_rate[1][k] + u_fabric.fault_rate[2][k] +
-          u_fabric.fault_rate[3][k] > 0 && u_fabric.fault_count[k] == 0)
+      if (u_fabric.kind_enabled(k) && u_fabric.fault_count[k] == 0)
         fail($sformatf("no fabric fault of kind %0d was applied", k));
       shared += u_fabric.fault_shared[k];
     end
@@ -556,5 +556,47 @@
     for (int k = 0; k < 9; k++)
       if (!m_mem_current(coh_line(9000 + 4 * k)))
         fail($sformatf("line %h: memory differs from the line's value", coh_line(9000 + 4 * k)));
+    pass();
+  endtask
+
+  // a read of port 0 fetched from a poisoned CPU line ahead of its ordering point, behind a
+  // stalled write, is made stale by an agent store and fetched again, still poisoned, so each of
+  // its two fetches logs RPOISON. then, under the fatal policy, a narrow read of clean bytes of a
+  // line whose other bytes are poisoned returns its data
+  task automatic t_poison_stale_fetch();
+    longint z = slice_line(coh_line(9800), 2, 0);
+    longint n0;
+    longint e0;
+    for (int k = 0; k < 4; k++) begin
+      longint head = slice_line(coh_line(9500 + 64 * k), 0, 0);
+      longint x = slice_line(coh_line(9500 + 64 * k), 1, 0);
+      n0 = srs_of(x);
+      u_fabric.agent_op(k, x, OP_STORE);
+      u_fabric.slow_line = head;
+      u_fabric.slow_latency = 400;
+      partial_write(0, 1, head);
+      u_fabric.inject(F_POISON, x, -1, 1);
+      dev(0, mkreq(0, 2, x * 64, 0, 6, 1));
+      wait_snoop(x, snoops_of(x), "the read's SR");
+      repeat (150) @(posedge clk);
+      u_fabric.agent_op(k, x, OP_STORE);
+      wait_quiet();
+      u_fabric.slow_line = -1;
+      $display("line %h: %0d SRs for the read", x, srs_of(x) - n0);
+      if (srs_of(x) - n0 != 2)
+        fail($sformatf("line %h: the stale read took %0d SRs, expected 2", x, srs_of(x) - n0));
+    end
+    fab_check();
+
+    set_policy(1'b1);
+    u_fabric.agent_op(5, z, OP_STORE);
+    u_fabric.inject(F_POISON, z, 32'h0000_00ff, 1);
+    e0 = r_errors(1);
+    dev(1, mkreq(0, 3, z * 64 + 32, 0, 2, 1));
+    wait_quiet();
+    if (r_errors(1) != e0)
+      fail($sformatf("line %h: a read of 4 clean bytes of a line poisoned in bytes 0 to 7 returned an error under the fatal policy",
+                     z));
+    fab_check();
     pass();
   endtask

@@ -305,11 +305,7 @@
     for (int i = 0; i < pool_lines; i++) u_fabric.pool.push_back(coh_line(i));
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 1;
 
-    // one directed fault of every enabled kind, so that no seed leaves a kind unapplied
-    for (int k = 1; k < F_KINDS + 1; k++)
-      if (u_fabric.fault_rate[0][k] + u_fabric.fault_rate[1][k] + u_fabric.fault_rate[2][k] +
-          u_fabric.fault_rate[3][k] > 0)
-        u_fabric.inject(k, -1, 0, k == F_CLEAN_INV ? 6 : 7, k % NSLICE);
+    u_fabric.inject_every_kind();
 
     for (int n = 0; n < per_port; n++) begin
       for (int p = 0; p < NPORT; p++) dev(p, rand_req(p, pool_lines, 32'hf_ffff));
@@ -321,8 +317,7 @@
     repeat (200) @(posedge clk);
     fab_check();
     for (int k = 1; k < F_KINDS + 1; k++)
-      if (u_fabric.fault_rate[0][k] + u_fabric.fault_rate[1][k] + u_fabric.fault_rate[2][k] +
-          u_fabric.fault_rate[3][k] > 0 && u_fabric.fault_count[k] == 0)
+      if (u_fabric.kind_enabled(k) && u_fabric.fault_count[k] == 0)
         fail($sformatf("no fabric fault of kind %0d was applied", k));
     $display("random phase drained at cycle %0d", cycle);
 
