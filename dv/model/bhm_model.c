@@ -66,10 +66,19 @@ typedef struct line {
   int rd_err_code[8];
   int nrd_err;
   int refresh_due;
-  /* fetches that returned poisoned data: memory reads and SR answers with MODIFIED data */
+  /* fetches that returned poisoned data: memory reads and SR answers with MODIFIED data, with
+     their poison marks, and whether the data went unused (a memory error, or a speculative read
+     whose SR was answered MODIFIED) */
   uint64_t pf_t[32];
+  uint64_t pf_mask[32];
+  uint8_t pf_unused[32];
   int npf;
   uint64_t sr_mod_t;
+  /* SRs seen, the last one's handshake and answer, and refreshes owed for SRs answered MODIFIED */
+  uint32_t nsr;
+  uint64_t last_sr_t;
+  int last_sr_mod;
+  int sr_owed;
 } line_t;
 
 typedef struct {
@@ -134,6 +143,9 @@ typedef struct {
   uint8_t slot_done[64 * 4 + 1];
   /* a fabric fault may have failed the line (slot_fail 2), and what its return showed */
   uint8_t slot_state[64 * 4 + 1];
+  /* SRs of the slot's line seen before the AR, and the first R beat of the slot */
+  uint32_t slot_sr0[64 * 4 + 1];
+  uint64_t slot_t_done[64 * 4 + 1];
   /* read collection of the current group */
   int group_slot;
   int group_first_beat;
@@ -685,7 +697,43 @@ static int write_line_in(wline_t *w) {
   return 1;
 }
 
-/* the outstanding requests that a snoop of this kind to the line can serve */
+/* The election takes the oldest waiter of its group, and two requests of one port in one queue
+   reach the slice in port order. A younger read cannot take the line before an older read of its
+   port has issued its first SR there, which has not happened while the line has seen no SR since
+   the older read's AR other than the one being placed */
+static int read_behind_older(int h, uint64_t line) {
+  burst_t *b = bursts[h];
+  line_t *l = get_line(line);
+  for (int g = h - 1; g >= 0 && g >= h - 4096; g--) {
+    burst_t *o = bursts[g];
+    if (o->port != b->port || o->write || o->done || o->port_err || !o->snoop) continue;
+    for (int s = 0; s < o->nslots; s++)
+      if (o->slot_line[s] == line && !o->slot_done[s] && o->slot_fail[s] != 1 &&
+          l->nsr - o->slot_sr0[s] <= 1)
+        return 1;
+  }
+  return 0;
+}
+
+/* A write ordered after an older write of its port to the same line is elected only after that
+   write has left the line, which a write that lands does at its data handshake. A commit head is
+   never younger than an uncounted write of its port, and a released or yielded write keeps its
+   age. An older write that may have failed, was aborted or has no byte to write is not counted */
+static int write_behind_older(wline_t *w, line_t *l) {
+  for (int k = 0; k < l->nwrites; k++) {
+    wline_t *u = &wl[l->writes[k]];
+    if (u == w) break;
+    if (u->port != w->port || u->burst == w->burst || u->landed || u->lands != 1 || !u->strb)
+      continue;
+    if (u->fstate != FS_NONE) continue;
+    burst_t *ub = bursts[u->burst];
+    if (ub->done || ub->port_err || ub->check_fail) continue;
+    if (w->follow_all || (w->follow_cls && u->cls == w->cls)) return 1;
+  }
+  return 0;
+}
+
+/* the outstanding requests that a snoop of this kind to the line can serve, at its handshake */
 static int cand_list(int kind, uint64_t line, fref_t *out) {
   int n = 0;
   if (kind == SNP_SR) {
@@ -695,6 +743,7 @@ static int cand_list(int kind, uint64_t line, fref_t *out) {
       for (int s = 0; s < b->nslots; s++) {
         if (b->slot_line[s] != line || b->slot_done[s] || b->slot_fail[s] == 1) continue;
         if (b->slot_state[s] == FS_FAILED || b->slot_state[s] == FS_KEPT) continue;
+        if (read_behind_older(h, line)) continue;
         if (n < TICKET_CANDS) out[n] = (fref_t){1, h, s};
         n++;
       }
@@ -707,6 +756,7 @@ static int cand_list(int kind, uint64_t line, fref_t *out) {
       if (b->done || b->port_err || b->check_fail || !b->snoop || w->landed) continue;
       if (w->fstate == FS_FAILED || w->fstate == FS_KEPT || !write_line_in(w)) continue;
       if ((kind == SNP_SI) != (w->strb == ~0ull)) continue;
+      if (write_behind_older(w, l)) continue;
       if (n < TICKET_CANDS) out[n] = (fref_t){0, l->writes[k], 0};
       n++;
     }
@@ -783,7 +833,11 @@ void m_fab_fail(int slice, int kind, long long line_in, int code) {
 void m_fab_window(int slice, int kind, long long line_in, int modified) {
   fab_ticket(slice, kind, (uint64_t)line_in, REC_TIMEOUT, 1);
   /* after an SR the CPU line is written to memory either way */
-  if (modified && kind == SNP_SR) get_line((uint64_t)line_in)->refresh_due++;
+  if (modified && kind == SNP_SR) {
+    line_t *l = get_line((uint64_t)line_in);
+    l->refresh_due++;
+    if (l->sr_owed > 0) l->sr_owed--;
+  }
 }
 
 /* an open candidate shown to have failed must not land later, and its burst answers SLVERR */
@@ -920,9 +974,11 @@ void m_fab_report(void) {
 
 long long m_fab_shared(void) { return (long long)count_fab_shared; }
 
-/* a poisoned fetch may log RPOISON, and a read that returns the poisoned line must */
-static void poison_fetch(line_t *l) {
+/* a poisoned fetch may log RPOISON, and the read that it serves must (see check_group) */
+static void poison_fetch(line_t *l, uint64_t mask, int unused) {
   l->pf_t[l->npf % 32] = now;
+  l->pf_mask[l->npf % 32] = mask;
+  l->pf_unused[l->npf % 32] = (uint8_t)unused;
   l->npf++;
   rec_expect_fatal(REC_RPOISON, poison_fatal, slice_of(l->addr), l->addr * LINE_BYTES, 0, 1);
 }
@@ -942,6 +998,7 @@ void m_fab_stray(int slice, int count) { rec_expect(REC_STRAY, slice, 0, count, 
 /* MODIFIED without its data: the CPU line is lost by the fabric, memory is the line's value */
 void m_fab_lost(long long line_in) {
   line_t *l = get_line((uint64_t)line_in);
+  if (l->sr_mod_t == now + 1 && l->sr_owed > 0) l->sr_owed--;
   for (int a = 0; a < NUM_AGENTS; a++) l->state[a] = ST_I;
   memcpy(l->val, l->mem, LINE_BYTES);
   l->val_poison = l->mem_poison;
@@ -949,7 +1006,11 @@ void m_fab_lost(long long line_in) {
 }
 
 /* MODIFIED with its data after the timeout: the CPU line must be written to memory */
-void m_fab_late_modified(long long line_in) { get_line((uint64_t)line_in)->refresh_due++; }
+void m_fab_late_modified(long long line_in) {
+  line_t *l = get_line((uint64_t)line_in);
+  l->refresh_due++;
+  if (l->sr_mod_t == now + 1 && l->sr_owed > 0) l->sr_owed--;
+}
 
 /* the CPU line is delivered with poison marks, which it keeps from now on */
 void m_fab_poison(long long line_in, long long mask) {
@@ -957,7 +1018,10 @@ void m_fab_poison(long long line_in, long long mask) {
   int fresh = l->val_poison == 0 && mask != 0;
   l->val_poison |= (uint64_t)mask;
   add_version(l);
-  if (fresh && l->sr_mod_t == now + 1) poison_fetch(l);
+  if (fresh && l->sr_mod_t == now + 1)
+    poison_fetch(l, l->val_poison, 0);
+  else if (l->sr_mod_t == now + 1 && l->npf > 0 && l->pf_t[(l->npf - 1) % 32] == now)
+    l->pf_mask[(l->npf - 1) % 32] = l->val_poison;
 }
 
 /* reset of the whole system: every outstanding transaction is abandoned */
@@ -992,6 +1056,8 @@ void m_reset(void) {
       l->val_poison = l->mem_poison;
       l->bridge_holds = l->bridge_reader = l->isnp_pending = l->regained = l->reader_again = 0;
       l->refresh_due = 0;
+      l->sr_owed = 0;
+      l->last_sr_mod = 0;
       add_version(l);
     }
   nrexp = 0;
@@ -1129,6 +1195,7 @@ static void w_beat(int port, const uint8_t *bytes, uint64_t strb_in, int last) {
 int m_ar(int port, int id, long long addr, int len, int size, int kind, int lock, int user) {
   burst_t *b = new_burst(port, id, 0, (uint64_t)addr, len, size, kind, lock, (uint32_t)user);
   b->widx = port_nwl[port];
+  for (int s = 0; s < b->nslots; s++) b->slot_sr0[s] = get_line(b->slot_line[s])->nsr;
   int h = nbursts - 1;
   q_push(&rq[port][id], h);
   return h;
@@ -1186,7 +1253,10 @@ void m_mem_read(int slice, long long line, svBitVecVal *data, long long *poison)
     data[i] = (uint32_t)l->mem[4 * i] | (uint32_t)l->mem[4 * i + 1] << 8 |
               (uint32_t)l->mem[4 * i + 2] << 16 | (uint32_t)l->mem[4 * i + 3] << 24;
   *poison = (long long)l->mem_poison;
-  if (l->mem_poison) poison_fetch(l);
+  /* a read issued after the line's last SR was answered MODIFIED is that SR's speculative read,
+     whose data is discarded */
+  if (l->mem_poison)
+    poison_fetch(l, l->mem_poison, l->last_sr_mod && l->last_sr_t < now);
 }
 
 static int write_may_land(wline_t *w) {
@@ -1252,11 +1322,12 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
   /* a device write whose bytes equal the line's value cannot be told from a refresh by its data.
      An agent keeps a shared copy through the refresh after an SR answered MODIFIED (design review,
      DR-3), and a device write lands only after its SRI or SI removed every copy, so such a write is
-     the refresh */
+     the refresh. So is one while the refresh of an SR answered MODIFIED, or of a late MODIFIED
+     answer, is still owed for the line */
   if (match && refresh && coherent) {
     int shared = 0;
     for (int a = 0; a < NUM_AGENTS; a++) shared |= l->state[a] == ST_S;
-    if (shared) {
+    if (shared || l->sr_owed > 0 || l->refresh_due > 0) {
       match = NULL;
       count_value_refresh++;
     }
@@ -1303,7 +1374,10 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
   } else if (refresh) {
     l->last_write = -1;
     count_refresh++;
-    if (l->refresh_due > 0) l->refresh_due--;
+    if (l->refresh_due > 0)
+      l->refresh_due--;
+    else if (l->sr_owed > 0)
+      l->sr_owed--;
   } else {
     memcpy(l->val, l->mem, LINE_BYTES);
     l->val_poison = l->mem_poison;
@@ -1340,6 +1414,8 @@ void m_mem_error(long long line_in, int code, int is_write) {
   } else {
     expect_record(mem_code, 0, 1, slice_of((uint64_t)line_in), 0, addr);
     count_mem_err[0]++;
+    /* its data and poison marks are not used */
+    if (l->npf > 0 && l->pf_t[(l->npf - 1) % 32] == now) l->pf_unused[(l->npf - 1) % 32] = 1;
     l->rd_err_t[l->nrd_err % 8] = now;
     l->rd_err_code[l->nrd_err % 8] = code;
     l->nrd_err++;
@@ -1443,13 +1519,39 @@ static void read_need(wline_t *w, void *ctx) {
   }
 }
 
+/* no other read of the line was outstanding while this one was, so every fetch of the line in that
+   time was this read's */
+static int sole_reader(burst_t *b, uint64_t line) {
+  for (int h = nbursts - 1; h >= 0 && h >= nbursts - 4096; h--) {
+    burst_t *o = bursts[h];
+    if (o == b || o->write || o->port_err || o->t_issue > b->group_t) continue;
+    for (int s = 0; s < o->nslots; s++)
+      if (o->slot_line[s] == line && (!o->slot_done[s] || o->slot_t_done[s] >= b->t_issue))
+        return 0;
+  }
+  return 1;
+}
+
+/* fetches of the line in the read's time whose data was used and has a poisoned byte that the
+   read returns */
+static int poisoned_fetches(line_t *l, burst_t *b) {
+  int n = 0;
+  for (int i = l->npf > 32 ? l->npf - 32 : 0; i < l->npf; i++)
+    if (l->pf_t[i % 32] >= b->t_issue && l->pf_t[i % 32] <= b->group_t && !l->pf_unused[i % 32] &&
+        (l->pf_mask[i % 32] & b->group_mask) != 0)
+      n++;
+  return n;
+}
+
 static void check_group(burst_t *b) {
   if (b->group_slot < 0 || b->group_n == 0) return;
   uint64_t line = b->slot_line[b->group_slot];
   line_t *l = get_line(line);
   int exp_resp = b->exp_resp;
+  int first_group = !b->slot_done[b->group_slot];
   count_reads_checked++;
   b->slot_done[b->group_slot] = 1;
+  if (first_group) b->slot_t_done[b->group_slot] = b->group_t;
   if (exp_resp == RESP_OKAY && b->slot_fail[b->group_slot] == 1) exp_resp = RESP_SLVERR;
   /* a line that a fabric fault may have failed: SLVERR on every beat says it did */
   if (exp_resp == RESP_OKAY && b->slot_fail[b->group_slot] == 2 &&
@@ -1464,7 +1566,9 @@ static void check_group(burst_t *b) {
             l->rd_err_t[i] <= b->group_t)
           other = 1;
       for (int i = 0; i < 32 && i < l->npf; i++)
-        if (poison_fatal && l->pf_t[i] >= b->t_issue && l->pf_t[i] <= b->group_t) other = 1;
+        if (poison_fatal && l->pf_t[i] >= b->t_issue && l->pf_t[i] <= b->group_t &&
+            (l->pf_mask[i] & b->group_mask) != 0)
+          other = 1;
       b->slot_state[b->group_slot] = other ? FS_EITHER : FS_FAILED;
       exp_resp = RESP_SLVERR;
     } else {
@@ -1545,8 +1649,9 @@ static void check_group(burst_t *b) {
     if (end < c.t_lo && i != first) break;
     if (v->landed < c.need) break;
     int ok = 1;
-    /* under the fatal policy a poisoned line fails whole, with zero data */
-    int failed = poison_fatal && v->poison != 0;
+    /* under the fatal policy a line whose returned bytes include a poisoned one fails whole, with
+       zero data */
+    int failed = poison_fatal && (v->poison & b->group_mask) != 0;
     for (int x = 0; x < LINE_BYTES && ok; x++)
       if (b->group_mask >> x & 1) ok = b->group_data[x] == (failed ? 0 : v->data[x]);
     if (!ok) continue;
@@ -1558,9 +1663,18 @@ static void check_group(burst_t *b) {
     }
     if (ok) found = i;
   }
-  /* one RPOISON record for the fetch that returned the poisoned line */
-  if (found >= 0 && l->ver[found % NUM_VERSIONS].poison != 0)
-    rec_require(REC_RPOISON, poison_fatal, slice_of(line), line * LINE_BYTES);
+  /* one RPOISON record for each fetch that returned poisoned bytes of the read, a stale fetch
+     included, where the model can tell the read's fetches from those of other reads, and otherwise
+     one for the fetch whose value was returned */
+  if (found >= 0 && first_group) {
+    int need = (l->ver[found % NUM_VERSIONS].poison & b->group_mask) != 0;
+    if (sole_reader(b, line)) {
+      int n = poisoned_fetches(l, b);
+      if (n > need) need = n;
+    }
+    for (int i = 0; i < need; i++)
+      rec_require(REC_RPOISON, poison_fatal, slice_of(line), line * LINE_BYTES);
+  }
   if (found < 0) {
     version_t *v = &l->ver[(l->nver - 1) % NUM_VERSIONS];
     int x;
@@ -1632,13 +1746,17 @@ int m_osnp(int slice, int kind, long long line_in, svBitVecVal *data, long long 
               (uint32_t)l->val[4 * i + 2] << 16 | (uint32_t)l->val[4 * i + 3] << 24;
   *poison = (long long)l->val_poison;
   if (kind == SNP_SR) {
+    l->nsr++;
+    l->last_sr_t = now;
+    l->last_sr_mod = owner >= 0;
     if (owner >= 0) {
       resp = CRESP_MODIFIED;
       l->state[owner] = ST_S;
       l->bridge_holds = 1;
       if (l->isnp_pending) l->regained = 1;
       l->sr_mod_t = now + 1;
-      if (l->val_poison) poison_fetch(l);
+      l->sr_owed++;
+      if (l->val_poison) poison_fetch(l, l->val_poison, 0);
     } else {
       resp = sharers ? CRESP_CLEAN : CRESP_MISS;
     }
