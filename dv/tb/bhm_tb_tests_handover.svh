@@ -471,3 +471,149 @@
     bound_report();
     pass();
   endtask
+
+  function automatic longint srs_of(longint line);
+    return u_fabric.line_srs.exists(line) ? u_fabric.line_srs[line] : 0;
+  endfunction
+
+  // port 0 writes x twice. the first write commits and its write-back is held while an agent load
+  // of x waits on it, and inbound snoops to eight lines that port 1 owns behind a stalled head and
+  // to seven lines read before arrive just ahead of the write-back's release, so the answer to x
+  // can queue behind theirs while the second write waits for x. the fabric model fails an answer
+  // that reaches it behind an outbound snoop of its line sent while it was open
+  task automatic t_m6_successor_queued();
+    int rounds = 0;
+    int built = 0;
+    int queued_rounds = 0;
+    int snoop_first = 0;
+    longint v0 = u_fabric.order_violations;
+    for (int off = 0; off <= 46; off += 2) begin
+      longint base = coh_line(18000 + 128 * rounds);
+      longint head = slice_line(base, 0, 0);
+      longint x = slice_line(base, 1, 0);
+      longint owned[8];
+      longint read[7];
+      longint n0;
+      longint t_wb, t_hs, t_ans, t_next;
+      int ahead;
+      for (int k = 0; k < 8; k++) owned[k] = slice_line(base, 1, 1 + k);
+      for (int k = 0; k < 7; k++) read[k] = slice_line(base, 1, 9 + k);
+
+      // lines the bridge has read, so that an agent store sends an inbound INVALIDATE
+      for (int k = 0; k < 7; k++) dev(2, mkreq(0, k % 4, read[k] * 64, 0, 6, 1));
+      wait_quiet();
+
+      // port 1 owns eight lines behind its stalled head, port 0 writes x twice
+      u_fabric.slow_line = head;
+      u_fabric.slow_latency = 480;
+      partial_write(1, 0, head);
+      for (int k = 0; k < 8; k++) partial_write(1, 1 + k % 4, owned[k]);
+      n0 = snoops_of(x);
+      mem_hold(1, 1'b1, x);
+      partial_write(0, 1, x);
+      partial_write(0, 2, x);
+      wait_snoop(x, n0, "the first write's SRI");
+      repeat (u_fabric.snp_latency + 40) @(posedge clk);
+
+      // the agent load waits on the held write-back, then the other snoops arrive together
+      fork
+        u_fabric.agent_op(0, x, OP_LOAD);
+      join_none
+      repeat (20) @(posedge clk);
+      for (int k = 0; k < 8; k++) begin
+        automatic int kk = k;
+        fork
+          u_fabric.agent_op(1 + kk % 7, owned[kk], kk % 2 == 0 ? OP_LOAD : OP_STORE);
+        join_none
+      end
+      for (int k = 0; k < 7; k++) begin
+        automatic int kk = k;
+        fork
+          u_fabric.agent_op(1 + kk % 7, read[kk], OP_STORE);
+        join_none
+      end
+      repeat (off) @(posedge clk);
+      mem_hold(1, 1'b0, x);
+      wait fork;
+      wait_quiet();
+      u_fabric.slow_line = -1;
+
+      if (u_fabric.mem_w_times[x].size() == 0 || u_fabric.isnp_times[x].size() == 0 ||
+          u_fabric.answer_times[x].size() == 0)
+        fail($sformatf("line %h: no write-back, inbound snoop or answer seen", x));
+      t_wb = u_fabric.mem_w_times[x][0];
+      t_hs = u_fabric.isnp_times[x][0];
+      t_ans = u_fabric.answer_times[x][0];
+      t_next = u_fabric.snoop_times[x].size() > 1 ? u_fabric.snoop_times[x][1] : -1;
+      // the first write has committed, so its answer follows its data handshake
+      if (t_hs < t_wb && t_ans <= t_wb)
+        fail($sformatf("line %h: inbound answer at cycle %0d, not after the committed write's data handshake at cycle %0d",
+                       x, t_ans, t_wb));
+      ahead = u_fabric.answers_between(1, t_wb, t_ans);
+      if (t_hs < t_wb) built++;
+      if (ahead > 0) queued_rounds++;
+      if (t_next >= 0 && t_next < t_ans) snoop_first++;
+      $display("offset %0d: line %h, answer %s %0d cycles after the first write's data handshake, behind %0d other answers, second write's snoop %0d cycles after the answer, %0d outbound snoops",
+               off, x, u_fabric.answer_codes[x][0] ? "RELEASED" : "MISS", t_ans - t_wb, ahead,
+               t_next - t_ans, snoops_of(x) - n0);
+      for (int k = 0; k < 8; k++) u_fabric.agent_op((k + 3) % 8, owned[k], OP_LOAD);
+      u_fabric.agent_op(5, x, OP_STORE);
+      u_fabric.agent_op(6, x, OP_LOAD);
+      rounds++;
+    end
+    $display("%0d rounds, %0d with the inbound snoop waiting on the held write-back, %0d with other answers sent between the data handshake and the answer, %0d with the second write's snoop ahead of the answer, %0d answers out of order",
+             rounds, built, queued_rounds, snoop_first, u_fabric.order_violations - v0);
+    if (built == 0) fail("no inbound snoop reached the slice ahead of the held write-back");
+    bound_report();
+    pass();
+  endtask
+
+  // at a timeout of 64 port 0's head waits for the quarantine of its line in slice 0, while port 1
+  // reads eight lines of slice 1 that port 0 owns behind it, in two groups 500 cycles apart, and
+  // every SR to those lines would time out. a read elected while the bridge holds its line skips
+  // its SR, so the lines see no SR and keep the one SRI of their write
+  task automatic t_c4_yield_no_snoop();
+    longint head = slice_line(coh_line(19000), 0, 0);
+    longint y[8];
+    longint n0[8];
+    longint sr0[8];
+    longint h0;
+    int left = 0;
+    int bad = 0;
+    set_timeout(64);
+    for (int k = 0; k < 8; k++) begin
+      y[k] = slice_line(coh_line(19010), 1, k);
+      n0[k] = snoops_of(y[k]);
+      sr0[k] = srs_of(y[k]);
+    end
+    h0 = snoops_of(head);
+    u_fabric.inject(F_MISSING, head, 0, 1);
+    dev(2, mkreq(0, 1, head * 64, 0, 6, 1));
+    wait_snoop(head, h0, "the read's SR");
+    partial_write(0, 1, head);
+    for (int k = 0; k < 8; k++) partial_write(0, 2 + k % 4, y[k]);
+    for (int k = 0; k < 8; k++) u_fabric.inject(F_MISSING, y[k], 0, 1);
+    repeat (100) @(posedge clk);
+    for (int k = 0; k < 4; k++) dev(1, mkreq(0, k, y[k] * 64, 0, 6, 1));
+    repeat (500) @(posedge clk);
+    for (int k = 4; k < 8; k++) dev(1, mkreq(0, k, y[k] * 64, 0, 6, 1));
+    wait_quiet();
+
+    // an SR fault that was never taken means the line saw no SR
+    for (int k = 0; k < 8; k++) left += u_fabric.drop_faults(y[k]);
+    for (int k = 0; k < 8; k++) begin
+      $display("yielded line %h: %0d outbound snoops, %0d of them SR", y[k], snoops_of(y[k]) - n0[k],
+               srs_of(y[k]) - sr0[k]);
+      if (srs_of(y[k]) != sr0[k] || snoops_of(y[k]) - n0[k] != 1) bad++;
+    end
+    $display("SR faults taken on the yielded lines: %0d of 8", 8 - left);
+    $display("longest read of port 1: %0d cycles from AR to first R beat", rd_lat_max(1));
+    fab_check();
+    bound_report();
+    if (bad > 0)
+      fail($sformatf("%0d of 8 lines read past YIELD_LIMIT from an owned write saw an SR or more than the write's one SRI",
+                     bad));
+    for (int k = 0; k < 8; k++) u_fabric.agent_op(k, y[k], OP_LOAD);
+    u_fabric.agent_op(0, head, OP_LOAD);
+    pass();
+  endtask
