@@ -75,6 +75,12 @@ The top-level testbench applies these checks in every test unless the test's row
      - No request waits longer than ``req_limit`` cycles, 2,512 by default (the largest snoop
        timeout of 512 cycles plus 2,000). A write is timed from its last W or AW handshake and a
        read from its AR handshake to its response. Every test prints its longest request.
+   * - answer order
+     - An outbound snoop of a line whose handshake falls between an inbound snoop's handshake and
+       its answer was sent while the inbound snoop was open, so the answer must follow that snoop's
+       combined response, or come 1,024 cycles or more after the snoop (fabric rules, rule 7, and
+       the inbound snoop answer table). The fabric model fails an answer sent earlier, and every
+       test prints how many answers had such a snoop and how many were sent too early.
    * - inbound answer
      - Every inbound snoop is answered within its allowance, computed by the fabric model from what
        it observes (see Inbound answer allowance). The count of answers over their allowance is
@@ -233,6 +239,16 @@ Inbound snoops and same-line service
        at once so that the answers queue. Every answer is RELEASED, and the fabric model fails a
        new SI or SRI of a line that reaches it before the answer to an inbound snoop that found the
        line owned.
+   * - top_m6_successor_behind_queued_answer
+     - 3
+     - Port 0 writes a line twice. The first write commits, the home node holds its write-back, and
+       an agent load of the line waits on it. Inbound snoops to eight lines that port 1 owns behind
+       a stalled head and to seven lines the bridge has read arrive together, and the write-back is
+       let go 0 to 46 cycles after them (24 rounds), so the answer to the line can queue behind
+       theirs while the second write waits. The answer must follow the first write's data
+       handshake, and the answer order check fails a second write's SRI that reaches the fabric
+       ahead of the answer. Each round prints the answer's delay, the answers sent ahead of it and
+       the second write's snoop time.
    * - top_c2_yield_refresh_backpressure
      - 2
      - A write owning a CPU-dirty line yields to a passed read while the home node holds the
@@ -247,6 +263,14 @@ Inbound snoops and same-line service
      - At a timeout of 64 cycles port 0's head waits for a quarantine of its line, and its next two
        writes yield to reads whose SRs are never answered, 800 cycles apart. Every request within
        the completion bound of 2,064 cycles.
+   * - top_c4_yield_no_snoop
+     - 2, 4
+     - At a timeout of 64 cycles port 0's head waits for the quarantine of its line in slice 0,
+       while port 1 reads eight lines of slice 1 that port 0 owns behind it, four at a time 500
+       cycles apart, and every SR to those lines is set to go unanswered. A read elected while the
+       bridge holds its line must skip its SR, and the yielded write takes the line back without a
+       snoop, so each of the eight lines sees exactly one outbound snoop (its write's SRI) and no
+       SR. Every request within the completion bound of 2,064 cycles.
    * - top_c6_abort_after_yield
      - 2, 4
      - A write that is not its port's head owns its line and yields to reads while its last W beat
@@ -341,7 +365,17 @@ Fabric faults
 
 These tests inject faults through the fabric model, which tells the reference model what each
 fault must cause. The request watchdog follows the completion bound of the programmed timeout
-(the timeout plus 2,000 cycles).
+(the timeout plus 2,000 cycles). The random tests (``+test=fab_random`` and the occupancy test
+``top_occ_no_leak_after_random``) queue one directed fault of every kind whose rate is set ahead of
+their random phase, on a slice where that rate is set, and fail when a kind was never applied.
+
+A fault that fails a request names the requests that could have issued its snoop. The model takes
+those outstanding requests of the snoop's kind on the line and leaves out a request that the
+election cannot have chosen yet: a read of a port while an older read of that port to the line has
+not issued an SR since its AR, and a write ordered after an older write of its port to the line
+that has not reached memory and cannot have failed. The model sees neither the arrival order of two
+ports at the slice nor the commit head of a port, so it does not order candidates of different
+ports.
 
 .. list-table::
    :header-rows: 1
@@ -380,6 +414,15 @@ fault must cause. The request watchdog follows the completion bound of the progr
    * - top_r2_spec_read_after_snoop
      - 2
      - A speculative read and an agent write-back around the SR, with the SR handshake held back.
+   * - top_fabric_each_fault
+     - 4
+     - Each fault kind once, each on a line of its own: CLEAN to an SRI and an SI, no answer to an SR,
+       an SRI and an SI, MODIFIED without data on an SR and an SI, poisoned CPU lines on an SR and an
+       SRI, and a stray response and a stray data beat on every slice.
+   * - top_fabric_random_faults
+     - 4
+     - 150 requests per port over 256 lines with every fault kind at one or two per 1,000 snoops,
+       placed only where the model has a single request that the snoop can serve.
    * - top_fabric_contended_faults
      - 4
      - 200 requests per port over 48 shared lines with CLEAN on SRI or SI, missing, late and
