@@ -373,7 +373,8 @@ A fault that fails a request names the requests that could have issued its snoop
 those outstanding requests of the snoop's kind on the line and leaves out a request that the
 election cannot have chosen yet: a read of a port while an older read of that port to the line has
 not issued an SR since its AR, and a write ordered after an older write of its port to the line
-that has not reached memory and cannot have failed. The model sees neither the arrival order of two
+that has not reached memory and cannot have failed. This takes the requests of one port to one
+slice to arrive in port order, through the port's read or write queue. The model sees neither the arrival order of two
 ports at the slice nor the commit head of a port, so it does not order candidates of different
 ports.
 
@@ -452,6 +453,12 @@ ports.
      - 4
      - The shortest case found of the fatal policy with poisoned CPU lines: one request per port
        to one line, every MODIFIED answer poisoned, agents loading and storing the line.
+   * - top_poison_stale_fetch
+     - 4
+     - A read of port 0 behind a stalled write is fetched from a CPU line delivered with poison
+       marks, made stale by an agent store, and fetched again from the still poisoned line, on four
+       lines. Each of the two fetches must log RPOISON. Then, under the fatal policy, a 4-byte read
+       of clean bytes of a line poisoned in bytes 0 to 7 must return OKAY with its data.
    * - top_r2_writeback_race
      - 2, 3
      - As top_r2_writeback_cancel, with the home node accepting the agent's write-back of a line
