@@ -553,9 +553,10 @@
       if (t_hs < t_wb) built++;
       if (ahead > 0) queued_rounds++;
       if (t_next >= 0 && t_next < t_ans) snoop_first++;
-      $display("offset %0d: line %h, answer %s %0d cycles after the first write's data handshake, behind %0d other answers, second write's snoop %0d cycles after the answer, %0d outbound snoops",
+      $display("offset %0d: line %h, answer %s %0d cycles after the first write's data handshake, behind %0d other answers, %0d outbound snoops, %s",
                off, x, u_fabric.answer_codes[x][0] ? "RELEASED" : "MISS", t_ans - t_wb, ahead,
-               t_next - t_ans, snoops_of(x) - n0);
+               snoops_of(x) - n0, t_next < 0 ? "no second snoop" :
+               $sformatf("the second %0d cycles after the answer", t_next - t_ans));
       for (int k = 0; k < 8; k++) u_fabric.agent_op((k + 3) % 8, owned[k], OP_LOAD);
       u_fabric.agent_op(5, x, OP_STORE);
       u_fabric.agent_op(6, x, OP_LOAD);
