@@ -191,6 +191,11 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   Port 0's owned writes yield at once to the passed reads of ports 1 to 3 and acquire their lines
   again one by one at the commit head (design review row C-3). The test passes with the held-back
   tracker change.
+- `top_c4_yield_no_snoop`: builds design review row C-4 against the fix that is being specified (a
+  read elected while the bridge holds its line skips its SR, and the write that yielded to it takes
+  the line back by handover). On the landed design every one of the eight lines read from an owned
+  write sees SRI, SR and SRI again, the SRs time out as the test arranges, and the reads fail with
+  SLVERR and a TIMEOUT record each. The longest request takes 1,752 of 2,064 cycles.
 - The random fabric fault tests check that every enabled fault kind was applied, and at one fault
   per 1,000 snoops whether a kind is drawn at all depends on the seed. The occupancy test
   `top_occ_no_leak_after_random` queues one directed fault of every kind ahead of its random phase
