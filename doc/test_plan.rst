@@ -457,8 +457,11 @@ ports.
      - 4
      - A read of port 0 behind a stalled write is fetched from a CPU line delivered with poison
        marks, made stale by an agent store, and fetched again from the still poisoned line, on four
-       lines. Each of the two fetches must log RPOISON. Then, under the fatal policy, a 4-byte read
-       of clean bytes of a line poisoned in bytes 0 to 7 must return OKAY with its data.
+       lines. Each of the two fetches must log RPOISON.
+   * - top_poison_fatal_clean_bytes
+     - 4
+     - Under the fatal policy, a 4-byte read (bytes 32 to 35) of a CPU line delivered with poison
+       marks on 8 other bytes, on each slice, must return OKAY with its data.
    * - top_r2_writeback_race
      - 2, 3
      - As top_r2_writeback_cancel, with the home node accepting the agent's write-back of a line

@@ -1312,6 +1312,7 @@
       "m6_successor_queued": t_m6_successor_queued();
       "c4_yield_no_snoop": t_c4_yield_no_snoop();
       "poison_stale_fetch": t_poison_stale_fetch();
+      "poison_clean_bytes": t_poison_clean_bytes();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

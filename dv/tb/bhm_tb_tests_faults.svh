@@ -561,12 +561,9 @@
 
   // a read of port 0 fetched from a poisoned CPU line ahead of its ordering point, behind a
   // stalled write, is made stale by an agent store and fetched again, still poisoned, so each of
-  // its two fetches logs RPOISON. then, under the fatal policy, a narrow read of clean bytes of a
-  // line whose other bytes are poisoned returns its data
+  // its two fetches logs RPOISON
   task automatic t_poison_stale_fetch();
-    longint z = slice_line(coh_line(9800), 2, 0);
     longint n0;
-    longint e0;
     for (int k = 0; k < 4; k++) begin
       longint head = slice_line(coh_line(9500 + 64 * k), 0, 0);
       longint x = slice_line(coh_line(9500 + 64 * k), 1, 0);
@@ -587,16 +584,25 @@
         fail($sformatf("line %h: the stale read took %0d SRs, expected 2", x, srs_of(x) - n0));
     end
     fab_check();
+    pass();
+  endtask
 
+  // under the fatal policy, narrow reads of clean bytes of lines whose other bytes are poisoned
+  // return their data
+  task automatic t_poison_clean_bytes();
+    int masks[4] = '{32'h0000_00ff, 32'h0000_ff00, 32'h00ff_0000, 32'h0f00_0000};
     set_policy(1'b1);
-    u_fabric.agent_op(5, z, OP_STORE);
-    u_fabric.inject(F_POISON, z, 32'h0000_00ff, 1);
-    e0 = r_errors(1);
-    dev(1, mkreq(0, 3, z * 64 + 32, 0, 2, 1));
-    wait_quiet();
-    if (r_errors(1) != e0)
-      fail($sformatf("line %h: a read of 4 clean bytes of a line poisoned in bytes 0 to 7 returned an error under the fatal policy",
-                     z));
+    for (int k = 0; k < 4; k++) begin
+      longint z = slice_line(coh_line(9800), k, 0);
+      longint e0 = r_errors(k);
+      u_fabric.agent_op(k, z, OP_STORE);
+      u_fabric.inject(F_POISON, z, masks[k], 1);
+      dev(k, mkreq(0, 3, z * 64 + 32, 0, 2, 1));
+      wait_quiet();
+      if (r_errors(k) != e0)
+        fail($sformatf("line %h: a read of bytes 32 to 35 returned an error under the fatal policy, with poison marks %h",
+                       z, masks[k]));
+    end
     fab_check();
     pass();
   endtask
