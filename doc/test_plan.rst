@@ -594,6 +594,9 @@ that model.
      - An inbound answer given before the write-back's data handshake is reported.
    * - env_loop_fault_early_b
      - A B response before the memory write completed is reported.
+   * - env_loop_fault_answer_order
+     - An inbound answer decided on arrival and sent 30 cycles later, behind a snoop of its line
+       issued meanwhile, is reported.
 
 Unit tests
 ==========

@@ -240,10 +240,17 @@ module bhm_tb_loopback
     longint line;
     int     tag;
     bit     was_held;
+    longint t_in;
   } in_t;
   in_t in_q[NUM_SLICES][$];
+  longint lb_cycle = 0;
+
+  // fault 6 sends each answer as decided on arrival, 30 cycles late, so that a snoop of the line
+  // issued meanwhile reaches the fabric first
+  localparam int LATE_ANSWER = 30;
 
   always @(posedge i_clk) begin
+    lb_cycle++;
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (!i_rst_n) begin
         o_isnp_ready[s] <= 1'b0;
@@ -256,9 +263,11 @@ module bhm_tb_loopback
           e.line = longint'(i_isnp_addr[s]);
           e.tag = int'(i_isnp_tag[s]);
           e.was_held = held[s] && held_line[s] == e.line;
+          e.t_in = lb_cycle;
           in_q[s].push_back(e);
         end
-        if (in_q[s].size() > 0 && (fault == 3 || !(held[s] && held_line[s] == in_q[s][0].line))) begin
+        if (in_q[s].size() > 0 && (fault == 6 ? lb_cycle - in_q[s][0].t_in >= LATE_ANSWER :
+                                   fault == 3 || !(held[s] && held_line[s] == in_q[s][0].line))) begin
           o_iresp_valid[s] <= 1'b1;
           o_iresp_resp[s] <= in_q[s][0].was_held;
           o_iresp_tag[s] <= 8'(in_q[s][0].tag);
