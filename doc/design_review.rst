@@ -335,8 +335,8 @@ rules.
        every answer reaches the fabric before the slice's next snoop of the line (Inbound snoops).
        This contains the fix of SL-5.
      - message model run of the handover program (Protocol models) and
-       top_m6_successor_behind_queued_answer (written this round; result in the known issues and
-       the test plan), with the fabric model's answer order check in every top-level test
+       top_m6_successor_behind_queued_answer (passes, make test), with the fabric model's answer
+       order check in every top-level test
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.
