@@ -196,6 +196,15 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   the line back by handover). On the landed design every one of the eight lines read from an owned
   write sees SRI, SR and SRI again, the SRs time out as the test arranges, and the reads fail with
   SLVERR and a TIMEOUT record each. The longest request takes 1,752 of 2,064 cycles.
+- `top_poison_stale_fetch`: a read fetched from a poisoned CPU line, made stale by an agent store and
+  fetched again from the still poisoned line logs one RPOISON record, where the interface
+  specification (Errors) has every fetch that returns poisoned data log one, so the model expects
+  two (1 of 2 on each of the four lines). The stale fetch's data is never returned, so whether it
+  should log is a question for the specification.
+- `top_poison_fatal_clean_bytes`: under the fatal policy a read of bytes 32 to 35 of a line whose
+  poison marks lie only on other bytes gets SLVERR with zero data, and the reference model, which
+  takes poison per byte, expects OKAY with the data. The specification (Errors, poisoned read data)
+  does not say whether marks outside the returned bytes count.
 - The random fabric fault tests check that every enabled fault kind was applied, and at one fault
   per 1,000 snoops whether a kind is drawn at all depends on the seed. The occupancy test
   `top_occ_no_leak_after_random` queues one directed fault of every kind ahead of its random phase
