@@ -595,7 +595,7 @@ that model.
    * - env_loop_fault_early_b
      - A B response before the memory write completed is reported.
    * - env_loop_fault_answer_order
-     - An inbound answer decided on arrival and sent 30 cycles later, behind a snoop of its line
+     - An inbound MISS decided on arrival and sent 50 cycles later, behind a snoop of its line
        issued meanwhile, is reported.
 
 Unit tests

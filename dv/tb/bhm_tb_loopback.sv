@@ -245,9 +245,9 @@ module bhm_tb_loopback
   in_t in_q[NUM_SLICES][$];
   longint lb_cycle = 0;
 
-  // fault 6 sends each answer as decided on arrival, 30 cycles late, so that a snoop of the line
-  // issued meanwhile reaches the fabric first
-  localparam int LATE_ANSWER = 30;
+  // fault 6 sends a MISS decided on arrival 50 cycles late, so that a snoop of the line issued
+  // meanwhile reaches the fabric first
+  localparam int LATE_ANSWER = 50;
 
   always @(posedge i_clk) begin
     lb_cycle++;
@@ -266,8 +266,9 @@ module bhm_tb_loopback
           e.t_in = lb_cycle;
           in_q[s].push_back(e);
         end
-        if (in_q[s].size() > 0 && (fault == 6 ? lb_cycle - in_q[s][0].t_in >= LATE_ANSWER :
-                                   fault == 3 || !(held[s] && held_line[s] == in_q[s][0].line))) begin
+        if (in_q[s].size() > 0 &&
+            (fault == 6 && !in_q[s][0].was_held ? lb_cycle - in_q[s][0].t_in >= LATE_ANSWER :
+             fault == 3 || !(held[s] && held_line[s] == in_q[s][0].line))) begin
           o_iresp_valid[s] <= 1'b1;
           o_iresp_resp[s] <= in_q[s][0].was_held;
           o_iresp_tag[s] <= 8'(in_q[s][0].tag);
