@@ -349,8 +349,9 @@ same-line rules.
      - A line elects no request while an answer to one of its inbound snoops waits to be sent, so
        every answer reaches the fabric before the slice's next snoop of the line (Inbound snoops).
        This contains the fix of SL-5.
-     - message model run of the handover program (Protocol models). No top-level test yet
-       (planned: top_m6_successor_behind_queued_answer)
+     - message model run of the handover program (Protocol models) and
+       top_m6_successor_behind_queued_answer (passes, make test), with the fabric model's answer
+       order check in every top-level test
 
    * - M7
      - Port 0's full-line write of A commits and is freed while port 1's read of A waits, so the read
