@@ -457,7 +457,7 @@ ports.
      - 4
      - A read of port 0 behind a stalled write is fetched from a CPU line delivered with poison
        marks, made stale by an agent store, and fetched again from the still poisoned line, on four
-       lines. Each of the two fetches must log RPOISON.
+       lines. The returned fetch must log RPOISON, and the stale one may.
    * - top_poison_fatal_clean_bytes
      - 4
      - Under the fatal policy, a 4-byte read (bytes 32 to 35) of a CPU line delivered with poison

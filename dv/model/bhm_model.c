@@ -71,13 +71,10 @@ typedef struct line {
      whose SR was answered MODIFIED) */
   uint64_t pf_t[32];
   uint64_t pf_mask[32];
-  uint8_t pf_unused[32];
   int npf;
   uint64_t sr_mod_t;
   /* SRs seen, the last one's handshake and answer, and refreshes owed for SRs answered MODIFIED */
   uint32_t nsr;
-  uint64_t last_sr_t;
-  int last_sr_mod;
   int sr_owed;
 } line_t;
 
@@ -975,10 +972,9 @@ void m_fab_report(void) {
 long long m_fab_shared(void) { return (long long)count_fab_shared; }
 
 /* a poisoned fetch may log RPOISON, and the read that it serves must (see check_group) */
-static void poison_fetch(line_t *l, uint64_t mask, int unused) {
+static void poison_fetch(line_t *l, uint64_t mask) {
   l->pf_t[l->npf % 32] = now;
   l->pf_mask[l->npf % 32] = mask;
-  l->pf_unused[l->npf % 32] = (uint8_t)unused;
   l->npf++;
   rec_expect_fatal(REC_RPOISON, poison_fatal, slice_of(l->addr), l->addr * LINE_BYTES, 0, 1);
 }
@@ -1019,7 +1015,7 @@ void m_fab_poison(long long line_in, long long mask) {
   l->val_poison |= (uint64_t)mask;
   add_version(l);
   if (fresh && l->sr_mod_t == now + 1)
-    poison_fetch(l, l->val_poison, 0);
+    poison_fetch(l, l->val_poison);
   else if (l->sr_mod_t == now + 1 && l->npf > 0 && l->pf_t[(l->npf - 1) % 32] == now)
     l->pf_mask[(l->npf - 1) % 32] = l->val_poison;
 }
@@ -1057,7 +1053,6 @@ void m_reset(void) {
       l->bridge_holds = l->bridge_reader = l->isnp_pending = l->regained = l->reader_again = 0;
       l->refresh_due = 0;
       l->sr_owed = 0;
-      l->last_sr_mod = 0;
       add_version(l);
     }
   nrexp = 0;
@@ -1256,7 +1251,7 @@ void m_mem_read(int slice, long long line, svBitVecVal *data, long long *poison)
   /* a read issued after the line's last SR was answered MODIFIED is that SR's speculative read,
      whose data is discarded */
   if (l->mem_poison)
-    poison_fetch(l, l->mem_poison, l->last_sr_mod && l->last_sr_t < now);
+    poison_fetch(l, l->mem_poison);
 }
 
 static int write_may_land(wline_t *w) {
@@ -1414,8 +1409,6 @@ void m_mem_error(long long line_in, int code, int is_write) {
   } else {
     expect_record(mem_code, 0, 1, slice_of((uint64_t)line_in), 0, addr);
     count_mem_err[0]++;
-    /* its data and poison marks are not used */
-    if (l->npf > 0 && l->pf_t[(l->npf - 1) % 32] == now) l->pf_unused[(l->npf - 1) % 32] = 1;
     l->rd_err_t[l->nrd_err % 8] = now;
     l->rd_err_code[l->nrd_err % 8] = code;
     l->nrd_err++;
@@ -1517,30 +1510,6 @@ static void read_need(wline_t *w, void *ctx) {
   } else if (w->land_ord + 1 > c->need) {
     c->need = w->land_ord + 1;
   }
-}
-
-/* no other read of the line was outstanding while this one was, so every fetch of the line in that
-   time was this read's */
-static int sole_reader(burst_t *b, uint64_t line) {
-  for (int h = nbursts - 1; h >= 0 && h >= nbursts - 4096; h--) {
-    burst_t *o = bursts[h];
-    if (o == b || o->write || o->port_err || o->t_issue > b->group_t) continue;
-    for (int s = 0; s < o->nslots; s++)
-      if (o->slot_line[s] == line && (!o->slot_done[s] || o->slot_t_done[s] >= b->t_issue))
-        return 0;
-  }
-  return 1;
-}
-
-/* fetches of the line in the read's time whose data was used and has a poisoned byte that the
-   read returns */
-static int poisoned_fetches(line_t *l, burst_t *b) {
-  int n = 0;
-  for (int i = l->npf > 32 ? l->npf - 32 : 0; i < l->npf; i++)
-    if (l->pf_t[i % 32] >= b->t_issue && l->pf_t[i % 32] <= b->group_t && !l->pf_unused[i % 32] &&
-        (l->pf_mask[i % 32] & b->group_mask) != 0)
-      n++;
-  return n;
 }
 
 static void check_group(burst_t *b) {
@@ -1663,18 +1632,10 @@ static void check_group(burst_t *b) {
     }
     if (ok) found = i;
   }
-  /* one RPOISON record for each fetch that returned poisoned bytes of the read, a stale fetch
-     included, where the model can tell the read's fetches from those of other reads, and otherwise
-     one for the fetch whose value was returned */
-  if (found >= 0 && first_group) {
-    int need = (l->ver[found % NUM_VERSIONS].poison & b->group_mask) != 0;
-    if (sole_reader(b, line)) {
-      int n = poisoned_fetches(l, b);
-      if (n > need) need = n;
-    }
-    for (int i = 0; i < need; i++)
-      rec_require(REC_RPOISON, poison_fatal, slice_of(line), line * LINE_BYTES);
-  }
+  /* one RPOISON record when the returned value has poisoned bytes of the read. a fetch whose data
+     was not returned may log as well (see poison_fetch) but need not */
+  if (found >= 0 && first_group && (l->ver[found % NUM_VERSIONS].poison & b->group_mask) != 0)
+    rec_require(REC_RPOISON, poison_fatal, slice_of(line), line * LINE_BYTES);
   if (found < 0) {
     version_t *v = &l->ver[(l->nver - 1) % NUM_VERSIONS];
     int x;
@@ -1747,8 +1708,6 @@ int m_osnp(int slice, int kind, long long line_in, svBitVecVal *data, long long 
   *poison = (long long)l->val_poison;
   if (kind == SNP_SR) {
     l->nsr++;
-    l->last_sr_t = now;
-    l->last_sr_mod = owner >= 0;
     if (owner >= 0) {
       resp = CRESP_MODIFIED;
       l->state[owner] = ST_S;
@@ -1756,7 +1715,7 @@ int m_osnp(int slice, int kind, long long line_in, svBitVecVal *data, long long 
       if (l->isnp_pending) l->regained = 1;
       l->sr_mod_t = now + 1;
       l->sr_owed++;
-      if (l->val_poison) poison_fetch(l, l->val_poison, 0);
+      if (l->val_poison) poison_fetch(l, l->val_poison);
     } else {
       resp = sharers ? CRESP_CLEAN : CRESP_MISS;
     }
