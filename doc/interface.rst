@@ -997,7 +997,8 @@ A failed line makes its burst's response an error, and the other lines of the bu
 performed. Every fault logs one record with the code shown. Port faults carry the AXI ID and the
 burst's start address. Slice faults carry ID 0 and the line address, except STRAY and ILLEGAL, whose
 tag names no line and which carry address 0. A read line logs RPOISON when the data it returns has a
-poisoned byte. A fetch whose data is not returned, because it is discarded for a MODIFIED answer or
+poisoned byte, and only then does the fatal policy fail it. Poison in bytes that the read does not
+return is neither reported nor an error. A fetch whose data is not returned, because it is discarded for a MODIFIED answer or
 because the line is fetched again, may log RPOISON as well but need not, because no device consumed
 its poison. The fatal flag is set only by poison under the fatal policy, and such a record sets
 the fatal interrupt status. Every other record sets the non-fatal status. When a memory read returns
