@@ -104,6 +104,8 @@ module bhm_ord
   logic         [         LOOK-1:0] look_pass;
   logic         [         LOOK-1:0] look_ready;
   logic         [         LOOK-1:0] look_count;
+  logic                             lead_stop;
+  logic         [        SUB_W-1:0] lead_idx;
   logic         [       LOOK_W-1:0] lead;
   logic                             head_fire;
   idx_t                             head_fire_idx;
@@ -232,11 +234,20 @@ module bhm_ord
                        head_r[SUB_W-1:0]);
     look_count = LOOK'({count_vec[look_next*LOOK+:LOOK], count_vec[look_group*LOOK+:LOOK]} >>
                        head_r[SUB_W-1:0]);
-    lead = LOOK_W'(LOOK);
-    for (int k = LOOK - 1; k >= 0; k--) begin
-      if (!look_pass[k]) lead = LOOK_W'(k);
-    end
-    head_fire   = 1'b0;
+  end
+
+  // the head stops at the first entry it cannot pass
+  bhm_ord_first #(
+      .WIDTH(LOOK)
+  ) u_lead (
+      .i_vec(~look_pass),
+      .o_any(lead_stop),
+      .o_idx(lead_idx)
+  );
+
+  always_comb begin
+    lead = lead_stop ? LOOK_W'(lead_idx) : LOOK_W'(LOOK);
+    head_fire = 1'b0;
     head_counts = 1'b0;
     for (int k = 0; k < LOOK; k++) begin
       if (lead == LOOK_W'(k)) begin
