@@ -11,6 +11,7 @@ rtl/bhm_mem_ramq.sv
 rtl/bhm_ord_first.sv
 rtl/bhm_ord.sv
 rtl/bhm_ord_pick.sv
+rtl/bhm_ord_select.sv
 rtl/bhm_own.sv
 rtl/bhm_own_buf.sv
 rtl/bhm_own_cpl.sv

@@ -38,7 +38,6 @@ module bhm_dat
   localparam int PICK_GROUP = 16;
   localparam int NUM_PICK_GROUPS = RD_LINES / PICK_GROUP;
   localparam int PICK_GROUP_W = $clog2(NUM_PICK_GROUPS);
-  localparam int PICK_SUB_W = $clog2(PICK_GROUP);
 
   typedef logic [RD_IDX_W-1:0] idx_t;
   typedef logic [RD_LINES-1:0] vec_t;
@@ -193,18 +192,34 @@ module bhm_dat
   logic                                        disp_now;
   logic        [PICK_GROUP_W-1:0]              dpick_start_r;
 
+  // line selects, one for each event that changes a line's state
+  localparam int SEL_NEW = 0;
+  localparam int SEL_TAIL = 1;
+  localparam int SEL_FREE = 2;
+  localparam int SEL_PLACE = 3;
+  localparam int SEL_PACT = 4;
+  localparam int SEL_PNEXT = 5;
+  localparam int SEL_PDATA = 6;
+  localparam int SEL_DISP = 7;
+  localparam int SEL_DNEXT = 8;
+  localparam int NUM_SELECTS = 9;
+
+  logic        [NUM_SELECTS-1:0] sel_valid;
+  idx_t        [NUM_SELECTS-1:0] sel_idx;
+  vec_t        [NUM_SELECTS-1:0] sel_line;
+
   // return buffer and output queue
-  logic                                        ram_wr;
-  logic        [       BUF_W-1:0]              ram_rd_data;
-  logic                                        ram_push_r;
-  idx_t                                        ram_idx_r;
-  logic                                        push;
-  rd_deliver_t                                 push_line;
-  logic                                        pop;
-  logic                                        out_valid_r;
-  rd_deliver_t                                 out_r;
-  logic                                        skid_valid_r;
-  rd_deliver_t                                 skid_r;
+  logic                          ram_wr;
+  logic        [      BUF_W-1:0] ram_rd_data;
+  logic                          ram_push_r;
+  idx_t                          ram_idx_r;
+  logic                          push;
+  rd_deliver_t                   push_line;
+  logic                          pop;
+  logic                          out_valid_r;
+  rd_deliver_t                   out_r;
+  logic                          skid_valid_r;
+  rd_deliver_t                   skid_r;
 
   // the class head is compared only while the head is behind the point, so it cannot lap it
   function automatic logic point_reached(ord_heads_t heads, seq_t point, logic ido,
@@ -227,19 +242,6 @@ module bhm_dat
       if (hit[k]) slot |= SLOT_W'(k);
     end
     return slot;
-  endfunction
-
-  // one-hot select of a table line, decoded by group and place in the group
-  function automatic vec_t line_select(idx_t line);
-    logic [NUM_PICK_GROUPS-1:0] high;
-    logic [     PICK_GROUP-1:0] low;
-    vec_t                       sel;
-    for (int j = 0; j < NUM_PICK_GROUPS; j++) begin
-      high[j] = (line[RD_IDX_W-1:PICK_SUB_W] == PICK_GROUP_W'(j));
-    end
-    for (int j = 0; j < PICK_GROUP; j++) low[j] = (line[PICK_SUB_W-1:0] == PICK_SUB_W'(j));
-    for (int i = 0; i < RD_LINES; i++) sel[i] = high[i/PICK_GROUP] && low[i%PICK_GROUP];
-    return sel;
   endfunction
 
   // free line supply: every index once after reset, then the lines returned at delivery
@@ -444,6 +446,38 @@ module bhm_dat
 
   // line state update, each event applied through one shared line select
   always_comb begin
+    sel_valid[SEL_NEW]   = alloc_fire;
+    sel_idx[SEL_NEW]     = new_idx;
+    sel_valid[SEL_TAIL]  = alloc_fire && new_linked;
+    sel_idx[SEL_TAIL]    = new_tail;
+    sel_valid[SEL_FREE]  = free_fire;
+    sel_idx[SEL_FREE]    = free_idx;
+    sel_valid[SEL_PLACE] = i_place_valid;
+    sel_idx[SEL_PLACE]   = i_place.rd_idx;
+    sel_valid[SEL_PACT]  = pact;
+    sel_idx[SEL_PACT]    = pact_idx;
+    sel_valid[SEL_PNEXT] = pact && pact_front && pact_has_next;
+    sel_idx[SEL_PNEXT]   = pact_next;
+    sel_valid[SEL_PDATA] = pdata_v_r;
+    sel_idx[SEL_PDATA]   = pdata_idx;
+    sel_valid[SEL_DISP]  = disp;
+    sel_idx[SEL_DISP]    = disp_idx;
+    sel_valid[SEL_DNEXT] = disp && disp_has_next;
+    sel_idx[SEL_DNEXT]   = disp_next;
+  end
+
+  for (genvar e = 0; e < NUM_SELECTS; e++) begin : g_sel
+    bhm_ord_select #(
+        .N    (RD_LINES),
+        .GROUP(PICK_GROUP)
+    ) u_sel (
+        .i_valid(sel_valid[e]),
+        .i_idx  (sel_idx[e]),
+        .o_sel  (sel_line[e])
+    );
+  end
+
+  always_comb begin
     vec_t new_sel;
     vec_t tail_sel;
     vec_t free_sel;
@@ -456,15 +490,15 @@ module bhm_dat
     vec_t front_pass;
     vec_t pull_set;
 
-    new_sel = alloc_fire ? line_select(new_idx) : '0;
-    tail_sel = (alloc_fire && new_linked) ? line_select(new_tail) : '0;
-    free_sel = free_fire ? line_select(free_idx) : '0;
-    place_sel = i_place_valid ? line_select(i_place.rd_idx) : '0;
-    pact_sel = pact ? line_select(pact_idx) : '0;
-    pnext_sel = (pact && pact_front && pact_has_next) ? line_select(pact_next) : '0;
-    pdata_sel = pdata_v_r ? line_select(pdata_idx) : '0;
-    disp_sel = disp ? line_select(disp_idx) : '0;
-    dnext_sel = (disp && disp_has_next) ? line_select(disp_next) : '0;
+    new_sel = sel_line[SEL_NEW];
+    tail_sel = sel_line[SEL_TAIL];
+    free_sel = sel_line[SEL_FREE];
+    place_sel = sel_line[SEL_PLACE];
+    pact_sel = sel_line[SEL_PACT];
+    pnext_sel = sel_line[SEL_PNEXT];
+    pdata_sel = sel_line[SEL_PDATA];
+    disp_sel = sel_line[SEL_DISP];
+    dnext_sel = sel_line[SEL_DNEXT];
 
     front_pass = pact_front ? pact_sel : '0;
     pull_set = pact_pull ? pact_sel : '0;

@@ -58,6 +58,7 @@ module bhm_ord
   vec_t                             owned_arrive_r;
   vec_t                             count_arrive_r;
   vec_t         [   NUM_SLICES-1:0] evt_sel;
+  vec_t         [   NUM_SLICES-1:0] rel_sel;
   vec_t                             grant_sel;
   vec_t                             fire_sel;
   vec_t                             valid_r;
@@ -183,17 +184,6 @@ module bhm_ord
     return (last_excl > first) ? (from_first & ~from_last) : (from_first | ~from_last);
   endfunction
 
-  // one-hot select of an entry, decoded by group and place in the group
-  function automatic vec_t entry_select(idx_t entry);
-    logic [NUM_GROUPS-1:0] high;
-    logic [PICK_GROUP-1:0] low;
-    vec_t                  sel;
-    for (int j = 0; j < NUM_GROUPS; j++) high[j] = (entry[ORD_IDX_W-1:SUB_W] == GROUP_W'(j));
-    for (int j = 0; j < PICK_GROUP; j++) low[j] = (entry[SUB_W-1:0] == SUB_W'(j));
-    for (int i = 0; i < ORD_DEPTH; i++) sel[i] = high[i/PICK_GROUP] && low[i%PICK_GROUP];
-    return sel;
-  endfunction
-
   // port requests
   always_comb begin
     alloc_range = i_alloc_valid ? range_mask(i_alloc.base[ORD_IDX_W-1:0], i_alloc.lines) : '0;
@@ -210,11 +200,21 @@ module bhm_ord
   // arriving events are decoded into entry vectors and registered, and the commit decisions see
   // them one cycle later. a release that arrives with the owned report of its write is tested
   // against the lanes directly, and a grant clears the registered report as well
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_evt_sel
+    bhm_ord_select #(
+        .N    (ORD_DEPTH),
+        .GROUP(PICK_GROUP)
+    ) u_evt_sel (
+        .i_valid(i_evt_valid[s]),
+        .i_idx  (i_evt[s].seq[ORD_IDX_W-1:0]),
+        .o_sel  (evt_sel[s])
+    );
+  end
+
   always_comb begin
     owned_arrive = '0;
     count_arrive = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      evt_sel[s] = i_evt_valid[s] ? entry_select(i_evt[s].seq[ORD_IDX_W-1:0]) : '0;
       if (i_evt[s].kind == OEVT_OWNED) owned_arrive |= evt_sel[s];
       if (i_evt[s].kind inside {OEVT_DONE, OEVT_FAILED}) count_arrive |= evt_sel[s];
     end
@@ -316,6 +316,27 @@ module bhm_ord
     end
   end
 
+  // entry selects of the grants and of the commit
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rel_sel
+    bhm_ord_select #(
+        .N    (ORD_DEPTH),
+        .GROUP(PICK_GROUP)
+    ) u_rel_sel (
+        .i_valid(rel_grant[s]),
+        .i_idx  (i_rel[s].seq[ORD_IDX_W-1:0]),
+        .o_sel  (rel_sel[s])
+    );
+  end
+
+  bhm_ord_select #(
+      .N    (ORD_DEPTH),
+      .GROUP(PICK_GROUP)
+  ) u_fire_sel (
+      .i_valid(fire),
+      .i_idx  (fire_idx),
+      .o_sel  (fire_sel)
+  );
+
   // entry state update
   always_comb begin
     // entries the head passed are freed a cycle later, off the head path. they are counted, so
@@ -324,10 +345,7 @@ module bhm_ord
     alloc_nxt  = (alloc_r & ~pass_range) | alloc_range;
 
     grant_sel  = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (rel_grant[s]) grant_sel |= entry_select(i_rel[s].seq[ORD_IDX_W-1:0]);
-    end
-    fire_sel         = fire ? entry_select(fire_idx) : '0;
+    for (int s = 0; s < NUM_SLICES; s++) grant_sel |= rel_sel[s];
 
     owned_nxt        = ((owned_r & ~alloc_range) | owned_arrive_r) & ~grant_sel;
     owned_arrive_nxt = owned_arrive & ~grant_sel;

@@ -55,11 +55,18 @@ module bhm_ord_pick #(
   assign load = !o_valid || i_take;
 
   // stage one
+  bhm_ord_select #(
+      .N    (N),
+      .GROUP(GROUP)
+  ) u_hold_sel (
+      .i_valid(o_valid),
+      .i_idx  (o_idx),
+      .o_sel  (hold_mask)
+  );
+
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int j = 0; j < GROUP; j++) begin
-        hold_mask[g*GROUP+j] = o_valid && o_idx[IDX_W-1-:GROUP_W] == GROUP_W'(g) &&
-                               o_idx[SUB_W-1:0] == SUB_W'(j);
         pick_mask[g*GROUP+j] = pick_onehot[g] && grp_first_r[g] == SUB_W'(j);
       end
     end
