@@ -224,6 +224,22 @@ package bhm_pkg;
     line_data_t        data;
   } wline_t;
 
+  // the fields of wline_t in two parts, in the same order, so that a write line is the
+  // concatenation of its header and payload
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    line_addr_t        addr;
+    seq_t              seq;
+    logic              snoop;
+    logic              poison;
+    timeout_t          timeout;
+  } wline_hdr_t;
+
+  typedef struct packed {
+    line_mask_t strb;
+    line_data_t data;
+  } wline_pay_t;
+
   typedef struct packed {
     logic [PORT_W-1:0]   port;
     line_addr_t          addr;

@@ -70,10 +70,9 @@ module bhm_xbar
     output seq_t       [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_heads
 );
 
-  localparam int WLINE_W = $bits(wline_t);
   localparam int RLINE_W = $bits(rline_t);
-  localparam int WPAY_W = STRB_W + DATA_W;
-  localparam int WHDR_W = WLINE_W - WPAY_W;
+  localparam int WPAY_W = $bits(wline_pay_t);
+  localparam int WHDR_W = $bits(wline_hdr_t);
   localparam int XQ_PTR_W = $clog2(XQ_DEPTH);
   localparam int XQ_CNT_W = $clog2(XQ_DEPTH + 1);
 
@@ -120,20 +119,13 @@ module bhm_xbar
   // per (slice, port) request queues
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-      logic              wq_push;
-      logic              rq_push;
-      logic [WHDR_W-1:0] header_in;
+      logic       wq_push;
+      logic       rq_push;
+      wline_hdr_t header_in;
 
-      assign header_in = {
-        i_wline[p].port,
-        i_wline[p].addr,
-        i_wline[p].seq,
-        i_wline[p].snoop,
-        i_wline[p].poison,
-        i_wline[p].timeout
-      };
-      assign wq_push = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(s));
-      assign rq_push = i_rline_valid[p] && (i_rline_slice[p] == SLICE_W'(s));
+      assign header_in = wline_hdr_t'(i_wline[p] >> WPAY_W);
+      assign wq_push   = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(s));
+      assign rq_push   = i_rline_valid[p] && (i_rline_slice[p] == SLICE_W'(s));
 
       // write line headers, the payloads are held per port below. the queue is shown by its head
       // register, not by the header count
@@ -154,11 +146,7 @@ module bhm_xbar
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
-      always_comb begin
-        {o_wq[s][p].port, o_wq[s][p].addr, o_wq[s][p].seq, o_wq[s][p].snoop, o_wq[s][p].poison,
-         o_wq[s][p].timeout} = wq_header[s][p];
-        {o_wq[s][p].strb, o_wq[s][p].data} = wq_payload[p][s];
-      end
+      assign o_wq[s][p] = {wq_header[s][p], wq_payload[p][s]};
 
       // the read queue count is not needed, the port keeps its own credits
       /* verilator lint_off PINCONNECTEMPTY */
@@ -183,6 +171,10 @@ module bhm_xbar
     end
   end
 
+  if (WHDR_W + WPAY_W != $bits(wline_t)) begin : g_wline_size
+    $error("write line header and payload do not make up the write line");
+  end
+
   // the register file rows of a queue are addressed by a wrapping pointer
   if (2 ** XQ_PTR_W != XQ_DEPTH || WRF_QUEUES * WRF_PER_PORT != NUM_SLICES) begin : g_wrf_size
     $error(
@@ -197,7 +189,7 @@ module bhm_xbar
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wpay
     logic [WPAY_W-1:0] pay_in;
 
-    assign pay_in = {i_wline[p].strb, i_wline[p].data};
+    assign pay_in = WPAY_W'(i_wline[p]);
 
     for (genvar f = 0; f < WRF_PER_PORT; f++) begin : g_rf
       logic [     WPAY_W-1:0]               rd_data;
