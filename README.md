@@ -299,3 +299,14 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
   the design answers an inbound snoop MISS in that state, as the interface specification states, and
   makes sure the MISS reaches the fabric ahead of the snoop. The models do not cover that choice.
+- The port group and crossbar slack figures are of the RTL before the shared group and place decode
+  (`bhm_ord_select`), the head stop search through `bhm_ord_first` and the crossbar's write line
+  header types. Those changes were proved equal to the logic they replace with Yosys equivalence
+  checks of each replaced piece, not of the whole units, and neither block was synthesized again.
+  The ordering unit alone meets setup by 362.1 ps with them, against 346.8 ps before (`make
+  synth-ord`).
+  The group pick of `bhm_ord_pick` and the grouped pick of `bhm_rr_arb` keep their own first-set
+  searches, because the versions built on `bhm_ord_first` lost setup slack when synthesized alone:
+  `bhm_ord_pick` fell from 715.7 to 624.1 ps (`make synth-ord_pick PD_UNITS=ord_pick`), and the
+  arbiter at 192 requesters from 394.4 ps to 360.0, 331.5 and 372.5 ps in three versions
+  (`make synth-rr_arb`).
