@@ -382,16 +382,23 @@ the result, so a returned tracker can be taken again in the next cycle.
 
 Every pick of the table (free tracker, snoop and memory read issue, read refresh, the search ports,
 rejoin and read answer) reaches the table as a one-hot grant, and the picked entry's fields are
-selected with the grant rather than by an index. The free, pool return and wake vectors are
-registers loaded from the table's next state, so they are exact rather than a cycle late.
+selected with the grant rather than by an index. The free and pool return vectors are registers
+loaded from the table's next state, so they are exact rather than a cycle late. The wake vector of
+inbound snoops waiting on a tracker is registered from the table registers instead, with the entry
+woken in that cycle masked, so a woken snoop looks its line up one cycle later and the table update
+stays out of the wake arbiter's path.
 
 A second search port serves the other lookups of a line, with the same two CAM stages. In order of
 priority they are: the marking of fetched reads as stale when a write gains ownership, a repeated
 lookup of an inbound snoop woken from a wait, and then elections and yield checks, taken in turns
 with new inbound snoop lookups. A yield check is the search of a waiting write that is its port's
-commit head, or of a waiting read whose ordering point has passed, for an owned holder of its line.
-The holder found is asked to yield, and bhm_own turns that into a release request unless the write
-has committed. Each waiting tracker makes one check per change of ownership in the slice, and again
+commit head, or of a waiting read whose ordering point has passed and that is late, for an owned
+holder of its line. The holder found is asked to yield, and bhm_own turns that into a release
+request unless the write has committed. A holder that is its port's commit head is not asked by a
+read. Each read tracker counts its cycles in the waiter set (bhm_trk_yield), from zero each time it
+joins, and is late once it has waited YIELD_LIMIT cycles (256, a constant of bhm_pkg). The slice
+sees each port's head a few cycles late, so a write that has only just become its port's commit
+head can still be asked to yield by a late read. Each waiting tracker makes one check per change of ownership in the slice, and again
 when it becomes commit head or its ordering point passes, so a holder that is still snooping is
 looked at again once it owns the line. A write that gains ownership of a line on which reads have
 been fetched ahead of their ordering point first marks those reads stale and only then reports
@@ -401,14 +408,35 @@ has looked the line up again, so the inbound snoop is answered MISS instead of w
 snoop.
 
 The election (bhm_trk_elect) reduces the waiter set of a line in a tree of four-way comparisons, one
-level per cycle, four levels for 192 trackers. Reads and writes that are their port's commit head
-rank first, then the older 16-bit arrival stamp wins. A read that is fetched again and a write that
-was released keep their stamp. A write that yielded stands for election again on its line, and as a
-write that is not its port's commit head it ranks behind the read or commit head that caused the
-yield. The leaving tracker keeps the line's token until the result is applied, so requests that
+level per cycle, four levels for 192 trackers. Writes that are their port's commit head and late
+reads rank first, then the older 16-bit arrival stamp wins. A read that is fetched again and a write
+that was released keep their stamp, so a released or yielded write is elected again by its age as
+soon as its line has no active tracker. A write that yielded stands for election again on its line,
+and as a write that is not its port's commit head it ranks behind the late read or commit head that
+caused the yield. The leaving tracker keeps the line's token until the result is applied, so requests that
 arrive meanwhile join its waiter set, and the election runs again when its winner can no longer
 take the line and a request has joined. Round-robin pickers then hand the
 active trackers to snoop issue, memory read issue, refresh issue and pull answers.
+
+A write holds its line from the MISS or MODIFIED that makes it owner until it leaves the line, and
+the table keeps a hold bit per write tracker for it. An inbound snoop whose lookup finds the line's
+token holder clears that holder's bit, so a hold never outlives an inbound snoop to its line. When
+the election result is applied on a line whose leaving tracker is a freed write with its hold bit
+set, and the winner is a write that snoops, the winner owns the line at once: it goes to the
+ownership marking or straight to OWN without a snoop, sets its own hold bit, and counts as gaining
+ownership for the reads of the line. The handover is refused while an inbound snoop to the line is
+in bhm_own_isnp, in any state from queued to answered and not sent, while one waits on the leaving
+tracker, or while one looks the line up in the cycle of the result. For the first, bhm_own_isnp
+exports a registered busy bit and the line address of each of its 16 entries, and the election
+compares them with its line in the cycle before its result. A snoop accepted later looks the line
+up only after the result has been applied, and finds the new owner. A failed write, a write in
+quarantine and a non-snooped write never set the bit. A write that is released or yields, and any
+write that issues a snoop, clears it.
+
+bhm_own frees or requeues a write only after the answer of an inbound snoop attached to it has been
+sent, so a released write joins the election only once its RELEASED has gone out, and no line
+elects a successor while such an answer waits. A MISS is sent in the cycle after its lookup and
+always ahead of a later snoop of the line.
 
 A request that becomes active in an idle slice goes from stage 2 straight into the snoop output
 register. A read tracker issues SR. When speculation is on the SR carries a flag, and bhm_mem

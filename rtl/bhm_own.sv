@@ -33,6 +33,10 @@ module bhm_own
     input  logic                     i_ilk_rsp_valid,
     input  ilk_rsp_t                 i_ilk_rsp,
 
+    // lines with an inbound snoop in the slice
+    output logic       [INSNP_DEPTH-1:0] o_isnp_busy,
+    output line_addr_t [INSNP_DEPTH-1:0] o_isnp_addr,
+
     // snoop and memory results
     input  logic     i_snp_rsp_valid,
     input  snp_rsp_t i_snp_rsp,
@@ -160,6 +164,8 @@ module bhm_own
       .i_ans_miss     (ans_miss),
       .i_retry        (retry),
       .o_answered     (answered),
+      .o_line_busy    (o_isnp_busy),
+      .o_line_addr    (o_isnp_addr),
       .o_perf_insnp   (o_perf_insnp),
       .o_perf_stall   (o_perf_stall),
       .o_idle         (isnp_idle)

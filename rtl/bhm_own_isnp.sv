@@ -29,6 +29,10 @@ module bhm_own_isnp
     input  logic [INSNP_DEPTH-1:0] i_retry,
     output logic [INSNP_DEPTH-1:0] o_answered,
 
+    // lines with an inbound snoop in the slice
+    output logic       [INSNP_DEPTH-1:0] o_line_busy,
+    output line_addr_t [INSNP_DEPTH-1:0] o_line_addr,
+
     // status
     output logic o_perf_insnp,
     output logic o_perf_stall,
@@ -169,6 +173,7 @@ module bhm_own_isnp
       for (int e = 0; e < INSNP_DEPTH; e++) begin
         st_r[e] <= E_FREE;
       end
+      o_line_busy   <= '0;
       stalled_r     <= '0;
       ready_r       <= 1'b0;
       o_ilk_valid   <= 1'b0;
@@ -182,6 +187,7 @@ module bhm_own_isnp
       logic any_busy;
       st_r      <= st_nxt;
       stalled_r <= stalled_nxt;
+      for (int e = 0; e < INSNP_DEPTH; e++) o_line_busy[e] <= st_nxt[e] != E_FREE;
       any_free = 1'b0;
       any_busy = 1'b0;
       for (int e = 0; e < INSNP_DEPTH; e++) begin
@@ -224,6 +230,10 @@ module bhm_own_isnp
       o_iresp.resp <= i_ans_rel[ans_fast_e] ? IRESP_RELEASED : IRESP_MISS;
       o_iresp.tag  <= req_r[ans_fast_e].tag;
     end
+  end
+
+  always_comb begin
+    for (int e = 0; e < INSNP_DEPTH; e++) o_line_addr[e] = req_r[e].addr;
   end
 
 `ifndef SYNTHESIS

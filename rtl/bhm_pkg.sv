@@ -48,6 +48,7 @@ package bhm_pkg;
   localparam int RD_TRK_RSV = 4;
   localparam int WR_TRK_CAP = 24;
   localparam int RD_TRK_CAP = 64;
+  localparam int YIELD_LIMIT = 256;
   localparam int INSNP_DEPTH = 16;
   localparam int WCPL_DEPTH = 256;
   localparam int XQ_DEPTH = 4;

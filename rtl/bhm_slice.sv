@@ -97,68 +97,70 @@ module bhm_slice
 );
 
   // slice-internal channels
-  logic                                  snp_req_valid;
-  logic                                  snp_req_ready;
-  snp_req_t                              snp_req;
-  logic                                  snp_rsp_valid;
-  snp_rsp_t                              snp_rsp;
-  logic                                  snp_issued_valid;
-  trk_idx_t                              snp_issued_trk;
-  logic                                  osnp_spec;
-  logic                                  spec_room;
-  logic                                  mrd_valid;
-  logic                                  mrd_ready;
-  mrd_req_t                              mrd;
-  logic                                  mrd_rsp_valid;
-  mrd_rsp_t                              mrd_rsp;
-  logic                                  mwr_valid;
-  logic                                  mwr_ready;
-  mwr_req_t                              mwr;
-  logic                                  mwr_hs_valid;
-  mwr_hs_t                               mwr_hs;
-  logic                                  mwr_rsp_valid;
-  mwr_rsp_t                              mwr_rsp;
+  logic                                     snp_req_valid;
+  logic                                     snp_req_ready;
+  snp_req_t                                 snp_req;
+  logic                                     snp_rsp_valid;
+  snp_rsp_t                                 snp_rsp;
+  logic                                     snp_issued_valid;
+  trk_idx_t                                 snp_issued_trk;
+  logic                                     osnp_spec;
+  logic                                     spec_room;
+  logic                                     mrd_valid;
+  logic                                     mrd_ready;
+  mrd_req_t                                 mrd;
+  logic                                     mrd_rsp_valid;
+  mrd_rsp_t                                 mrd_rsp;
+  logic                                     mwr_valid;
+  logic                                     mwr_ready;
+  mwr_req_t                                 mwr;
+  logic                                     mwr_hs_valid;
+  mwr_hs_t                                  mwr_hs;
+  logic                                     mwr_rsp_valid;
+  mwr_rsp_t                                 mwr_rsp;
 
   // tracker table to line buffers
-  logic                                  wa_valid;
-  bhm_trk_pkg::wr_alloc_t                wa;
-  logic                   [  WR_TRK-1:0] owned;
-  logic                   [  WR_TRK-1:0] failed;
-  logic                   [  WR_TRK-1:0] qdone;
-  logic                   [  WR_TRK-1:0] yield;
-  logic                   [  WR_TRK-1:0] wfree;
-  logic                   [  WR_TRK-1:0] wrequeue;
-  logic                                  rrf_valid;
-  logic                                  rrf_ready;
-  bhm_trk_pkg::mwr_cmd_t                 rrf;
-  logic                                  keep_valid;
-  logic                   [RD_TRK_W-1:0] keep_r;
-  logic                                  pd_valid;
-  bhm_trk_pkg::pd_cmd_t                  pd;
-  logic                                  pd_credit;
-  logic                                  rbuf_busy;
-  logic                                  ilk_valid;
-  logic                                  ilk_ready;
-  bhm_trk_pkg::ilk_req_t                 ilk;
-  logic                                  ilk_rsp_valid;
-  bhm_trk_pkg::ilk_rsp_t                 ilk_rsp;
+  logic                                     wa_valid;
+  bhm_trk_pkg::wr_alloc_t                   wa;
+  logic                   [     WR_TRK-1:0] owned;
+  logic                   [     WR_TRK-1:0] failed;
+  logic                   [     WR_TRK-1:0] qdone;
+  logic                   [     WR_TRK-1:0] yield;
+  logic                   [     WR_TRK-1:0] wfree;
+  logic                   [     WR_TRK-1:0] wrequeue;
+  logic                                     rrf_valid;
+  logic                                     rrf_ready;
+  bhm_trk_pkg::mwr_cmd_t                    rrf;
+  logic                                     keep_valid;
+  logic                   [   RD_TRK_W-1:0] keep_r;
+  logic                                     pd_valid;
+  bhm_trk_pkg::pd_cmd_t                     pd;
+  logic                                     pd_credit;
+  logic                                     rbuf_busy;
+  logic                                     ilk_valid;
+  logic                                     ilk_ready;
+  bhm_trk_pkg::ilk_req_t                    ilk;
+  logic                                     ilk_rsp_valid;
+  bhm_trk_pkg::ilk_rsp_t                    ilk_rsp;
+  logic                   [INSNP_DEPTH-1:0] isnp_busy;
+  line_addr_t             [INSNP_DEPTH-1:0] isnp_addr;
 
   // status from the units
-  logic                   [         2:0] err_valid;
-  logic                   [         2:0] err_ready;
-  err_evt_t               [         2:0] err;
-  logic                   [         2:0] perf_snoop;
-  logic                   [         2:0] perf_cresp;
-  logic                                  perf_timeout;
-  logic                                  perf_refetch;
-  logic                                  perf_replay;
-  logic                                  perf_insnp;
-  logic                                  perf_release;
-  logic                                  perf_stall;
-  logic                                  trk_idle;
-  logic                                  own_idle;
-  logic                                  snp_idle;
-  logic                                  mem_idle;
+  logic                   [            2:0] err_valid;
+  logic                   [            2:0] err_ready;
+  err_evt_t               [            2:0] err;
+  logic                   [            2:0] perf_snoop;
+  logic                   [            2:0] perf_cresp;
+  logic                                     perf_timeout;
+  logic                                     perf_refetch;
+  logic                                     perf_replay;
+  logic                                     perf_insnp;
+  logic                                     perf_release;
+  logic                                     perf_stall;
+  logic                                     trk_idle;
+  logic                                     own_idle;
+  logic                                     snp_idle;
+  logic                                     mem_idle;
 
   bhm_trk #(
       .SLICE (SLICE),
@@ -216,6 +218,8 @@ module bhm_slice
       .i_ilk             (ilk),
       .o_ilk_rsp_valid   (ilk_rsp_valid),
       .o_ilk_rsp         (ilk_rsp),
+      .i_isnp_busy       (isnp_busy),
+      .i_isnp_addr       (isnp_addr),
       .o_err_valid       (err_valid[0]),
       .i_err_ready       (err_ready[0]),
       .o_err             (err[0]),
@@ -253,6 +257,8 @@ module bhm_slice
       .o_ilk          (ilk),
       .i_ilk_rsp_valid(ilk_rsp_valid),
       .i_ilk_rsp      (ilk_rsp),
+      .o_isnp_busy    (isnp_busy),
+      .o_isnp_addr    (isnp_addr),
       .i_snp_rsp_valid(snp_rsp_valid),
       .i_snp_rsp      (snp_rsp),
       .i_mrd_rsp_valid(mrd_rsp_valid),

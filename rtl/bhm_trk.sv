@@ -67,11 +67,13 @@ module bhm_trk
     input  logic                     i_rbuf_busy,
 
     // inbound snoop lookups
-    input  logic     i_ilk_valid,
-    output logic     o_ilk_ready,
-    input  ilk_req_t i_ilk,
-    output logic     o_ilk_rsp_valid,
-    output ilk_rsp_t o_ilk_rsp,
+    input  logic                         i_ilk_valid,
+    output logic                         o_ilk_ready,
+    input  ilk_req_t                     i_ilk,
+    output logic                         o_ilk_rsp_valid,
+    output ilk_rsp_t                     o_ilk_rsp,
+    input  logic       [INSNP_DEPTH-1:0] i_isnp_busy,
+    input  line_addr_t [INSNP_DEPTH-1:0] i_isnp_addr,
 
     // status
     output logic     o_err_valid,
@@ -137,6 +139,7 @@ module bhm_trk
   logic                                   e_win_valid;
   logic       [  IDX_W-1:0]               e_win;
   logic       [     NT-1:0]               e_line;
+  logic                                   e_ibusy;
 
   // issue
   logic       [     NT-1:0]               snp_sel;
@@ -281,6 +284,8 @@ module bhm_trk
       .i_ilk          (i_ilk),
       .o_ilk_rsp_valid(o_ilk_rsp_valid),
       .o_ilk_rsp      (o_ilk_rsp),
+      .i_isnp_busy    (i_isnp_busy),
+      .i_isnp_addr    (i_isnp_addr),
       .i_elect_pend   (elect_pend),
       .i_mark_pend    (mark_pend),
       .i_ychk_req     (ychk_req),
@@ -322,6 +327,7 @@ module bhm_trk
       .o_e_win_valid  (e_win_valid),
       .o_e_win        (e_win),
       .o_e_line       (e_line),
+      .o_e_ibusy      (e_ibusy),
       .o_busy         (srch_busy)
   );
 
@@ -369,6 +375,7 @@ module bhm_trk
       .i_e_win_valid     (e_win_valid),
       .i_e_win           (e_win),
       .i_e_line          (e_line),
+      .i_e_ibusy         (e_ibusy),
       .i_snp_sel         (snp_sel),
       .i_snp_fast        (snp_fast),
       .i_mrd_fast_ok     (mrd_fast_ok),

@@ -9,19 +9,25 @@ module bhm_trk_elect
     input logic i_rst_n,
 
     // candidate set of one line
-    input logic                          i_valid,
-    input logic [IDX_W-1:0]              i_holder,
-    input logic [    N-1:0]              i_cand,
-    input logic [    N-1:0]              i_first,
-    input logic [    N-1:0][STAMP_W-1:0] i_stamp,
-    input logic [    N-1:0]              i_line,
+    input logic                                i_valid,
+    input logic       [IDX_W-1:0]              i_holder,
+    input logic       [    N-1:0]              i_cand,
+    input logic       [    N-1:0]              i_first,
+    input logic       [    N-1:0][STAMP_W-1:0] i_stamp,
+    input logic       [    N-1:0]              i_line,
+    input line_addr_t                          i_addr,
+
+    // inbound snoops held in the slice
+    input logic       [INSNP_DEPTH-1:0] i_isnp_busy,
+    input line_addr_t [INSNP_DEPTH-1:0] i_isnp_addr,
 
     // elected tracker, LEVELS cycles later
     output logic             o_valid,
     output logic [IDX_W-1:0] o_holder,
     output logic             o_win_valid,
     output logic [IDX_W-1:0] o_win,
-    output logic [    N-1:0] o_line
+    output logic [    N-1:0] o_line,
+    output logic             o_ibusy
 );
 
   localparam int LEVELS = (N <= 16) ? 2 : (N <= 64) ? 3 : 4;
@@ -114,7 +120,29 @@ module bhm_trk_elect
     stage_line_r   <= {stage_line_r[LEVELS-2:0], i_line};
   end
 
-  assign o_line      = stage_line_r[LEVELS-1];
+  assign o_line = stage_line_r[LEVELS-1];
+
+  // inbound snoops to the line, sampled in the cycle before the result. one that arrives later
+  // looks the line up after the result has been applied
+  line_addr_t [LEVELS-2:0] stage_addr_r;
+  logic                    ibusy_r;
+
+  if (LEVELS > 2) begin : g_addr_long
+    always_ff @(posedge i_clk) stage_addr_r <= {stage_addr_r[LEVELS-3:0], i_addr};
+  end else begin : g_addr_short
+    always_ff @(posedge i_clk) stage_addr_r <= i_addr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic hit;
+    hit = 1'b0;
+    for (int e = 0; e < INSNP_DEPTH; e++) begin
+      hit |= i_isnp_busy[e] && i_isnp_addr[e] == stage_addr_r[LEVELS-2];
+    end
+    ibusy_r <= hit;
+  end
+
+  assign o_ibusy     = ibusy_r;
 
   assign o_valid     = stage_valid_r[LEVELS-1];
   assign o_holder    = stage_holder_r[LEVELS-1];

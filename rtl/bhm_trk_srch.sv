@@ -11,11 +11,13 @@ module bhm_trk_srch
     input logic i_rst_n,
 
     // inbound snoop lookups
-    input  logic     i_ilk_valid,
-    output logic     o_ilk_ready,
-    input  ilk_req_t i_ilk,
-    output logic     o_ilk_rsp_valid,
-    output ilk_rsp_t o_ilk_rsp,
+    input  logic                         i_ilk_valid,
+    output logic                         o_ilk_ready,
+    input  ilk_req_t                     i_ilk,
+    output logic                         o_ilk_rsp_valid,
+    output ilk_rsp_t                     o_ilk_rsp,
+    input  logic       [INSNP_DEPTH-1:0] i_isnp_busy,
+    input  line_addr_t [INSNP_DEPTH-1:0] i_isnp_addr,
 
     // search requests of the table
     input logic       [NT-1:0]              i_elect_pend,
@@ -69,6 +71,7 @@ module bhm_trk_srch
     output logic             o_e_win_valid,
     output logic [IDX_W-1:0] o_e_win,
     output logic [   NT-1:0] o_e_line,
+    output logic             o_e_ibusy,
     output logic             o_busy
 );
 
@@ -119,6 +122,8 @@ module bhm_trk_srch
   logic [NT-1:0] e_in_cand_r;
   logic [NT-1:0] e_in_line_r;
   logic [NT-1:0] e_in_first_r;
+  line_addr_t p2_addr_r;
+  line_addr_t e_in_addr_r;
 
   // inbound lookup input queue
   bhm_fifo #(
@@ -270,6 +275,7 @@ module bhm_trk_srch
     p1_entry_r <= p0_take_wake ? wake_entry : ilk_head.entry;
     p1_kind_r  <= p0_take_wake ? wake_kind : ilk_head.kind;
     p2_op_r    <= p1_op_r;
+    p2_addr_r  <= p1_addr_r;
     p2_idx_r   <= p1_idx_r;
     p2_entry_r <= p1_entry_r;
     p2_kind_r  <= p1_kind_r;
@@ -306,10 +312,12 @@ module bhm_trk_srch
       if (p2_kind_r == ISNP_INVALIDATE) stale_set = i_snp_match[RD_TRK-1:0] & i_fetched;
       if (p2_res == ILK_WAIT) iwait_set = p2_hold;
     end
+    // a commit head never yields to a read
     if (p2_v_r && p2_op_r == P2_YCHK) begin
       for (int w = 0; w < WR_TRK; w++) begin
         yield_nxt[w] = p2_hold[RD_TRK+w] && i_own[RD_TRK+w] && !i_hov[RD_TRK+w] &&
-                       !p2_onehot_idx[RD_TRK+w];
+                       !p2_onehot_idx[RD_TRK+w] &&
+                       !(p2_idx_r < IDX_W'(RD_TRK) && i_first[RD_TRK+w]);
       end
     end
 
@@ -349,6 +357,7 @@ module bhm_trk_srch
     e_in_cand_r  <= i_snp_match & i_wait & (~i_tok | p2_onehot_idx);
     e_in_first_r <= i_first;
     e_in_line_r  <= i_snp_match;
+    e_in_addr_r  <= p2_addr_r;
   end
 
   bhm_trk_elect #(
@@ -362,11 +371,15 @@ module bhm_trk_srch
       .i_first    (e_in_first_r),
       .i_stamp    (i_stamps),
       .i_line     (e_in_line_r),
+      .i_addr     (e_in_addr_r),
+      .i_isnp_busy(i_isnp_busy),
+      .i_isnp_addr(i_isnp_addr),
       .o_valid    (o_e_valid),
       .o_holder   (o_e_holder),
       .o_win_valid(o_e_win_valid),
       .o_win      (o_e_win),
-      .o_line     (o_e_line)
+      .o_line     (o_e_line),
+      .o_ibusy    (o_e_ibusy)
   );
 
   assign o_p1_valid = p1_v_r;

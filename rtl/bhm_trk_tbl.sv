@@ -55,6 +55,7 @@ module bhm_trk_tbl
     input logic                     i_e_win_valid,
     input logic       [  IDX_W-1:0] i_e_win,
     input logic       [     NT-1:0] i_e_line,
+    input logic                     i_e_ibusy,
 
     // issue
     input  logic [    NT-1:0] i_snp_sel,
@@ -204,6 +205,8 @@ module bhm_trk_tbl
   logic [WR_TRK-1:0] full_r, full_nxt;
   logic [WR_TRK-1:0] rd_seen_r, rd_seen_nxt;
   logic [WR_TRK-1:0] is_head_r;
+  logic [WR_TRK-1:0] hold_r, hold_nxt;
+  logic [RD_TRK-1:0] late_r;
 
   // per-cycle vectors
   logic [NT-1:0] wait_vec, own_vec, fetched_vec, miss_cls_vec, holdw_vec, first_vec;
@@ -233,8 +236,9 @@ module bhm_trk_tbl
       miss_cls_vec[i] = 1'b0;
       holdw_vec[i]    = 1'b0;
       owning_vec[i]   = state_r[i] == TS_OWNING;
-      first_vec[i]    = 1'b1;
+      first_vec[i]    = 1'b0;
       if (is_rd(i)) begin
+        first_vec[i] = late_r[i];
         fetched_vec[i] = state_r[i] == TS_SNOOP || state_r[i] == TS_MEMWAIT ||
                          state_r[i] == TS_REFRESH || state_r[i] == TS_READY;
         fetched_vec[i] = fetched_vec[i] && watch_r[i];
@@ -285,16 +289,19 @@ module bhm_trk_tbl
       .i_ychk_sel (i_ychk_sel),
       .o_head     (is_head_r),
       .o_passed   (passed_r),
+      .o_late     (late_r),
       .o_ychk_req (o_ychk_req)
   );
 
-  // the wake, free and pool requests are worked out from the next table state and held in
-  // registers, so the wide arbiters behind them start from flops. each equals its expression on
-  // the table registers in every cycle
+  // the free and pool requests are worked out from the next table state and held in registers,
+  // so the wide arbiters behind them start from flops. each equals its expression on the table
+  // registers in every cycle. the wake request is taken from the table registers instead and
+  // comes one cycle late, with the entry woken in this cycle masked, to keep the table update
+  // out of its path
   always_comb begin
     for (int i = 0; i < NT; i++) begin
       // inbound waits end when the holder changes state or gives up the line
-      wake_req_nxt[i] = iwait_nxt[i] && (state_nxt[i] != iwait_st_nxt[i] || !tok_nxt[i]);
+      wake_req_nxt[i] = iwait_r[i] && (state_r[i] != iwait_st_r[i] || !tok_r[i]) && !i_wake_sel[i];
       free_nxt[i]     = state_nxt[i] == TS_FREE;
     end
 
@@ -341,6 +348,15 @@ module bhm_trk_tbl
   assign e_w = i_e_win;
   assign e_apply_ok = i_e_valid && i_e_win_valid && state_r[e_w] == TS_WAIT && (!tok_r[e_w] || e_w == e_h);
 
+  // a write freed while it holds its line passes ownership to a snooping write elected after it,
+  // unless an inbound snoop to the line is in the slice or looks the line up in this cycle
+  logic e_pass;
+  always_comb begin
+    e_pass = e_apply_ok && e_w != e_h && e_h >= IDX_W'(RD_TRK) && e_w >= IDX_W'(RD_TRK) &&
+             hold_r[wi(int'(e_h))] && state_r[e_h] == TS_DONE && snoop_r[e_w] && !i_e_ibusy &&
+        !iwait_r[e_h] && !i_iwait_set[e_h] && !(i_p2_insnp && i_p2_hold[e_h]);
+  end
+
   // tracker table update
   always_comb begin
     logic activate;
@@ -386,6 +402,7 @@ module bhm_trk_tbl
     resp_nxt         = resp_r;
     full_nxt         = full_r;
     rd_seen_nxt      = rd_seen_r;
+    hold_nxt         = hold_r;
     owned_nxt        = '0;
     o_mrd_fast       = 1'b0;
     o_mrd_fast_idx   = '0;
@@ -405,7 +422,6 @@ module bhm_trk_tbl
         snoop_nxt[i_alloc_idx] = i_alloc.snoop;
         tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
         full_nxt[i_nf_wr]      = i_alloc.full;
-        rd_seen_nxt[i_nf_wr]   = 1'b0;
       end else begin
         state_nxt[i_alloc_idx] = TS_ALLOC;
         port_nxt[i_alloc_idx]  = i_s0_port;
@@ -460,6 +476,9 @@ module bhm_trk_tbl
         iwait_st_nxt[i] = state_r[i];
       end
       if (i_wake_sel[i]) iwait_nxt[i] = 1'b0;
+
+      // an inbound snoop that finds the line ends the hold of its write
+      if (!is_rd(i) && i_p2_insnp && i_p2_hold[i]) hold_nxt[wi(i)] = 1'b0;
 
       if (is_rd(i)) begin
         // memory read data
@@ -617,6 +636,7 @@ module bhm_trk_tbl
           unique case (i_snp_rsp.kind)
             SRES_MISS, SRES_MODIFIED: begin
               if (state_r[i] == TS_SNOOP) begin
+                hold_nxt[wi(i)] = !(i_p2_insnp && i_p2_hold[i]);
                 if (rd_seen_r[wi(i)]) begin
                   state_nxt[i]     = TS_OWNING;
                   mark_pend_nxt[i] = 1'b1;
@@ -648,8 +668,9 @@ module bhm_trk_tbl
           ho_state = TS_DONE;
         end
         if (i_wrequeue[wi(i)]) begin
-          handover = 1'b1;
-          ho_state = TS_WAIT;
+          handover        = 1'b1;
+          ho_state        = TS_WAIT;
+          hold_nxt[wi(i)] = 1'b0;
         end
       end
 
@@ -717,9 +738,10 @@ module bhm_trk_tbl
             need_mrd_nxt[i] = 1'b1;
             mrd_out_nxt[i]  = 1'b1;
           end
-        end else if (snoop_nxt[i] && i_snp_fast && i_s2_onehot[i]) begin
+        end else if (snoop_nxt[i] && !(e_pass && e_w == IDX_W'(i)) && i_snp_fast &&
+                     i_s2_onehot[i]) begin
           state_nxt[i] = TS_SNOOP;
-        end else if (snoop_nxt[i]) begin
+        end else if (snoop_nxt[i] && !(e_pass && e_w == IDX_W'(i))) begin
           state_nxt[i]    = TS_ISSUE;
           need_snp_nxt[i] = 1'b1;
         end else if (rd_seen_nxt[wi(i)]) begin
@@ -730,6 +752,16 @@ module bhm_trk_tbl
           owned_nxt[wi(i)] = 1'b1;
         end
       end
+    end
+
+    // a handover makes the elected write the holder
+    if (e_pass) hold_nxt[wi(int'(e_w))] = 1'b1;
+
+    // a new write starts without its line; cleared after the loop, which never activates a free
+    // tracker, to keep the allocation out of the activation path
+    if (i_s0_new && i_s0_new_wr) begin
+      rd_seen_nxt[i_nf_wr] = 1'b0;
+      hold_nxt[i_nf_wr]    = 1'b0;
     end
 
     // return to the pool
@@ -777,6 +809,7 @@ module bhm_trk_tbl
       rrdy_pend_r    <= '0;
       rejoin_pend_r  <= '0;
       rd_seen_r      <= '0;
+      hold_r         <= '0;
       fr_req_r       <= '0;
       fw_req_r       <= '0;
       wake_req_r     <= '0;
@@ -806,6 +839,7 @@ module bhm_trk_tbl
       rrdy_pend_r    <= rrdy_pend_nxt;
       rejoin_pend_r  <= rejoin_pend_nxt;
       rd_seen_r      <= rd_seen_nxt;
+      hold_r         <= hold_nxt;
       fr_req_r       <= fr_req_nxt;
       fw_req_r       <= fw_req_nxt;
       wake_req_r     <= wake_req_nxt;
@@ -938,9 +972,17 @@ module bhm_trk_tbl
   // a request register that lags the table would free a tracker twice or wake a snoop late
   a_early_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wake_req_r == wake_req_chk && free_r == free_chk && fr_req_r == fr_req_chk &&
-    fw_req_r == fw_req_chk)
+    free_r == free_chk && fr_req_r == fr_req_chk && fw_req_r == fw_req_chk)
   else $error("request register differs from the table state");
+  a_wake_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wake_req_r & ~wake_req_chk) == '0)
+  else $error("inbound snoop woken without a change of its holder");
+  a_hold_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    e_pass |-> state_r[e_h] == TS_DONE && tok_r[e_h] && !is_rd(
+      int'(e_w)
+  ))
+  else $error("handover from a tracker that is not a freed write");
   a_free_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fr_grant & ~fr_req_chk) == '0 && (fw_grant & ~fw_req_chk) == '0)

@@ -33,6 +33,7 @@ module bhm_trk_yield
 
     output logic [WR_TRK-1:0] o_head,
     output logic [RD_TRK-1:0] o_passed,
+    output logic [RD_TRK-1:0] o_late,
     output logic [    NT-1:0] o_ychk_req
 );
 
@@ -43,16 +44,18 @@ module bhm_trk_yield
   logic [RD_TRK-1:0] passed_r;
   logic [WR_TRK-1:0] wr_done_r, wr_done_nxt;
   logic [RD_TRK-1:0] rd_done_r, rd_done_nxt;
+  logic [$clog2(YIELD_LIMIT)-1:0] wait_cnt_r[RD_TRK];
+  logic [RD_TRK-1:0] late_r;
 
-  // a waiting commit head, or a waiting read whose ordering point has passed, searches for an
-  // owned holder once, and again after every ownership change in the slice, because the holder
-  // may still have been snooping
+  // a waiting commit head, or a waiting read whose ordering point has passed and that has
+  // waited YIELD_LIMIT cycles, searches for an owned holder once, and again after every
+  // ownership change in the slice, because the holder may still have been snooping
   always_comb begin
     for (int w = 0; w < WR_TRK; w++) begin
       o_ychk_req[RD_TRK+w] = i_wait[RD_TRK+w] && !i_tok[RD_TRK+w] && head_r[w] && !wr_done_r[w];
     end
     for (int r = 0; r < RD_TRK; r++) begin
-      o_ychk_req[r] = i_wait[r] && !i_tok[r] && passed_r[r] && !rd_done_r[r];
+      o_ychk_req[r] = i_wait[r] && !i_tok[r] && passed_r[r] && late_r[r] && !rd_done_r[r];
     end
   end
 
@@ -89,6 +92,28 @@ module bhm_trk_yield
     end
   end
 
+  if (YIELD_LIMIT != 2 ** $clog2(YIELD_LIMIT)) begin : g_limit_check
+    $error("the wait counter wraps at a power of two");
+  end
+
+  // read wait in the waiter set, restarted when the read leaves it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= '0;
+      for (int r = 0; r < RD_TRK; r++) wait_cnt_r[r] <= '0;
+    end else begin
+      for (int r = 0; r < RD_TRK; r++) begin
+        if (!i_wait[r]) begin
+          wait_cnt_r[r] <= '0;
+          late_r[r]     <= 1'b0;
+        end else if (!late_r[r]) begin
+          wait_cnt_r[r] <= wait_cnt_r[r] + 1'b1;
+          late_r[r]     <= &wait_cnt_r[r];
+        end
+      end
+    end
+  end
+
   // table fields without reset
   always_ff @(posedge i_clk) begin
     if (i_s0_new && i_s0_new_wr) seq_r[i_nf_wr] <= i_seq;
@@ -98,6 +123,7 @@ module bhm_trk_yield
 
   assign o_head   = head_r;
   assign o_passed = passed_r;
+  assign o_late   = late_r;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head_check

@@ -290,6 +290,8 @@ module tb_slice;
     bit         skip;
     int         owned_count;
     int         rel_reqs;
+    int         t_owned;
+    int         t_cmt;
   } wr_t;
 
   wr_t wr     [NUM_PORTS][SEQ_MOD];
@@ -436,6 +438,11 @@ module tb_slice;
   int         osnp_hs[line_addr_t][$];
   line_addr_t fab_hold_addr;
   bit         fab_hold;
+  // one line whose next SRI or SI is answered CLEAN, or answered after its timeout
+  line_addr_t fault_addr;
+  bit         fault_clean;
+  bit         fault_late;
+  bit         clean_seen;
   bit         fab_hold_all;
   int         last_cresp_cyc[line_addr_t];
   int         wpops[NUM_PORTS];
@@ -652,14 +659,17 @@ module tb_slice;
           cpu_st[a]  = (osnp.kind == SNP_SR) ? CPU_S : CPU_I;
         end else if (cpu_st[a] == CPU_S && osnp.kind == SNP_SR) begin
           r.c.resp = CRESP_CLEAN;
-        end else if (osnp.kind != SNP_SR && pct(clean_pct)) begin
+        end else if (osnp.kind != SNP_SR && ((fault_clean && a == fault_addr) || pct(clean_pct))) begin
+          fault_clean = 1'b0;
+          clean_seen  = 1'b1;
           r.c.resp = CRESP_CLEAN;
         end else begin
           r.c.resp = CRESP_MISS;
           if (osnp.kind != SNP_SR) cpu_st[a] = CPU_I;
         end
         // a late answer arrives after the timeout and inside the response bound
-        if (pct(late_pct)) begin
+        if (pct(late_pct) || (fault_late && a == fault_addr && osnp.kind != SNP_SR)) begin
+          fault_late = 1'b0;
           r.due = cyc + req_tmo + $urandom_range(600, late_min);
           late_seen = 1'b1;
         end
@@ -698,6 +708,10 @@ module tb_slice;
         unique case (evt.kind)
           OEVT_OWNED: begin
             if (wr[p][s%SEQ_MOD].owned || wr[p][s%SEQ_MOD].committed) fail("OWNED twice");
+            // a bridge write owns its line only while no agent keeps a copy
+            if (!wr[p][s%SEQ_MOD].skip && cpu_st[wr[p][s%SEQ_MOD].addr] != CPU_I)
+              fail("bridge write owns a line that an agent holds");
+            wr[p][s%SEQ_MOD].t_owned = cyc;
             wr[p][s%SEQ_MOD].owned = 1'b1;
             wr[p][s%SEQ_MOD].trk   = evt.trk;
             wr[p][s%SEQ_MOD].owned_count++;
@@ -707,7 +721,7 @@ module tb_slice;
             wr[p][s%SEQ_MOD].ns_done = 1'b1;
           end
           OEVT_FAILED: begin
-            if (clean_pct == 0 && !late_seen) fail("write failed without an injected fault");
+            if (clean_pct == 0 && !clean_seen && !late_seen) fail("write failed without an injected fault");
             wr[p][s%SEQ_MOD].done   = 1'b1;
             wr[p][s%SEQ_MOD].failed = 1'b1;
           end
@@ -747,6 +761,7 @@ module tb_slice;
             a = wr[p][s%SEQ_MOD].addr;
             wr[p][s%SEQ_MOD].cmt_sent  = 1'b1;
             wr[p][s%SEQ_MOD].committed = 1'b1;
+            wr[p][s%SEQ_MOD].t_cmt     = cyc;
             begin
               line_mask_t np;
               np = exp_p[a];
@@ -976,7 +991,7 @@ module tb_slice;
       end
 
       if (err_valid) begin
-        if (!(err.code == ERR_CLEAN_INV && clean_pct > 0) && !(err.code == ERR_TIMEOUT && late_seen) &&
+        if (!(err.code == ERR_CLEAN_INV && (clean_pct > 0 || clean_seen)) && !(err.code == ERR_TIMEOUT && late_seen) &&
             !(err.code == ERR_MEM_SLVERR && rerr_pct > 0) &&
             !(err.code == ERR_RPOISON && wpoison_pct > 0 && !err.fatal) &&
             !(err.code == ERR_RPOISON && rd_fatal && err.fatal)) begin

@@ -105,7 +105,6 @@ task automatic t_same_line();
     end
   end
   drain(40000);
-  if (osnp_count[a] < 24) fail("same-line writes did not each take a snoop");
 endtask
 
 // allocation caps and per-port reservations with the snoops of port 0 held
@@ -665,8 +664,8 @@ task automatic t_yield_read();
   int n_cycles;
   head = line_of(200);
   a    = line_of(201);
-  fab_hold      = 1'b1;
-  fab_hold_addr = head;
+  // the commit head owns its line and does not commit; a snoop held this long would time out
+  ord_stop[0] = 1'b1;
   put_write(0, head, rand_strb(0), rand_line());
   w = wr_tail[0];
   put_write(0, a, rand_strb(0), rand_line());
@@ -679,12 +678,12 @@ task automatic t_yield_read();
   n_cycles = 0;
   while (rd[1][r % RD_LINES].st != RD_DONE) begin
     @(posedge clk);
-    if (++n_cycles > 400) fail("passed read waited on an owned write that has not committed");
+    if (++n_cycles > 400 + YIELD_LIMIT) fail("passed read waited on an owned write that has not committed");
   end
   wait_cycles(100);
   if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
   if (wr[0][w % SEQ_MOD].owned_count != 2) fail("yielded write not owned again");
-  fab_hold = 1'b0;
+  ord_stop[0] = 1'b0;
   drain(4000);
 endtask
 
@@ -727,10 +726,11 @@ task automatic t_no_ping_pong();
   int n_cycles;
   head = line_of(220);
   a    = line_of(221);
-  fab_hold      = 1'b1;
-  fab_hold_addr = head;
+  // the commit heads own their lines and do not commit; a snoop held this long would time out
+  ord_stop[0] = 1'b1;
+  ord_stop[1] = 1'b1;
   put_write(0, head, rand_strb(0), rand_line());
-  put_write(1, head, rand_strb(0), rand_line());
+  put_write(1, line_of(222), rand_strb(0), rand_line());
   older = wr_tail[0];
   put_write(0, a, rand_strb(0), rand_line());
   wait_cycles(60);
@@ -747,13 +747,14 @@ task automatic t_no_ping_pong();
   n_cycles = 0;
   while (rd[2][r % RD_LINES].st != RD_DONE) begin
     @(posedge clk);
-    if (++n_cycles > 200) fail("passed read waited on an owned write that has not committed");
+    if (++n_cycles > 200 + YIELD_LIMIT) fail("passed read waited on an owned write that has not committed");
   end
   wait_cycles(120);
   if (wr[0][older % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
   if (wr[0][older % SEQ_MOD].owned_count != 2) fail("older write did not win the line after the read");
   if (wr[1][younger % SEQ_MOD].owned_count != 0 || wr[1][younger % SEQ_MOD].rel_reqs != 0) fail("line passed between waiting writes");
-  fab_hold = 1'b0;
+  ord_stop[0] = 1'b0;
+  ord_stop[1] = 1'b0;
   drain(4000);
 endtask
 
@@ -787,6 +788,223 @@ task automatic t_rate();
   drain(40000);
 endtask
 
+// writes of one line wait behind a held snoop; every write after the first takes the line by
+// handover when its predecessor is freed, so the chain costs one snoop
+task automatic t_handover_chain();
+  line_addr_t a;
+  line_addr_t b;
+  int first[NUM_PORTS];
+  a = line_of(300);
+  b = line_of(301);
+  fab_hold      = 1'b1;
+  fab_hold_addr = a;
+  for (int k = 0; k < 5; k++) put_write(0, a, rand_strb(k == 3), rand_line());
+  wait_cycles(60);
+  fab_hold = 1'b0;
+  drain(4000);
+  if (osnp_count[a] != 1) fail("same-port write chain did not cost one snoop");
+
+  // the same across ports, each port's first write its commit head
+  fab_hold      = 1'b1;
+  fab_hold_addr = b;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    first[p] = wr_tail[p];
+    put_write(p, b, rand_strb(p == 2), rand_line());
+    put_write(p, b, rand_strb(0), rand_line());
+  end
+  wait_cycles(60);
+  fab_hold = 1'b0;
+  drain(4000);
+  if (osnp_count[b] != 1) fail("write chain of four ports did not cost one snoop");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int k = 0; k < 2; k++) begin
+      if (wr[p][(first[p] + k) % SEQ_MOD].owned_count != 1) fail("chained write owned more than once");
+    end
+  end
+
+endtask
+
+// an agent load between two writes of one line ends the hold, so the second write snoops after
+// the answer. the load arrives at every offset around the first write's data handshake
+task automatic t_handover_agent();
+  for (int d = -6; d <= 12; d++) begin
+    line_addr_t a;
+    int w1;
+    int w2;
+    int t;
+    int t_go;
+    a = line_of(320 + d);
+    touch(a);
+    w1 = wr_tail[0];
+    mem_w_pct = 0;
+    put_write(0, a, rand_strb(0), rand_line());
+    w2 = wr_tail[0];
+    put_write(0, a, rand_strb(0), rand_line());
+    while (!wr[0][w1 % SEQ_MOD].committed) @(posedge clk);
+    wait_cycles(20);
+    if (d < 0) begin
+      agent_snoop(a, ISNP_READ);
+      wait_cycles(-d);
+      mem_w_pct = 100;
+    end else begin
+      mem_w_pct = 100;
+      wait_cycles(d);
+      agent_snoop(a, ISNP_READ);
+    end
+    t_go = cyc;
+    t = last_tag(a);
+    wait_until_answered(t, 200);
+    drain(4000);
+    if (trace) $display("offset %0d: answer %s at %0d, snoops %0d", d, ins[t].resp.name(), ins[t].t_resp - t_go, osnp_count[a]);
+    // the second write kept the line only if the answer came after it was written
+    if (osnp_count[a] == 1) begin
+      if (!wr[0][w2 % SEQ_MOD].committed || ins[t].t_resp < wr[0][w2 % SEQ_MOD].t_cmt) begin
+        fail("second write kept a line that the agent loaded");
+      end
+      if (ins[t].resp != IRESP_RELEASED) fail("line held by a handover answered MISS");
+    end else if (osnp_count[a] == 2) begin
+      if (osnp_hs[a][1] <= ins[t].t_resp) fail("second write snooped ahead of the inbound answer");
+    end else begin
+      fail("snoops of a two-write chain");
+    end
+  end
+endtask
+
+// a failed, quarantined or non-snooped first write holds nothing, so the next write snoops
+task automatic t_handover_none();
+  line_addr_t a;
+  int w;
+  int t;
+
+  // CLEAN on SRI while an agent keeps the line clean
+  a = line_of(350);
+  agent_snoop(a, ISNP_READ);
+  t = last_tag(a);
+  wait_until_answered(t, 100);
+  fault_addr  = a;
+  fault_clean = 1'b1;
+  w = wr_tail[0];
+  put_write(0, a, rand_strb(0), rand_line());
+  put_write(0, a, rand_strb(0), rand_line());
+  drain(4000);
+  if (!wr[0][w % SEQ_MOD].failed) fail("first write did not fail on CLEAN");
+  if (osnp_count[a] != 2) fail("write after a failed write took no snoop");
+
+  // snoop timeout and quarantine
+  a = line_of(351);
+  fault_addr = a;
+  fault_late = 1'b1;
+  late_seen  = 1'b1;
+  req_tmo    = TIMEOUT_MIN;
+  w = wr_tail[1];
+  put_write(1, a, rand_strb(0), rand_line());
+  put_write(1, a, rand_strb(1), rand_line());
+  drain(4 * RESP_BOUND);
+  if (!wr[1][w % SEQ_MOD].failed) fail("first write did not time out");
+  if (osnp_count[a] != 2) fail("write after a quarantined write took no snoop");
+  req_tmo = TIMEOUT_MAX;
+
+  // first write skips its snoop while the agent keeps a copy
+  a = line_of(352);
+  agent_snoop(a, ISNP_READ);
+  t = last_tag(a);
+  wait_until_answered(t, 100);
+  put_write(2, a, rand_strb(0), rand_line(), 1'b1);
+  put_write(2, a, rand_strb(0), rand_line());
+  drain(4000);
+  if (osnp_count[a] != 1) fail("write after a write that skipped its snoop took no snoop");
+endtask
+
+// a read that has waited YIELD_LIMIT cycles is elected ahead of older waiting writes, and
+// before that it waits like any other request
+task automatic t_elect_late();
+  line_addr_t a;
+  int w0;
+  int w2;
+  int r;
+  int t_join;
+  // the commit heads of ports 0 and 2 own their lines and do not commit
+  ord_stop[0] = 1'b1;
+  ord_stop[2] = 1'b1;
+  a = line_of(361);
+  put_write(0, line_of(360), rand_strb(0), rand_line());
+  put_write(2, line_of(362), rand_strb(0), rand_line());
+  w0 = wr_tail[0];
+  put_write(0, a, rand_strb(0), rand_line());
+  wait_cycles(60);
+  if (!wr[0][w0 % SEQ_MOD].owned) fail("write behind the commit head not owned");
+  w2 = wr_tail[2];
+  put_write(2, a, rand_strb(0), rand_line());
+  wait_cycles(20);
+  r = rd_tail[1];
+  put_read(1, a);
+  t_join = cyc;
+  while (rd[1][r % RD_LINES].st != RD_DONE) begin
+    @(posedge clk);
+    if (cyc - t_join > 400 + YIELD_LIMIT) fail("late read not served");
+    if (wr[2][w2 % SEQ_MOD].owned_count != 0) fail("younger waiting write elected ahead of the late read");
+  end
+  if (cyc - t_join < YIELD_LIMIT) fail("read served before it waited YIELD_LIMIT cycles");
+  if (wr[0][w0 % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield once to the late read");
+  wait_cycles(150);
+  if (wr[0][w0 % SEQ_MOD].owned_count != 2) fail("older write did not win the line after the read");
+  if (wr[2][w2 % SEQ_MOD].owned_count != 0) fail("younger write took the line ahead of the older one");
+  ord_stop[0] = 1'b0;
+  ord_stop[2] = 1'b0;
+  drain(4000);
+endtask
+
+// an owned commit head that has not committed keeps its line against a late read
+task automatic t_head_keeps();
+  line_addr_t a;
+  int w;
+  int r;
+  a = line_of(370);
+  ord_stop[0] = 1'b1;
+  w = wr_tail[0];
+  put_write(0, a, rand_strb(0), rand_line());
+  wait_cycles(80);
+  if (!wr[0][w % SEQ_MOD].owned) fail("commit head not owned");
+  r = rd_tail[1];
+  put_read(1, a);
+  wait_cycles(3 * YIELD_LIMIT);
+  if (wr[0][w % SEQ_MOD].rel_reqs != 0) fail("commit head yielded to a read");
+  if (rd[1][r % RD_LINES].st == RD_DONE) fail("read served while the commit head owned its line");
+  ord_stop[0] = 1'b0;
+  drain(4000);
+  if (wr[0][w % SEQ_MOD].owned_count != 1) fail("commit head lost its line");
+endtask
+
+// inbound snoops to owned lines and to idle lines at once queue their answers; a released write
+// snoops again only after its RELEASED has been sent
+task automatic t_release_order();
+  line_addr_t head;
+  int tags[8];
+  head = line_of(380);
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
+  put_write(0, head, rand_strb(0), rand_line());
+  for (int k = 0; k < 4; k++) put_write(0, line_of(381 + k), rand_strb(k % 3 == 0), rand_line());
+  wait_cycles(100);
+  for (int k = 0; k < 8; k++) agent_snoop(line_of(381 + (k % 2) * 4 + k / 2), ISNP_READ);
+  for (int k = 0; k < 8; k++) tags[k] = last_tag(line_of(381 + k));
+  for (int k = 0; k < 8; k++) wait_until_answered(tags[k], 200);
+  wait_cycles(150);
+  for (int k = 0; k < 8; k++) begin
+    line_addr_t a;
+    a = line_of(381 + k);
+    if (k >= 4) begin
+      if (ins[tags[k]].resp != IRESP_MISS) fail("idle line: MISS");
+      continue;
+    end
+    if (ins[tags[k]].resp != IRESP_RELEASED) fail("owned write: RELEASED");
+    if (osnp_hs[a].size() != 2) fail("released write did not snoop once more");
+    if (osnp_hs[a][1] <= ins[tags[k]].t_resp) fail("released write snooped ahead of its RELEASED");
+  end
+  fab_hold = 1'b0;
+  drain(4000);
+endtask
+
 task automatic run_test();
   case (test)
     "basic":     t_basic();
@@ -806,6 +1024,12 @@ task automatic run_test();
     "no_yield_ahead": t_no_yield_ahead();
     "no_ping_pong": t_no_ping_pong();
     "stale_poison_fatal": t_stale_poison_fatal();
+    "handover_chain": t_handover_chain();
+    "handover_agent": t_handover_agent();
+    "handover_none": t_handover_none();
+    "elect_late": t_elect_late();
+    "head_keeps": t_head_keeps();
+    "release_order": t_release_order();
     default:     fail("unknown test");
   endcase
 endtask
