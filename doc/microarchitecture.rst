@@ -418,8 +418,8 @@ arrive meanwhile join its waiter set, and the election runs again when its winne
 take the line and a request has joined. Round-robin pickers then hand the
 active trackers to snoop issue, memory read issue, refresh issue and pull answers.
 
-A write holds its line from the MISS or MODIFIED that makes it owner until it leaves the line, and
-the table keeps a hold bit per write tracker for it. An inbound snoop whose lookup finds the line's
+A write holds its line from the MISS or MODIFIED that makes it owner, and the table keeps a hold
+bit per tracker for it. An inbound snoop whose lookup finds the line's
 token holder clears that holder's bit, so a hold never outlives an inbound snoop to its line. When
 the election result is applied on a line whose leaving tracker is a freed write with its hold bit
 set, and the winner is a write that snoops, the winner owns the line at once: it goes to the
@@ -430,8 +430,16 @@ tracker, or while one looks the line up in the cycle of the result. For the firs
 exports a registered busy bit and the line address of each of its 16 entries, and the election
 compares them with its line in the cycle before its result. A snoop accepted later looks the line
 up only after the result has been applied, and finds the new owner. A failed write, a write in
-quarantine and a non-snooped write never set the bit. A write that is released or yields, and any
-write that issues a snoop, clears it.
+quarantine and a non-snooped write never set the bit, and every tracker that issues a snoop clears
+it.
+
+A write that yields keeps its bit. When the election puts a read whose ordering point has passed in
+its place, the read takes the hold, issues its memory read without SR, as a non-snooped read does,
+and leaves the line once the memory read is issued. The next write elected then takes the line by
+handover from the read, so a yield to such a read costs no snoop and cannot meet a snoop timeout
+of the read. The yielding write leaves its line only after the data handshake of the refresh of a
+held CPU line, so the read's memory read sees that line. A read whose ordering point has not passed
+issues SR, which ends the hold. The exclusions of the handover apply to the read as well.
 
 bhm_own frees or requeues a write only after the answer of an inbound snoop attached to it has been
 sent, so a released write joins the election only once its RELEASED has gone out, and no line

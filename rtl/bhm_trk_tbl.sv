@@ -205,7 +205,7 @@ module bhm_trk_tbl
   logic [WR_TRK-1:0] full_r, full_nxt;
   logic [WR_TRK-1:0] rd_seen_r, rd_seen_nxt;
   logic [WR_TRK-1:0] is_head_r;
-  logic [WR_TRK-1:0] hold_r, hold_nxt;
+  logic [NT-1:0] hold_r, hold_nxt;
   logic [RD_TRK-1:0] late_r;
 
   // per-cycle vectors
@@ -348,13 +348,22 @@ module bhm_trk_tbl
   assign e_w = i_e_win;
   assign e_apply_ok = i_e_valid && i_e_win_valid && state_r[e_w] == TS_WAIT && (!tok_r[e_w] || e_w == e_h);
 
-  // a write freed while it holds its line passes ownership to a snooping write elected after it,
-  // unless an inbound snoop to the line is in the slice or looks the line up in this cycle
+  // a holder passes the line to a snooping successor without a snoop, unless an inbound snoop to
+  // the line is in the slice or looks the line up in this cycle. a freed write or a read that
+  // skipped its snoop passes it to a write, and a write that yielded or a read that skipped its
+  // snoop passes it to a read whose ordering point has passed
+  logic e_hold_ok;
+  logic e_pass_wr;
+  logic e_pass_rd;
   logic e_pass;
   always_comb begin
-    e_pass = e_apply_ok && e_w != e_h && e_h >= IDX_W'(RD_TRK) && e_w >= IDX_W'(RD_TRK) &&
-             hold_r[wi(int'(e_h))] && state_r[e_h] == TS_DONE && snoop_r[e_w] && !i_e_ibusy &&
-        !iwait_r[e_h] && !i_iwait_set[e_h] && !(i_p2_insnp && i_p2_hold[e_h]);
+    e_hold_ok = e_apply_ok && e_w != e_h && hold_r[e_h] && snoop_r[e_w] && !i_e_ibusy &&
+                !iwait_r[e_h] && !i_iwait_set[e_h] && !(i_p2_insnp && i_p2_hold[e_h]);
+    e_pass_wr = e_hold_ok && e_w >= IDX_W'(RD_TRK) &&
+                (e_h < IDX_W'(RD_TRK) || state_r[e_h] == TS_DONE);
+    e_pass_rd = e_hold_ok && e_w < IDX_W'(RD_TRK) && passed_r[RI_W'(e_w)] &&
+                (e_h < IDX_W'(RD_TRK) || state_r[e_h] == TS_WAIT);
+    e_pass = e_pass_wr || e_pass_rd;
   end
 
   // tracker table update
@@ -477,8 +486,8 @@ module bhm_trk_tbl
       end
       if (i_wake_sel[i]) iwait_nxt[i] = 1'b0;
 
-      // an inbound snoop that finds the line ends the hold of its write
-      if (!is_rd(i) && i_p2_insnp && i_p2_hold[i]) hold_nxt[wi(i)] = 1'b0;
+      // an inbound snoop that finds the line ends the hold of its holder
+      if (i_p2_insnp && i_p2_hold[i]) hold_nxt[i] = 1'b0;
 
       if (is_rd(i)) begin
         // memory read data
@@ -636,7 +645,7 @@ module bhm_trk_tbl
           unique case (i_snp_rsp.kind)
             SRES_MISS, SRES_MODIFIED: begin
               if (state_r[i] == TS_SNOOP) begin
-                hold_nxt[wi(i)] = !(i_p2_insnp && i_p2_hold[i]);
+                hold_nxt[i] = !(i_p2_insnp && i_p2_hold[i]);
                 if (rd_seen_r[wi(i)]) begin
                   state_nxt[i]     = TS_OWNING;
                   mark_pend_nxt[i] = 1'b1;
@@ -668,9 +677,8 @@ module bhm_trk_tbl
           ho_state = TS_DONE;
         end
         if (i_wrequeue[wi(i)]) begin
-          handover        = 1'b1;
-          ho_state        = TS_WAIT;
-          hold_nxt[wi(i)] = 1'b0;
+          handover = 1'b1;
+          ho_state = TS_WAIT;
         end
       end
 
@@ -720,7 +728,8 @@ module bhm_trk_tbl
 
       // the line's active tracker starts its fetch or snoop
       if (activate) begin
-        tok_nxt[i] = 1'b1;
+        tok_nxt[i]  = 1'b1;
+        hold_nxt[i] = e_pass && e_w == IDX_W'(i);
         if (is_rd(i)) begin
           mdata_nxt[i]    = 1'b0;
           mod_nxt[i]      = 1'b0;
@@ -728,9 +737,9 @@ module bhm_trk_tbl
           qdone_nxt[i]    = 1'b0;
           poisoned_nxt[i] = 1'b0;
           resp_nxt[i]     = RESP_OKAY;
-          if (snoop_nxt[i] && i_snp_fast && i_s2_onehot[i]) begin
+          if (snoop_nxt[i] && !(e_pass && e_w == IDX_W'(i)) && i_snp_fast && i_s2_onehot[i]) begin
             state_nxt[i] = TS_SNOOP;
-          end else if (snoop_nxt[i]) begin
+          end else if (snoop_nxt[i] && !(e_pass && e_w == IDX_W'(i))) begin
             state_nxt[i]    = TS_ISSUE;
             need_snp_nxt[i] = 1'b1;
           end else begin
@@ -754,15 +763,10 @@ module bhm_trk_tbl
       end
     end
 
-    // a handover makes the elected write the holder
-    if (e_pass) hold_nxt[wi(int'(e_w))] = 1'b1;
-
-    // a new write starts without its line; cleared after the loop, which never activates a free
+    // a new tracker starts without its line; cleared after the loop, which never activates a free
     // tracker, to keep the allocation out of the activation path
-    if (i_s0_new && i_s0_new_wr) begin
-      rd_seen_nxt[i_nf_wr] = 1'b0;
-      hold_nxt[i_nf_wr]    = 1'b0;
-    end
+    if (i_s0_new && i_s0_new_wr) rd_seen_nxt[i_nf_wr] = 1'b0;
+    if (i_s0_new) hold_nxt[i_alloc_idx] = 1'b0;
 
     // return to the pool
     for (int i = 0; i < RD_TRK; i++) begin
@@ -978,11 +982,15 @@ module bhm_trk_tbl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wake_req_r & ~wake_req_chk) == '0)
   else $error("inbound snoop woken without a change of its holder");
   a_hold_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    e_pass |-> state_r[e_h] == TS_DONE && tok_r[e_h] && !is_rd(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) e_pass |-> tok_r[e_h] && (is_rd(
+      int'(e_h)
+  ) || state_r[e_h] == TS_DONE || (state_r[e_h] == TS_WAIT && is_rd(
       int'(e_w)
-  ))
-  else $error("handover from a tracker that is not a freed write");
+  ))))
+  else $error("line passed on by a tracker that does not hold it");
+  a_hold_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_r & o_is_alloc) == '0)
+  else $error("tracker holds its line before it is active");
   a_free_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fr_grant & ~fr_req_chk) == '0 && (fw_grant & ~fw_req_chk) == '0)

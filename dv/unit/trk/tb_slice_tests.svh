@@ -1005,6 +1005,79 @@ task automatic t_release_order();
   drain(4000);
 endtask
 
+// a write that yields to a late read passes its hold to it, so the read skips its SR and the
+// write takes the line back by handover. with a CPU line held, the refresh reaches memory first
+task automatic t_yield_skip();
+  line_addr_t a;
+  int w;
+  int r;
+  int n0;
+  ord_stop[0] = 1'b1;
+  put_write(0, line_of(400), rand_strb(0), rand_line());
+  for (int k = 0; k < 2; k++) begin
+    a = line_of(401 + k);
+    if (k == 1) begin
+      touch(a);
+      cpu_st[a] = CPU_M;
+      set_exp(a, rand_line(), '0);
+    end
+    w = wr_tail[0];
+    put_write(0, a, rand_strb(0), rand_line());
+    wait_cycles(60);
+    if (!wr[0][w % SEQ_MOD].owned) fail("write behind the commit head not owned");
+    n0 = osnp_count[a];
+    r = rd_tail[1];
+    put_read(1, a);
+    while (rd[1][r % RD_LINES].st != RD_DONE) begin
+      @(posedge clk);
+      if (cyc - rd[1][r % RD_LINES].t_issue > 400 + YIELD_LIMIT) fail("late read not served");
+    end
+    wait_cycles(100);
+    if (osnp_count[a] != n0) fail("line snooped again after the yield to a passed read");
+    if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield once");
+    if (wr[0][w % SEQ_MOD].owned_count != 2) fail("yielded write not owned again");
+  end
+  ord_stop[0] = 1'b0;
+  drain(4000);
+endtask
+
+// a read whose ordering point has not passed still snoops when it is elected after a yield, and
+// the hold ends there
+task automatic t_yield_skip_ahead();
+  line_addr_t a;
+  int w;
+  int r1;
+  int r2;
+  int n0;
+  ord_stop[0] = 1'b1;
+  ord_stop[2] = 1'b1;
+  a = line_of(410);
+  put_write(0, line_of(411), rand_strb(0), rand_line());
+  put_write(2, line_of(412), rand_strb(0), rand_line());
+  w = wr_tail[0];
+  put_write(0, a, rand_strb(0), rand_line());
+  wait_cycles(60);
+  if (!wr[0][w % SEQ_MOD].owned) fail("write behind the commit head not owned");
+  n0 = osnp_count[a];
+  // the read of port 2 is older and ordered behind its stopped head
+  r2 = rd_tail[2];
+  put_read(2, a);
+  wait_cycles(10);
+  r1 = rd_tail[1];
+  put_read(1, a);
+  while (rd[1][r1 % RD_LINES].st != RD_DONE) begin
+    @(posedge clk);
+    if (cyc - rd[1][r1 % RD_LINES].t_issue > 600 + YIELD_LIMIT) fail("late read not served");
+  end
+  wait_cycles(150);
+  if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield once");
+  if (osnp_count[a] != n0 + 3) fail("snoops after a yield to a read ahead of its ordering point");
+  ord_stop[0] = 1'b0;
+  ord_stop[2] = 1'b0;
+  drain(4000);
+  if (rd[2][r2 % RD_LINES].st != RD_DONE) fail("read ahead of its ordering point not served");
+endtask
+
 task automatic run_test();
   case (test)
     "basic":     t_basic();
@@ -1030,6 +1103,8 @@ task automatic run_test();
     "elect_late": t_elect_late();
     "head_keeps": t_head_keeps();
     "release_order": t_release_order();
+    "yield_skip": t_yield_skip();
+    "yield_skip_ahead": t_yield_skip_ahead();
     default:     fail("unknown test");
   endcase
 endtask
