@@ -433,13 +433,15 @@ up only after the result has been applied, and finds the new owner. A failed wri
 quarantine and a non-snooped write never set the bit, and every tracker that issues a snoop clears
 it.
 
-A write that yields keeps its bit. When the election puts a read whose ordering point has passed in
-its place, the read takes the hold, issues its memory read without SR, as a non-snooped read does,
-and leaves the line once the memory read is issued. The next write elected then takes the line by
-handover from the read, so a yield to such a read costs no snoop and cannot meet a snoop timeout
-of the read. The yielding write leaves its line only after the data handshake of the refresh of a
-held CPU line, so the read's memory read sees that line. A read whose ordering point has not passed
-issues SR, which ends the hold. The exclusions of the handover apply to the read as well.
+A write that yields keeps its bit, and a commit head elected in its place takes the line by
+handover. A read whose ordering point has passed and that is elected on a held line, after a yield
+or after a freed write, takes the hold, issues its memory read without SR, as a non-snooped read
+does, and leaves the line once the memory read is issued. The next write elected then takes the
+line by handover from the read, so a yield to such a read costs no snoop and cannot meet a snoop
+timeout of the read. The yielding write leaves its line only after the data handshake of the
+refresh of a held CPU line, so the read's memory read sees that line. A read whose ordering point
+has not passed issues SR, which ends the hold, so on a held line the election ranks such reads
+below every other waiter. The exclusions of the handover apply to the reads as well.
 
 bhm_own frees or requeues a write only after the answer of an inbound snoop attached to it has been
 sent, so a released write joins the election only once its RELEASED has gone out, and no line

@@ -166,6 +166,8 @@ module bhm_trk
   logic       [     NT-1:0]               miss_cls_vec;
   logic       [     NT-1:0]               holdw_vec;
   logic       [     NT-1:0]               first_vec;
+  logic       [     NT-1:0]               hold_vec;
+  logic       [     NT-1:0]               ahead_rd_vec;
   logic       [     NT-1:0]               tok;
   logic       [     NT-1:0]               hov;
   logic       [     NT-1:0]               iwait;
@@ -304,6 +306,8 @@ module bhm_trk
       .i_miss_cls     (miss_cls_vec),
       .i_holdw        (holdw_vec),
       .i_first        (first_vec),
+      .i_hold         (hold_vec),
+      .i_ahead_rd     (ahead_rd_vec),
       .o_p1_valid     (p1_valid),
       .o_p1_addr      (p1_addr),
       .o_p1_wake      (p1_wake),
@@ -413,6 +417,8 @@ module bhm_trk
       .o_miss_cls        (miss_cls_vec),
       .o_holdw           (holdw_vec),
       .o_first           (first_vec),
+      .o_hold            (hold_vec),
+      .o_ahead_rd        (ahead_rd_vec),
       .o_tok             (tok),
       .o_hov             (hov),
       .o_iwait           (iwait),

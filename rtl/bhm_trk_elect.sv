@@ -13,6 +13,7 @@ module bhm_trk_elect
     input logic       [IDX_W-1:0]              i_holder,
     input logic       [    N-1:0]              i_cand,
     input logic       [    N-1:0]              i_first,
+    input logic       [    N-1:0]              i_low,
     input logic       [    N-1:0][STAMP_W-1:0] i_stamp,
     input logic       [    N-1:0]              i_line,
     input line_addr_t                          i_addr,
@@ -35,17 +36,20 @@ module bhm_trk_elect
 
   typedef struct packed {
     logic               valid;
+    logic               low;
     logic               first;
     logic [STAMP_W-1:0] stamp;
     logic [IDX_W-1:0]   idx;
   } node_t;
 
-  // a ranks ahead of b: first class before the rest, then the older stamp
+  // a ranks ahead of b: the low class after the rest, the first class before the rest, then the
+  // older stamp
   function automatic logic ahead(node_t a, node_t b);
     logic [STAMP_W-1:0] diff;
     diff = b.stamp - a.stamp;
     if (!a.valid) return 1'b0;
     if (!b.valid) return 1'b1;
+    if (a.low != b.low) return b.low;
     if (a.first != b.first) return a.first;
     if (diff == '0) return a.idx < b.idx;
     return !diff[STAMP_W-1];
@@ -75,6 +79,7 @@ module bhm_trk_elect
       leaf[i] = '0;
       if (i < N) begin
         leaf[i].valid = i_cand[i];
+        leaf[i].low   = i_low[i];
         leaf[i].first = i_first[i];
         leaf[i].stamp = i_stamp[i];
         leaf[i].idx   = IDX_W'(i);

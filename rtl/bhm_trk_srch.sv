@@ -40,6 +40,8 @@ module bhm_trk_srch
     input logic [    NT-1:0] i_miss_cls,
     input logic [    NT-1:0] i_holdw,
     input logic [    NT-1:0] i_first,
+    input logic [    NT-1:0] i_hold,
+    input logic [    NT-1:0] i_ahead_rd,
 
     // cam snoop port
     output logic                   o_p1_valid,
@@ -122,6 +124,7 @@ module bhm_trk_srch
   logic [NT-1:0] e_in_cand_r;
   logic [NT-1:0] e_in_line_r;
   logic [NT-1:0] e_in_first_r;
+  logic [NT-1:0] e_in_low_r;
   line_addr_t p2_addr_r;
   line_addr_t e_in_addr_r;
 
@@ -356,6 +359,9 @@ module bhm_trk_srch
     // a released holder stands for election on its own line
     e_in_cand_r  <= i_snp_match & i_wait & (~i_tok | p2_onehot_idx);
     e_in_first_r <= i_first;
+    // on a held line, reads ahead of their ordering point would end the hold with their SR, so
+    // they rank below every other waiter
+    e_in_low_r   <= i_hold[p2_idx_r] ? i_ahead_rd : '0;
     e_in_line_r  <= i_snp_match;
     e_in_addr_r  <= p2_addr_r;
   end
@@ -369,6 +375,7 @@ module bhm_trk_srch
       .i_holder   (e_in_h_r),
       .i_cand     (e_in_cand_r),
       .i_first    (e_in_first_r),
+      .i_low      (e_in_low_r),
       .i_stamp    (i_stamps),
       .i_line     (e_in_line_r),
       .i_addr     (e_in_addr_r),

@@ -106,6 +106,8 @@ module bhm_trk_tbl
     output logic       [    NT-1:0]              o_miss_cls,
     output logic       [    NT-1:0]              o_holdw,
     output logic       [    NT-1:0]              o_first,
+    output logic       [    NT-1:0]              o_hold,
+    output logic       [    NT-1:0]              o_ahead_rd,
     output logic       [    NT-1:0]              o_tok,
     output logic       [    NT-1:0]              o_hov,
     output logic       [    NT-1:0]              o_iwait,
@@ -348,10 +350,10 @@ module bhm_trk_tbl
   assign e_w = i_e_win;
   assign e_apply_ok = i_e_valid && i_e_win_valid && state_r[e_w] == TS_WAIT && (!tok_r[e_w] || e_w == e_h);
 
-  // a holder passes the line to a snooping successor without a snoop, unless an inbound snoop to
-  // the line is in the slice or looks the line up in this cycle. a freed write or a read that
-  // skipped its snoop passes it to a write, and a write that yielded or a read that skipped its
-  // snoop passes it to a read whose ordering point has passed
+  // a holder (a freed or yielded write, or a read that skipped its snoop) passes the line to a
+  // snooping successor without a snoop, unless an inbound snoop to the line is in the slice or
+  // looks the line up in this cycle. a write successor owns the line, and a read successor whose
+  // ordering point has passed skips its snoop
   logic e_hold_ok;
   logic e_pass_wr;
   logic e_pass_rd;
@@ -359,10 +361,8 @@ module bhm_trk_tbl
   always_comb begin
     e_hold_ok = e_apply_ok && e_w != e_h && hold_r[e_h] && snoop_r[e_w] && !i_e_ibusy &&
                 !iwait_r[e_h] && !i_iwait_set[e_h] && !(i_p2_insnp && i_p2_hold[e_h]);
-    e_pass_wr = e_hold_ok && e_w >= IDX_W'(RD_TRK) &&
-                (e_h < IDX_W'(RD_TRK) || state_r[e_h] == TS_DONE);
-    e_pass_rd = e_hold_ok && e_w < IDX_W'(RD_TRK) && passed_r[RI_W'(e_w)] &&
-                (e_h < IDX_W'(RD_TRK) || state_r[e_h] == TS_WAIT);
+    e_pass_wr = e_hold_ok && e_w >= IDX_W'(RD_TRK);
+    e_pass_rd = e_hold_ok && e_w < IDX_W'(RD_TRK) && passed_r[RI_W'(e_w)];
     e_pass = e_pass_wr || e_pass_rd;
   end
 
@@ -922,6 +922,8 @@ module bhm_trk_tbl
   assign o_miss_cls = miss_cls_vec;
   assign o_holdw = holdw_vec;
   assign o_first = first_vec;
+  assign o_hold = hold_r;
+  assign o_ahead_rd = {{WR_TRK{1'b0}}, ~passed_r};
   assign o_tok = tok_r;
   assign o_hov = hov_r;
   assign o_iwait = iwait_r;
@@ -984,9 +986,7 @@ module bhm_trk_tbl
   a_hold_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_pass |-> tok_r[e_h] && (is_rd(
       int'(e_h)
-  ) || state_r[e_h] == TS_DONE || (state_r[e_h] == TS_WAIT && is_rd(
-      int'(e_w)
-  ))))
+  ) || state_r[e_h] == TS_DONE || state_r[e_h] == TS_WAIT))
   else $error("line passed on by a tracker that does not hold it");
   a_hold_new :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_r & o_is_alloc) == '0)

@@ -816,6 +816,18 @@ task automatic t_handover_chain();
   fab_hold = 1'b0;
   drain(4000);
   if (osnp_count[b] != 1) fail("write chain of four ports did not cost one snoop");
+
+  // a read whose ordering point has passed takes the held line without a snoop inside a chain
+  fab_hold      = 1'b1;
+  fab_hold_addr = a;
+  put_write(0, a, rand_strb(0), rand_line());
+  wait_cycles(10);
+  put_read(1, a);
+  put_write(2, a, rand_strb(0), rand_line());
+  wait_cycles(40);
+  fab_hold = 1'b0;
+  drain(4000);
+  if (osnp_count[a] != 2) fail("passed read inside a write chain took a snoop");
   for (int p = 0; p < NUM_PORTS; p++) begin
     for (int k = 0; k < 2; k++) begin
       if (wr[p][(first[p] + k) % SEQ_MOD].owned_count != 1) fail("chained write owned more than once");
@@ -1041,10 +1053,11 @@ task automatic t_yield_skip();
   drain(4000);
 endtask
 
-// a read whose ordering point has not passed still snoops when it is elected after a yield, and
-// the hold ends there
+// on a held line a read ahead of its ordering point is passed over while another request can be
+// elected, and it snoops when it is elected alone, which ends the hold
 task automatic t_yield_skip_ahead();
   line_addr_t a;
+  line_addr_t b;
   int w;
   int r1;
   int r2;
@@ -1067,15 +1080,61 @@ task automatic t_yield_skip_ahead();
   put_read(1, a);
   while (rd[1][r1 % RD_LINES].st != RD_DONE) begin
     @(posedge clk);
-    if (cyc - rd[1][r1 % RD_LINES].t_issue > 600 + YIELD_LIMIT) fail("late read not served");
+    if (cyc - rd[1][r1 % RD_LINES].t_issue > 400 + YIELD_LIMIT) fail("late read not served");
   end
   wait_cycles(150);
   if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield once");
-  if (osnp_count[a] != n0 + 3) fail("snoops after a yield to a read ahead of its ordering point");
+  if (wr[0][w % SEQ_MOD].owned_count != 2) fail("yielded write not owned again ahead of the read");
+  if (osnp_count[a] != n0) fail("line snooped while a read ahead of its ordering point waited");
   ord_stop[0] = 1'b0;
   ord_stop[2] = 1'b0;
   drain(4000);
-  if (rd[2][r2 % RD_LINES].st != RD_DONE) fail("read ahead of its ordering point not served");
+  if (osnp_count[a] != n0) fail("line snooped again");
+
+  // the freed write leaves only the read ahead of its ordering point, which snoops
+  b = line_of(413);
+  ord_stop[0] = 1'b1;
+  ord_stop[2] = 1'b1;
+  put_write(2, line_of(414), rand_strb(0), rand_line());
+  w = wr_tail[0];
+  put_write(0, b, rand_strb(0), rand_line());
+  wait_cycles(60);
+  if (!wr[0][w % SEQ_MOD].owned) fail("commit head not owned");
+  n0 = osnp_count[b];
+  r2 = rd_tail[2];
+  put_read(2, b);
+  wait_cycles(20);
+  ord_stop[0] = 1'b0;
+  wait_cycles(150);
+  if (osnp_count[b] != n0 + 1) fail("read ahead of its ordering point elected alone did not snoop");
+  ord_stop[2] = 1'b0;
+  drain(4000);
+endtask
+
+// a write that yields to a commit head passes the line to it by handover, and takes it back the
+// same way once the head is freed
+task automatic t_yield_to_head();
+  line_addr_t a;
+  int w;
+  int h;
+  int n0;
+  ord_stop[0] = 1'b1;
+  a = line_of(420);
+  put_write(0, line_of(421), rand_strb(0), rand_line());
+  w = wr_tail[0];
+  put_write(0, a, rand_strb(0), rand_line());
+  wait_cycles(60);
+  if (!wr[0][w % SEQ_MOD].owned) fail("write behind the commit head not owned");
+  n0 = osnp_count[a];
+  h = wr_tail[1];
+  put_write(1, a, rand_strb(1), rand_line());
+  wait_cycles(200);
+  if (!wr[1][h % SEQ_MOD].cpl) fail("commit head of port 1 not served");
+  if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield once to the commit head");
+  if (wr[0][w % SEQ_MOD].owned_count != 2) fail("yielded write not owned again");
+  if (osnp_count[a] != n0) fail("yield to a commit head cost a snoop");
+  ord_stop[0] = 1'b0;
+  drain(4000);
 endtask
 
 task automatic run_test();
@@ -1105,6 +1164,7 @@ task automatic run_test();
     "release_order": t_release_order();
     "yield_skip": t_yield_skip();
     "yield_skip_ahead": t_yield_skip_ahead();
+    "yield_to_head": t_yield_to_head();
     default:     fail("unknown test");
   endcase
 endtask
