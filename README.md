@@ -74,7 +74,7 @@ targets, with the elaboration beside the others.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.745, 0.763, 0.768 and 0.761 (missed on port 0) | `make test TESTS=top_perf_write_rate` |
+| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.796, 0.798, 0.815 and 0.804 | `make test TESTS=top_perf_write_rate` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 58 of 2,989 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
@@ -86,54 +86,46 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 
 ## Known issues
 
-- The tracker does not implement the amended same-line rules of the interface specification
-  (Requests that meet: election by age with reads past YIELD_LIMIT, the yield to a read only after
-  YIELD_LIMIT, no yield of a commit head to a read, and the handover of ownership from write to
-  write). It still yields at once to a passed read and snoops for every write of a line. The change
-  was built and passes the slice unit tests, `top_handover_same_port`, `top_handover_two_ports`,
-  `top_p2_cam_back_to_back`, `top_c3_reads_against_owned_stream` and the other use case 4 tests,
-  but with it `top_uc4_contended` and `top_c4_yield_quarantine_chain` stop at the request watchdog
-  (the item after next), so it is held back. The same-line tests of design review rows SL-1 to SL-5 and C-2 to
-  C-6 therefore run against the earlier rules.
+- The tracker implements the same-line rules of the interface specification (Requests that meet)
+  and, ahead of the specification text, the hold through a yield: a yielding write keeps the
+  bridge's hold and passes it on, a commit head elected in its place owns the line by handover, a
+  read whose ordering point has passed and that is elected on a held line issues only its memory
+  read and leaves the line, and on a held line the election ranks reads whose ordering point has
+  not passed below every other waiter. The specification does not describe these rules yet
+  (Requests that meet, Handover), so the RTL differs from it there.
 - bhm_own now holds a write's release request until the write's OWNED report has left its event
   queue. Before, a release could reach the ordering unit ahead of a queued OWNED report and fire its
-  assertion `a_rel_owned`, which the held-back tracker change showed in `top_uc4_ro_ido`. No test of
-  the landed design had shown it, and no directed test of that order has been written.
-- With the held-back tracker change, `top_uc4_contended` and `top_c4_yield_quarantine_chain` stop
-  at the request watchdog although the tracker follows the specification: a write that yields to a
-  read past YIELD_LIMIT waits out that read's quarantine (about 1,040 cycles, independent of the
-  timeout) when the read's snoop times out, on top of YIELD_LIMIT and the wait behind its port's
-  head, and every request ordered behind the write waits too. The specification's yield rule and its
-  completion bound conflict in this case (design review row C-4).
-- The message model found a new case (design review row M6): a successor write's SRI can overtake a
-  RELEASED answer of its line that waits behind other answers. The specification now says a line
-  elects no request while an answer to one of its inbound snoops waits to be sent. The RTL has not
-  been examined for it, and its planned test `top_m6_successor_behind_queued_answer` is not written.
+  assertion `a_rel_owned`, which an earlier build of the same-line tracker showed in
+  `top_uc4_ro_ido`. No directed test of that order has been written.
+- The hold through a yield (first item) changes the outcome of the five top-level tests below, in a
+  run of the whole `make test`. On the tracker with the other same-line rules and without the hold
+  through a yield, four of them pass (`top_ido_read_write_tail_wrap` run alone) and
+  `top_c4_yield_quarantine_chain` stops at the request watchdog.
+- `top_c4_yield_quarantine_chain`: its longest request takes 1,126 cycles against the bound of
+  2,064, so design review row C-4 no longer exceeds the bound, but the test stops at its own check
+  "slice 1: 1 directed faults were never applied". The read that the write yields to takes the held
+  line without an SR, so the SR whose answer the test withholds is never issued. Without the hold
+  through a yield it stops at the request watchdog at cycle 2,304 (bound 2,064), as row C-4 expects.
+- `top_ido_read_write_tail_wrap`: stops at its own check "round 3: only 192 stream lines completed
+  while the read was held, the case needs more than 256". The cause has not been examined.
+- `top_uc4_contended`: every request completes within the bound (longest 2,147 of 2,512 cycles),
+  but the test stops at "no fault of kind 'CLEAN on SRI or SI' was injected". Fewer SRIs and SIs are
+  issued for its random faults, which is the likely cause. Not examined further.
+- `top_uc4_ro`: a request takes 2,596 cycles against the bound of 2,512 (2,041 without the hold
+  through a yield). The long request has not been examined.
+- `top_uc4_fatal`: stops at the request watchdog at cycle 3,328 (bound 2,512). Without the hold
+  through a yield it passes (longest 2,042). Not examined.
+- Design review row M6: bhm_own frees or requeues a write only after the answer of an inbound snoop
+  attached to it has been sent, the tracker refuses a handover or a skipped snoop while an inbound
+  snoop to the line is in the slice, and every inbound lookup of a line ends its hold, so a
+  successor snoops only after the answer. `slice_release_order` checks the release case in the
+  slice. The planned top-level test `top_m6_successor_behind_queued_answer` is not written.
 - The specification puts the end of a quarantine at most 16 cycles after the later of the response
   bound and the return of the speculative read, and the testbench's inbound answer allowance uses
   that figure. The snoop unit's timer scan (microarchitecture, section Snoop unit) ends it 4 cycles
   past the response bound at the earliest, plus up to 15 cycles of scan and one for every other
   timer event served ahead, so the figure can be exceeded when many timer events fall due together.
   No test has shown it.
-- `top_perf_write_rate`: ports 0 to 3 sustain 0.745, 0.763, 0.768 and 0.761 lines per cycle against
-  0.76, so port 0 misses by 0.015. The shorter snoop result path and commit path cut the snoop step
-  by about 2 cycles and the commit to W handshake step by about 0.5 cycles in the mean, but the
-  write trackers of a slice are still held about 80 cycles against their budget of 84. Counters in a
-  private build of the tracker show where: 63 or more of a slice's 64 write trackers are in use in
-  about 42 % of the cycles, and port 0 is at its cap of 24 in about 6 % of them. Every released write
-  of this test is alone on its line, so it issues its new SI one cycle after the release and owns the
-  line again 46 cycles later, which is longer than its remaining wait to become commit head. Port 0's
-  commit head was a released write still acquiring its line in about 13 % of the cycles (175
-  releases). The early reacquire of the amended same-line rules cannot shorten this. More write
-  trackers per slice (72 or 80) with a higher per-port cap, which the plan allows as a redesign, have
-  not been built.
-- `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request
-  exceeds the completion bound of the snoop timeout plus 2,000 cycles (3,546 cycles with the bound
-  lifted). Every write of a line issues its own SRI or SI after the previous write's write-back, so
-  each write holds the line about 72 cycles (47 of them the snoop), and strict ordering chains the
-  12 writes per line across the test's lines. The handover of ownership from a committed write to
-  the next write of the line removes most of it (the test passes with it), and it is held back (see
-  the first item).
 - `top_random_calm`: exceeds the completion bound (4,910 cycles with the bound lifted). A strictly
   ordered read waits for every older write of its port, and a port commits only about one write per
   43 cycles, because most commit heads reach the head still waiting for their line and must acquire
@@ -148,9 +140,10 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   to a pending device write with the same bytes, and it now takes such a write as the refresh. The
   error was not seen again, but the earlier event was not reproduced, so its cause is not proven.
 - `top_random_ro_ido`: stops the same way at cycle 2,816 (5,328 cycles with the bound lifted).
-- `top_inbound_release`: exceeds the completion bound while eight agents contend for 16 lines
-  (5,141 cycles with the bound lifted), for the reason given for `top_random_calm`, with a commit
-  every 66 to 79 cycles per port. With the bound lifted, 10 of 1,261 inbound snoops are answered
+- `top_inbound_release`: stops at the request watchdog at cycle 3,328 (bound 2,512, longest request
+  2,582 cycles at the stop) while eight agents contend for 16 lines, for the reason given for
+  `top_random_calm`. An earlier design took 5,141 cycles with the bound lifted, with a commit every
+  66 to 79 cycles per port. With the bound lifted, 10 of 1,261 inbound snoops are answered
   after more than 64 cycles (longest 67).
 - `top_memory_errors`: exceeds the completion bound for the same reason (4,649 cycles with the bound
   lifted). With the bound lifted, 5 of 1,666 inbound snoops are answered after more than 64 cycles
@@ -183,28 +176,14 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   94 to 98, and the fabric fault tests up to 1,027 cycles in a quarantine. The figures given above
   for answers after more than 64 cycles with the bound lifted were taken on an earlier design and
   have not been measured again.
-- `top_handover_same_port`: two writes of one port to one line take two outbound snoops instead of
-  one (2 on every one of the 8 lines), because the handover is held back (see the first item).
-- `top_handover_two_ports`: two writes of two ports to one line take two outbound snoops instead of
-  one (2 on every one of the 8 lines), for the same reason.
-- `top_c3_reads_against_owned_stream`: stops at the request watchdog at cycle 2,816 (bound 2,512).
-  Port 0's owned writes yield at once to the passed reads of ports 1 to 3 and acquire their lines
-  again one by one at the commit head (design review row C-3). The test passes with the held-back
-  tracker change.
 - The random fabric fault tests check that every enabled fault kind was applied, and at one fault
   per 1,000 snoops whether a kind is drawn at all depends on the seed. The occupancy test
   `top_occ_no_leak_after_random` queues one directed fault of every kind ahead of its random phase
   for this reason. The other random fabric tests do not yet.
-- Design review rows C-3 and C-4: a yield to a passed read makes every owned write that is not its
-  port's commit head acquire its line again at the head, one snoop round trip per line, and a yield
-  lets a read's snoop timeout and quarantine delay a write of another port. Either can exceed the
-  completion bound. `top_c3_reads_against_owned_stream` builds C-3 and fails (listed above).
-  `top_c4_yield_quarantine_chain` builds C-4 and passes on the landed design (longest request 1,951
-  of 2,064 cycles), and stops at the request watchdog with the held-back tracker change, as the
-  design review expects of C-4. Row C-5: an owned commit head whose burst is not validated yet
-  yields to a passed read and acquires the line again, once per snoop round trip
-  (`top_c6_abort_after_yield` shows 23 outbound snoops on its line: 19 SRs of its reads and 4 SIs
-  of the write).
+- Design review rows C-3 and C-4: with the yield to a read only after YIELD_LIMIT and the early
+  reacquire, `top_c3_reads_against_owned_stream` passes (longest request 703 of 2,512 cycles). Row
+  C-4 is listed above with `top_c4_yield_quarantine_chain`. Row C-5: a commit head never yields to a
+  read, and `top_c6_abort_after_yield` passes.
 - The completion bound cannot hold against every fabric the specification allows. The fabric may
   answer any snoop just under the timeout, and a strictly ordered chain of writes on lines whose
   snoops are answered that way waits a multiple of the timeout. The tests use single slow answers.
@@ -236,8 +215,11 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   return's pull wait into the wake request register, and through the 192-wide round-robin mask of the
   snoop issue arbiter. `bhm_rr_arb` now picks in groups of 16 above 32 requesters, with a grant equal
   to the flat pick, and alone at 192 requesters it improves from +228.5 to +394.4 ps (`make
-  synth-rr_arb`). The tracker has not been synthesized again with it. The seen-bit and wake request
-  changes are not in the landed RTL.
+  synth-rr_arb`). The tracker has not been synthesized again with it. The allocation now clears the
+  new write's seen bit after the per-entry loop, and the wake request is registered from the table
+  registers with the woken entry masked, so a woken inbound snoop looks its line up one cycle later.
+  Neither change has been synthesized, nor the hold logic of the table update and the election's
+  compare of its line with the 16 inbound snoop entries.
 - This round's write path changes add three paths that have not been synthesized: from the commit
   input register through a pick over the ports and a 64-way select of the write's state into the
   write buffer's read command (bhm_own), from the memory write input into the AW and W registers
