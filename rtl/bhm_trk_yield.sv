@@ -84,9 +84,11 @@ module bhm_trk_yield
       for (int w = 0; w < WR_TRK; w++) begin
         head_r[w] <= i_used[RD_TRK+w] && seq_r[w] == heads_r[i_port[RD_TRK+w]];
       end
-      // a new read counts as ahead of its ordering point until its own fields are compared
+      // a new read counts as ahead of its ordering point until its own fields are compared.
+      // the mark then stays set, because a head that runs more than half the sequence space past
+      // a long waiting read would compare as behind its point again
       for (int r = 0; r < RD_TRK; r++) begin
-        passed_r[r] <= !seq_before(heads_r[i_port[r]], point_r[r]) &&
+        passed_r[r] <= (passed_r[r] || !seq_before(heads_r[i_port[r]], point_r[r])) &&
             !(i_s0_new && !i_s0_new_wr && i_nf_rd == RI_W'(r));
       end
     end
