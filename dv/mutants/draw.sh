@@ -1,14 +1,23 @@
 #!/usr/bin/env bash
 # Draws mutant lines from the committed RTL and appends them to dv/mutants/mutants.tsv.
-# usage: dv/mutants/draw.sh COUNT SEED   (half of COUNT from control lines, half from data lines)
+# usage: dv/mutants/draw.sh COUNT SEED [FILE...]
+# Half of COUNT comes from control lines and half from data lines. When the files hold too few
+# lines of one class, the rest is drawn from the other.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=$1
 seed=$2
+shift 2
 table=dv/mutants/mutants.tsv
 
 # every unit, without the package, the common cells and the top level
 files=$(git ls-files 'rtl/bhm_*.sv' | grep -vE '/bhm_(pkg|fifo|rr_arb|ram_1r1w|top)\.sv$')
+if [ $# -gt 0 ]; then
+  for file in "$@"; do
+    grep -qxF "$file" <<< "$files" || { echo "draw.sh: $file is not a unit file" >&2; exit 1; }
+  done
+  files="$*"
+fi
 
 # candidates: class, file, line, old and new text for every line an operator applies to
 candidates() {
@@ -29,16 +38,28 @@ fi
 # lines already in the table are not drawn again
 taken=$(awk -F'\t' '/^M[0-9]/ { print $2 ":" $3 }' "$table")
 next=$(awk -F'\t' '/^M[0-9]/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
-echo "# draw: $count rows, seed $seed, from $(git rev-parse --short HEAD)" >> "$table"
+echo "# draw: $count rows, seed $seed, from $(git rev-parse --short HEAD)${1:+, files $*}" >> "$table"
 
-half=$((count / 2))
+pool=$(candidates | awk -F'\t' -v taken="$taken" '
+  BEGIN { split(taken, list, "\n"); for (i in list) skip[list[i]] = 1 }
+  !skip[$2 ":" $3]')
+have_control=$(awk -F'\t' '$1 == "control"' <<< "$pool" | grep -c . || true)
+have_data=$(awk -F'\t' '$1 == "data"' <<< "$pool" | grep -c . || true)
+want_control=$((count / 2))
+want_data=$((count - want_control))
+if [ "$have_data" -lt "$want_data" ]; then
+  want_control=$((want_control + want_data - have_data))
+  want_data=$have_data
+elif [ "$have_control" -lt "$want_control" ]; then
+  want_data=$((want_data + want_control - have_control))
+  want_control=$have_control
+fi
+
 for class in control data; do
-  n=$half
-  [ "$class" = data ] && n=$((count - half))
+  n=$want_control
+  [ "$class" = data ] && n=$want_data
   [ "$n" -gt 0 ] || continue
-  candidates | awk -F'\t' -v c="$class" -v taken="$taken" '
-    BEGIN { split(taken, list, "\n"); for (i in list) skip[list[i]] = 1 }
-    $1 == c && !skip[$2 ":" $3]' |
+  awk -F'\t' -v c="$class" '$1 == c' <<< "$pool" |
     shuf -n "$n" --random-source=<(yes "$seed") |
     sort -t$'\t' -k2,2 -k3,3n |
     while IFS=$'\t' read -r cls file line old new; do
