@@ -3,8 +3,8 @@
 
 A line of rtl/ counts when a line or branch coverage point of Verilator spans it, and it is hit when
 one of those points was reached. Lines between `ifndef SYNTHESIS and its `endif are assertion code
-and are left out. Fails when the data cannot be read, when the line figure is below the target, or
-when a cover point of the testbench was not hit.
+and are left out. Fails when the data cannot be read, when the line or branch figure is below its
+target, or when a cover point of the testbench was not hit.
 """
 
 import argparse
@@ -17,6 +17,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
 COVER_FILE = "dv/tb/bhm_tb_cover.sv"
 
 
@@ -125,8 +126,9 @@ def main():
     line_pct = 100.0 * total_hit / total_lines
     b_hit = sum(v[0] for v in branches.values())
     b_all = sum(v[1] for v in branches.values())
+    branch_pct = 100.0 * b_hit / b_all if b_all else 0.0
     out.append(f"{'total':28s} {total_hit:6d}/{total_lines:<6d} {line_pct:6.1f} "
-               f"{b_hit:6d}/{b_all:<6d} {100.0 * b_hit / max(1, b_all):6.1f}")
+               f"{b_hit:6d}/{b_all:<6d} {branch_pct:6.1f}")
     out.append("")
     out.append("excluded as assertion code (`ifndef SYNTHESIS):")
     for name in sorted(spans):
@@ -159,6 +161,9 @@ def main():
         status = 1
     if line_pct < LINE_TARGET:
         print(f"rtl line coverage {line_pct:.1f}% is below the target of {LINE_TARGET:.0f}%")
+        status = 1
+    if branch_pct < BRANCH_TARGET:
+        print(f"rtl branch coverage {branch_pct:.1f}% is below the target of {BRANCH_TARGET:.0f}%")
         status = 1
     if cover_missed:
         print(f"{len(cover_missed)} cover points not hit")
