@@ -745,6 +745,9 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
      - Under the fatal policy, a read whose first fetch is poisoned and whose line is invalidated
        before its ordering point is fetched again. It returns the line's data when the second fetch
        is clean, and SLVERR with one fatal RPOISON record when the second fetch is poisoned too.
+   * - slice_perf_refetch
+     - Three reads marked stale while they fetch, then random traffic with agents on six lines. The
+       slice's refetch counter event must pulse once for every refetch answer at the read return.
    * - slice_elect_age
      - A released write rejoins its line's waiters with its age and is elected ahead of a younger
        waiting write when neither is its port's commit head.

@@ -1088,6 +1088,7 @@ module tb_slice;
   endfunction
 
 `include "tb_slice_tests.svh"
+`include "tb_slice_perf.svh"
 
   initial begin
     int seed_dummy;

@@ -806,6 +806,7 @@ task automatic run_test();
     "no_yield_ahead": t_no_yield_ahead();
     "no_ping_pong": t_no_ping_pong();
     "stale_poison_fatal": t_stale_poison_fatal();
+    "perf_refetch": t_perf_refetch();
     default:     fail("unknown test");
   endcase
 endtask
