@@ -918,6 +918,70 @@ after more than 64 cycles, its longest answer with the allowance of that answer,
 the allowance, also when it fails. A test that fails the check is listed in the README's known
 issues with its figure.
 
+Mutants
+=======
+
+The mutants are deliberate test bugs, never switches of the design. Each row of
+``dv/mutants/mutants.tsv`` is a one-line fault of the RTL, given by its file and line, its class
+(control or data), its old and new text, the tests that must catch it and its result.
+``dv/mutants/draw.sh COUNT SEED [FILE...]`` draws the lines with ``shuf`` from the committed RTL of
+every unit, or of the files named, and takes each line's fault from the first operator of the fixed
+list in ``dv/mutants/operators.awk`` that applies. Half of a draw comes from control lines and half
+from data lines, and when the files hold too few lines of one class the rest comes from the other.
+Assertion code, comments and declarations are never drawn. Each draw is recorded in the table with
+its seed and the commit it was drawn from, and later draws only add rows. A row leaves the table
+only when its line is gone, and a comment line says so.
+
+``make mutants`` (``MUTANTS='M01 M02'`` for some rows) applies each row to its own copy of the
+committed repository and runs the row's tests there in order. A row is killed when a test fails by
+one of its checks, an assertion or the testbench's cycle watchdog. A build error, the wall-clock
+limit of 1,800 seconds, or a failure of the same test on an unmutated copy of the same run is never
+a kill. A row whose line is found neither at its number nor by a unique match of its old text fails
+the target. A second test in a row was written for a survivor of the first. A survivor that no test
+can kill for a real reason is proved equivalent with eqy (``dv/mutants/equiv.py``). Two rows are
+waived, and no further waiver is allowed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 18 60
+
+   * - Seed
+     - Rows
+     - Ids
+     - Drawn from
+   * - 1220
+     - 30
+     - M01 to M30
+     - every unit
+   * - 1221
+     - 1
+     - M31
+     - every unit, after M23 left the table
+   * - 1222
+     - 2
+     - M32, M33
+     - every unit
+   * - 1230
+     - 3
+     - M34 to M36
+     - ``bhm_trk_quota.sv`` (one control line, and both of its data lines)
+   * - 1231
+     - 2
+     - M37, M38
+     - ``bhm_trk_rdret.sv``, which has control lines only
+
+The table holds 35 rows, 19 of them on control lines. M18, M23 and M27 left it because their lines
+are gone. 32 rows are killed, M20 is proved equivalent by eqy, and M25 and M26 are waived as
+equivalent at the unit outputs (the table gives each reason).
+
+Rows M34 to M38 were run on the current RTL with ``make mutants MUTANTS='M34 M35 M36 M37 M38'``.
+M34 to M36 are killed by ``trk_quota``, each at an assertion of the quota unit, and M37 by
+``slice_insnp``. M38, which makes the slice's refetch counter event fire in almost every cycle,
+survived ``slice_insnp`` because no test checked that event, so ``slice_perf_refetch`` was written
+and kills it. The results of M01 to M33 are those of their last runs, on earlier commits, and were
+not repeated on the current RTL. Every row's line was located on the current RTL at its recorded
+number.
+
 Coverage
 ========
 
