@@ -1066,215 +1066,270 @@ issues), so it has no bin.
 Results
 -------
 
-The full test list with coverage (``make coverage``) has not been run, because it needs about
-30 to 40 minutes of eight cores and the machine stayed at a load average above 20. The target was
-built and run on a subset of 15 tests: 14 top-level tests (``top_read_coherent``,
-``top_write_coherent``, ``top_nonsnooped``, ``top_port_errors``, ``top_counters``,
-``top_irq_enable_clear``, ``top_reset_traffic``, ``top_dr3_refresh_window``,
-``top_read_fetched_then_written``, ``top_yield_to_commit_head``,
-``top_dr7_late_modified_quarantine``, ``top_fabric_each_fault``, ``top_uc4_strict`` and
-``top_perf_read_latency``) and the unit test ``csr_errors``, with this command::
+The whole test list ran with coverage on the current RTL with this command::
 
-   make coverage SIM_OPT=-O0 JOBS=3 TESTS='top_read_coherent top_write_coherent top_nonsnooped
-     top_port_errors top_counters top_irq_enable_clear top_dr3_refresh_window
-     top_dr7_late_modified_quarantine top_fabric_each_fault top_uc4_strict top_perf_read_latency
-     top_reset_traffic top_yield_to_commit_head top_read_fetched_then_written csr_errors'
+   make coverage JOBS=3
 
-``SIM_OPT=-O0`` builds the models without C++ optimization, which only shortens the build under
-load. Fourteen tests passed. ``top_uc4_strict`` stopped at the request watchdog at cycle 6,144
-(longest inbound answer 70 cycles), so it wrote no data file. The figures below are those of the 14
-data files. They are the figures of this subset, not of the test list.
+The run started with 190 tests, and ``slice_perf_refetch``, which was added while it ran, was run
+into the same folder afterwards with ``make coverage TESTS=slice_perf_refetch JOBS=3``. Of the 191
+tests, 175 passed and wrote a data file. The 16 tests that fail and are listed in the README's
+known issues stop at ``$fatal`` and wrote none (``top_c3_reads_against_owned_stream``,
+``top_fabric_contended_faults``, ``top_fabric_poison_fatal``, ``top_fabric_poison_forward``,
+``top_fabric_random_faults``, ``top_fabric_window_answers``, ``top_handover_same_port``,
+``top_handover_two_ports``, ``top_inbound_release``, ``top_memory_errors``,
+``top_p2_cam_back_to_back``, ``top_perf_write_rate``, ``top_random_calm``, ``top_random_ro``,
+``top_random_ro_ido`` and ``top_random_strict``), so what they reach is not counted. Every one of
+them failed as its known issue says. The figures below are those of the 175 data files.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Measured with ``make coverage`` on the subset
+   * - Measured with ``make coverage JOBS=3``
      - Result
      - Target
      - Status
    * - RTL lines, assertion code excluded
-     - 3,276 of 3,383 (96.8%)
+     - 3,467 of 3,480 (99.6%)
      - 90%
-     - met on the subset
+     - met
    * - RTL branch points, assertion code excluded
-     - 3,127 of 3,352 (93.3%)
-     - 90% (requirements)
-     - met on the subset
+     - 5,722 of 5,956 (96.1%)
+     - 90%
+     - met
    * - cover points of ``dv/tb/bhm_tb_cover.sv``
-     - 110 of 150 bins
+     - 142 of 150 bins
      - every bin
      - missed
 
-Per file (lines and branch points hit, of those counted):
+Branch points are counted once for every instance of a module, and lines once for the module.
+Per file:
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 12 22
+   :widths: 30 18 10 18 10
 
    * - File
      - Lines
      - %
      - Branch points
+     - %
    * - ``bhm_csr.sv``
-     - 181 of 188
-     - 96.3
-     - 69 of 76
+     - 187 of 188
+     - 99.5
+     - 75 of 76
+     - 98.7
    * - ``bhm_csr_cnt.sv``
      - 69 of 69
      - 100.0
      - 6 of 8
+     - 75.0
    * - ``bhm_dat.sv``
-     - 275 of 278
-     - 98.9
-     - 397 of 416
+     - 278 of 278
+     - 100.0
+     - 520 of 520
+     - 100.0
    * - ``bhm_err.sv``
      - 44 of 44
      - 100.0
      - 44 of 44
+     - 100.0
    * - ``bhm_fifo.sv``
      - 14 of 14
      - 100.0
-     - 225 of 240
+     - 527 of 540
+     - 97.6
    * - ``bhm_mem.sv``
-     - 103 of 115
-     - 89.6
-     - 156 of 184
+     - 115 of 115
+     - 100.0
+     - 312 of 336
+     - 92.9
    * - ``bhm_mem_ramq.sv``
      - 12 of 12
      - 100.0
-     - 16 of 24
+     - 66 of 84
+     - 78.6
    * - ``bhm_ord.sv``
-     - 198 of 201
-     - 98.5
-     - 163 of 176
+     - 201 of 201
+     - 100.0
+     - 215 of 220
+     - 97.7
    * - ``bhm_ord_first.sv``
      - 11 of 11
      - 100.0
-     - 2 of 2
+     - 6 of 6
+     - 100.0
    * - ``bhm_ord_pick.sv``
      - 27 of 27
      - 100.0
-     - 10 of 10
+     - 30 of 30
+     - 100.0
    * - ``bhm_own.sv``
-     - 245 of 262
-     - 93.5
-     - 367 of 384
+     - 287 of 287
+     - 100.0
+     - 613 of 624
+     - 98.2
    * - ``bhm_own_buf.sv``
-     - 155 of 164
-     - 94.5
-     - 46 of 54
+     - 157 of 164
+     - 95.7
+     - 140 of 162
+     - 86.4
    * - ``bhm_own_cpl.sv``
      - 15 of 15
      - 100.0
-     - 6 of 6
+     - 12 of 12
+     - 100.0
    * - ``bhm_own_isnp.sv``
-     - 92 of 94
-     - 97.9
-     - 39 of 42
+     - 94 of 94
+     - 100.0
+     - 82 of 84
+     - 97.6
    * - ``bhm_port.sv``
      - 24 of 24
      - 100.0
-     - 37 of 40
+     - 50 of 50
+     - 100.0
    * - ``bhm_port_ar.sv``
      - 187 of 189
      - 98.9
-     - 220 of 224
+     - 280 of 280
+     - 100.0
    * - ``bhm_port_aw.sv``
      - 90 of 90
      - 100.0
-     - 112 of 112
+     - 140 of 140
+     - 100.0
    * - ``bhm_port_b.sv``
      - 88 of 88
      - 100.0
-     - 170 of 176
+     - 217 of 220
+     - 98.6
    * - ``bhm_port_r.sv``
      - 38 of 38
      - 100.0
-     - 18 of 18
+     - 36 of 36
+     - 100.0
    * - ``bhm_port_w.sv``
-     - 79 of 90
-     - 87.8
-     - 100 of 120
+     - 90 of 90
+     - 100.0
+     - 140 of 150
+     - 93.3
    * - ``bhm_ram_1r1w.sv``
      - 6 of 6
      - 100.0
-     - 28 of 28
+     - 99 of 104
+     - 95.2
    * - ``bhm_rr_arb.sv``
-     - 10 of 10
+     - 31 of 31
      - 100.0
-     - 32 of 32
+     - 195 of 210
+     - 92.9
    * - ``bhm_slice.sv``
      - 24 of 24
      - 100.0
-     - 28 of 32
+     - 42 of 48
+     - 87.5
    * - ``bhm_snp.sv``
-     - 285 of 302
-     - 94.4
-     - 447 of 488
-   * - ``bhm_snp_resq.sv``
-     - 17 of 17
+     - 307 of 307
      - 100.0
-     - 6 of 6
+     - 810 of 854
+     - 94.8
+   * - ``bhm_snp_resq.sv``
+     - 22 of 22
+     - 100.0
+     - 40 of 40
+     - 100.0
    * - ``bhm_trk.sv``
      - 5 of 5
      - 100.0
-     - 8 of 8
+     - 12 of 12
+     - 100.0
    * - ``bhm_trk_adm.sv``
      - 95 of 95
      - 100.0
-     - 26 of 26
+     - 78 of 78
+     - 100.0
    * - ``bhm_trk_cam.sv``
      - 23 of 23
      - 100.0
-     - 8 of 8
+     - 24 of 24
+     - 100.0
    * - ``bhm_trk_elect.sv``
      - 39 of 39
      - 100.0
-     - 14 of 18
+     - 42 of 54
+     - 77.8
    * - ``bhm_trk_iss.sv``
      - 57 of 57
      - 100.0
-     - 29 of 32
+     - 91 of 96
+     - 94.8
    * - ``bhm_trk_quota.sv``
      - 51 of 51
      - 100.0
-     - 8 of 8
+     - 40 of 40
+     - 100.0
    * - ``bhm_trk_rdret.sv``
      - 77 of 77
      - 100.0
-     - 96 of 96
+     - 144 of 144
+     - 100.0
    * - ``bhm_trk_srch.sv``
      - 109 of 109
      - 100.0
-     - 46 of 46
+     - 138 of 138
+     - 100.0
    * - ``bhm_trk_tbl.sv``
-     - 414 of 438
-     - 94.5
-     - 106 of 122
+     - 435 of 438
+     - 99.3
+     - 336 of 366
+     - 91.8
    * - ``bhm_trk_yield.sv``
      - 32 of 32
      - 100.0
-     - 10 of 10
+     - 30 of 30
+     - 100.0
    * - ``bhm_win.sv``
      - 17 of 17
      - 100.0
-     - 4 of 4
-   * - ``bhm_xbar.sv``
-     - 45 of 45
+     - 8 of 8
      - 100.0
-     - 7 of 8
+   * - ``bhm_xbar.sv``
+     - 86 of 86
+     - 100.0
+     - 39 of 40
+     - 97.5
    * - ``bhm_xbar_route.sv``
      - 23 of 23
      - 100.0
-     - 21 of 24
+     - 43 of 48
+     - 89.6
 
-The 107 RTL lines not reached are listed in the report (24 in ``bhm_trk_tbl.sv``, 17 each in
-``bhm_snp.sv`` and ``bhm_own.sv``, 12 in ``bhm_mem.sv``, 11 in ``bhm_port_w.sv``, 9 in
-``bhm_own_buf.sv``, 7 in ``bhm_csr.sv``, and 10 in four other files). Their reasons have not been
-worked through, because most of the test list did not run.
+The 13 RTL lines not reached are these. Their code was read to name what they do, and no test
+was written for them.
 
-The 40 cover bins not hit on the subset, and why:
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lines
+     - What they do
+   * - ``bhm_csr.sv`` 390
+     - the empty default arm of the register write decode
+   * - ``bhm_own_buf.sv`` 265, 266
+     - a pull answer in the skid register that stays there for another cycle, because the output
+       register is still occupied
+   * - ``bhm_own_buf.sv`` 387 to 389, 393, 394
+     - the skid register of the memory write output, filled when a new write arrives while the
+       output is stalled and drained from there
+   * - ``bhm_port_ar.sv`` 464, 465
+     - the read ordering point taken from the skid register, when the queue, the direct path and
+       the first stage are all empty
+   * - ``bhm_trk_tbl.sv`` 476 to 478
+     - a read waiting for its memory data that still holds its line's token when the data
+       arrives, and hands the line to its waiters then
+
+The 8 cover bins not hit, and why:
 
 .. list-table::
    :header-rows: 1
@@ -1282,28 +1337,33 @@ The 40 cover bins not hit on the subset, and why:
 
    * - Bins
      - Reason
-   * - ``cg_request``: every bin of the RO mode, and the RO and IDO bins other than SR and SI with
-       MISS (16 cross bins and the RO mode bin)
-     - The subset's traffic runs almost entirely in strict mode. The random
-       and use case 4 tests in the RO modes were not in the subset. CLEAN on SRI or SI is a fabric
-       fault and comes only from the fault tests.
-   * - ``cg_nonsnooped``: RO and RO with IDO, for reads and writes (6 bins)
-     - Only ``top_nonsnooped`` (strict) sends non-snooped requests in the subset.
-   * - ``cg_error``: WLAST, MEM_SLVERR, MEM_DECERR, REFRESH, and ``cg_counter`` indices 30, 36, 37
-       and 39 (the counters of the same four codes)
-     - Made by ``top_dr1_wlast_abort``, ``top_memory_errors``, ``top_dr8_refresh_write_error`` and
-       the use case 4 tests, which were not in the subset or wrote no data.
-   * - ``cg_inbound``: holder in quarantine, failed write and write that skipped its snoop, with
-       either kind (9 bins)
-     - ``top_dr7_late_modified_quarantine`` keeps its agents away from lines in quarantine. No test
-       of the subset sends an inbound snoop to a failed write or to a non-snooped line, and no test
-       of the list is known to do the latter.
+   * - ``cg_inbound``: holder ``write_failed``, and it crossed with READ and with INVALIDATE
+       (3 bins)
+     - No test of the list sends an inbound snoop to a line while its write holds it in the failed
+       state. The fault tests put CLEAN or a missing answer on a write's snoop, but no agent of
+       theirs reached that line in the cycles before the failed write was freed. No directed test
+       has been written.
+   * - ``cg_inbound``: holder ``write_nosnoop``, and it crossed with READ and with INVALIDATE
+       (3 bins)
+     - No test sends an inbound snoop to a line held by a write that skipped its snoop.
+       ``top_sl4_failed_first_of_chain`` has its agent load the line between such a write and the
+       next one, not while the write holds it. No directed test has been written.
+   * - ``cg_inbound``: ``quarantine`` crossed with READ
+     - ``top_inbound_quarantine_answer`` snoops lines in quarantine with INVALIDATE only, and no
+       other test has an agent read a line in quarantine.
+   * - ``cg_request``: SI answered CLEAN in the RO mode
+     - CLEAN on SI is a fabric fault. The use case 4 tests in the RO modes put it on the first
+       snoop of a slice that it fits, which in every run was an SRI or the SI of a port in another
+       mode. ``top_fabric_each_fault`` runs in strict mode.
 
-The request watchdog failure of ``top_uc4_strict`` has not been run again in the ordinary build, so
-it is not known whether it comes from the current design or from the coverage build. The longest
-inbound answer of ``top_dr3_refresh_window`` (306 cycles) and of ``top_fabric_each_fault`` (5
-cycles) in the coverage build equal the figures of the table of raised limits, while
-``top_reset_traffic`` gave 63 cycles against 67 there and ``top_uc4_strict`` 70 against 80.
+The bins hit since the subset run include every bin of the RO modes but the one above, every error
+code and every counter.
+
+``top_uc4_strict`` passes in the coverage build of the current RTL (longest request 1,711 cycles,
+longest inbound answer 75 cycles against an allowance of 100). The watchdog failure of the subset
+run (cycle 6,144) was seen on the RTL of that time, before the write path, crossbar and tracker
+changes since, and in a build made with ``SIM_OPT=-O0``. Neither that RTL nor an ``-O0`` build was
+run again, so the cause of that failure is not known.
 
 Regression
 ==========

@@ -80,7 +80,7 @@ targets, with the elaboration beside the others.
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
 | setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints, both mapped hierarchically. The own, snoop and memory figures are of the RTL before this round's write path changes. The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
 | hold slack after clock tree synthesis, both corners | no negative slack | bhm_err +32.6 ps (slow), +28.5 ps (fast), with placement parasitics. No routed figure | `syn/pnr_signoff.tcl` on the clock tree result of `make pnr-err` |
-| RTL line coverage | at least 90 % | not measured over the whole test list (96.8 % on a subset of 15 tests) | `make coverage` |
+| RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.6 % of lines, 96.1 % of branches, 142 of 150 cover bins (missed), over the 175 tests that pass | `make coverage JOBS=3` |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
@@ -285,10 +285,17 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   at most once, never without an accepted snoop, its entry never freed unanswered); that every
   accepted snoop is answered is not proved. The credit proofs are of the port-side counters
   against a model of the crossbar queues.
-- `make coverage` has not been run over the whole test list. On a subset of 15 tests it gave 96.8 %
-  of the RTL's lines and 93.3 % of its branches, with 110 of 150 cover bins hit. In the coverage
-  build `top_uc4_strict` stopped at the request watchdog at cycle 6,144, while it passes in `make
-  test`. The cause has not been examined.
+- `make coverage` misses its cover point target: 142 of 150 bins are hit. No test sends an inbound
+  snoop to a line held by a failed write or by a write that skipped its snoop, or an inbound READ to
+  a line in quarantine, and no run put a CLEAN answer on an SI of a port in the RO mode (test plan,
+  Coverage). The 16 tests listed here as failing write no coverage data, so their share is not in
+  the figures.
+- `top_uc4_strict` runs different fabric, agent and memory traffic in the coverage build than in
+  `make test` at the same seed (the same bursts, but 1,543 against 1,499 inbound snoops, and its
+  longest request 1,711 against 1,504 cycles). The coverage build changes the random draws or the
+  random initial state of some part of the testbench, and which part was not found. Both runs pass
+  on the current RTL. Its earlier stop at the request
+  watchdog in the coverage build was on older RTL and was not reproduced.
 - `make regress` has not been run in full. Two seeds of `top_fabric_poison_fatal_one_line` at ten
   times its length both stopped at the request watchdog at cycle 2,816.
 - The protocol model runs took 6 to 219 seconds each under a load average of 30 to 40. The
