@@ -1360,10 +1360,16 @@ The bins hit since the subset run include every bin of the RO modes but the one 
 code and every counter.
 
 ``top_uc4_strict`` passes in the coverage build of the current RTL (longest request 1,711 cycles,
-longest inbound answer 75 cycles against an allowance of 100). The watchdog failure of the subset
-run (cycle 6,144) was seen on the RTL of that time, before the write path, crossbar and tracker
-changes since, and in a build made with ``SIM_OPT=-O0``. Neither that RTL nor an ``-O0`` build was
-run again, so the cause of that failure is not known.
+longest inbound answer 75 cycles against an allowance of 100) and in ``make test`` (1,504 and 72
+cycles, allowance 84). At the same seeds both builds send the same bursts and write lines, but the
+fabric, agent and memory traffic differs (1,543 against 1,499 inbound snoops, and memory errors on
+other transfers), so the coverage build changes the random draws or the random initial state of
+some part of the testbench. Which part was not found. The test also passed in ``make test``'s build
+at ``+verilator+seed`` 2 to 7 with ``+seed=41``, with its longest request between 1,625 and 2,037
+cycles against the bound of 2,512. The watchdog failure of the subset run (cycle 6,144) was seen on
+the RTL of that time, before the write path, crossbar and tracker changes since, and in a build
+made with ``SIM_OPT=-O0``. Neither that RTL nor an ``-O0`` build was run again, so the cause of that
+failure is not known.
 
 Regression
 ==========
