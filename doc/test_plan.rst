@@ -992,8 +992,8 @@ with ``verilator_coverage``, writes the annotated source (``$(BUILD)/cov/coverag
 a report (``$(BUILD)/cov/coverage/report.txt``) with the line figure of every file of ``rtl/``, its
 branch points, every cover point not hit and every RTL line not reached. The figures come from the
 coverage data file alone, because ``get_coverage()`` returns 0 under Verilator. The target fails
-when no data file can be read, when the RTL line figure is below 90%, or when a cover point is not
-hit. A test that stops at ``$fatal`` writes no data file, and the report names every test that has
+when no data file can be read, when the RTL line or branch figure is below 90%, or when a cover
+point is not hit. A test that stops at ``$fatal`` writes no data file, and the report names every test that has
 a log but no data.
 
 A line of ``rtl/`` counts when a line or branch coverage point of Verilator spans it, and it is hit

@@ -63,7 +63,7 @@ targets, with the elaboration beside the others.
 | `make test` | every test of `dv/tb/tests.txt` and `dv/unit/*/tests.txt` (`TESTS=<glob>` for a subset) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the design |
 | `make elab` | Yosys reads the whole design at the reduced tracker counts and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make coverage` | every test with Verilator line and user coverage in `$(BUILD)/cov`, merged into the RTL line figure and the testbench's cover points (not in CI) |
+| `make coverage` | every test with Verilator line and user coverage in `$(BUILD)/cov`, merged into the RTL line and branch figures and the testbench's cover points (not in CI) |
 | `make regress` | the random top-level tests at ten times their length over 20 seeds (`SEEDS=<n>`), each run with its seed and command (not in CI) |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, first-set search, window decode, tracker quota, port credits and inbound snoop queue, and the same properties in Verilator (not in CI) |
 | `make model` | the Murphi models under rumur (not in CI) |
