@@ -1079,7 +1079,7 @@ known issues stop at ``$fatal`` and wrote none (``top_c3_reads_against_owned_str
 ``top_handover_two_ports``, ``top_inbound_release``, ``top_memory_errors``,
 ``top_p2_cam_back_to_back``, ``top_perf_write_rate``, ``top_random_calm``, ``top_random_ro``,
 ``top_random_ro_ido`` and ``top_random_strict``), so what they reach is not counted. Every one of
-them failed as its known issue says. The figures below are those of the 175 data files.
+them failed in the way its known issue describes. The figures below are those of the 175 data files.
 
 .. list-table::
    :header-rows: 1
@@ -1102,8 +1102,8 @@ them failed as its known issue says. The figures below are those of the 175 data
      - every bin
      - missed
 
-Branch points are counted once for every instance of a module, and lines once for the module.
-Per file:
+Branch points are counted once for every place where a testbench instantiates the module, with
+the copies of a generate loop counted as one, and lines once for the module. Per file:
 
 .. list-table::
    :header-rows: 1
