@@ -9,19 +9,26 @@ module bhm_trk_elect
     input logic i_rst_n,
 
     // candidate set of one line
-    input logic                          i_valid,
-    input logic [IDX_W-1:0]              i_holder,
-    input logic [    N-1:0]              i_cand,
-    input logic [    N-1:0]              i_first,
-    input logic [    N-1:0][STAMP_W-1:0] i_stamp,
-    input logic [    N-1:0]              i_line,
+    input logic                                i_valid,
+    input logic       [IDX_W-1:0]              i_holder,
+    input logic       [    N-1:0]              i_cand,
+    input logic       [    N-1:0]              i_first,
+    input logic       [    N-1:0]              i_low,
+    input logic       [    N-1:0][STAMP_W-1:0] i_stamp,
+    input logic       [    N-1:0]              i_line,
+    input line_addr_t                          i_addr,
+
+    // inbound snoops held in the slice
+    input logic       [INSNP_DEPTH-1:0] i_isnp_busy,
+    input line_addr_t [INSNP_DEPTH-1:0] i_isnp_addr,
 
     // elected tracker, LEVELS cycles later
     output logic             o_valid,
     output logic [IDX_W-1:0] o_holder,
     output logic             o_win_valid,
     output logic [IDX_W-1:0] o_win,
-    output logic [    N-1:0] o_line
+    output logic [    N-1:0] o_line,
+    output logic             o_ibusy
 );
 
   localparam int LEVELS = (N <= 16) ? 2 : (N <= 64) ? 3 : 4;
@@ -29,17 +36,20 @@ module bhm_trk_elect
 
   typedef struct packed {
     logic               valid;
+    logic               low;
     logic               first;
     logic [STAMP_W-1:0] stamp;
     logic [IDX_W-1:0]   idx;
   } node_t;
 
-  // a ranks ahead of b: first class before the rest, then the older stamp
+  // a ranks ahead of b: the low class after the rest, the first class before the rest, then the
+  // older stamp
   function automatic logic ahead(node_t a, node_t b);
     logic [STAMP_W-1:0] diff;
     diff = b.stamp - a.stamp;
     if (!a.valid) return 1'b0;
     if (!b.valid) return 1'b1;
+    if (a.low != b.low) return b.low;
     if (a.first != b.first) return a.first;
     if (diff == '0) return a.idx < b.idx;
     return !diff[STAMP_W-1];
@@ -69,6 +79,7 @@ module bhm_trk_elect
       leaf[i] = '0;
       if (i < N) begin
         leaf[i].valid = i_cand[i];
+        leaf[i].low   = i_low[i];
         leaf[i].first = i_first[i];
         leaf[i].stamp = i_stamp[i];
         leaf[i].idx   = IDX_W'(i);
@@ -114,7 +125,29 @@ module bhm_trk_elect
     stage_line_r   <= {stage_line_r[LEVELS-2:0], i_line};
   end
 
-  assign o_line      = stage_line_r[LEVELS-1];
+  assign o_line = stage_line_r[LEVELS-1];
+
+  // inbound snoops to the line, sampled in the cycle before the result. one that arrives later
+  // looks the line up after the result has been applied
+  line_addr_t [LEVELS-2:0] stage_addr_r;
+  logic                    ibusy_r;
+
+  if (LEVELS > 2) begin : g_addr_long
+    always_ff @(posedge i_clk) stage_addr_r <= {stage_addr_r[LEVELS-3:0], i_addr};
+  end else begin : g_addr_short
+    always_ff @(posedge i_clk) stage_addr_r <= i_addr;
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic hit;
+    hit = 1'b0;
+    for (int e = 0; e < INSNP_DEPTH; e++) begin
+      hit |= i_isnp_busy[e] && i_isnp_addr[e] == stage_addr_r[LEVELS-2];
+    end
+    ibusy_r <= hit;
+  end
+
+  assign o_ibusy     = ibusy_r;
 
   assign o_valid     = stage_valid_r[LEVELS-1];
   assign o_holder    = stage_holder_r[LEVELS-1];
