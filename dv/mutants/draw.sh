@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Draws mutant lines from the committed RTL and appends them to dv/mutants/mutants.tsv.
-# usage: dv/mutants/draw.sh COUNT SEED [FILE...]
+# usage: [SINCE=COMMIT] dv/mutants/draw.sh COUNT SEED [FILE...]
 # Half of COUNT comes from control lines and half from data lines. When the files hold too few
-# lines of one class, the rest is drawn from the other.
+# lines of one class, the rest is drawn from the other. With SINCE, only lines that HEAD added or
+# changed since that commit are drawn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=$1
@@ -22,7 +23,17 @@ fi
 # candidates: class, file, line, old and new text for every line an operator applies to
 candidates() {
   for file in $files; do
-    git show "HEAD:$file" | awk -v f="$file" -f dv/mutants/operators.awk
+    if [ -n "${SINCE:-}" ]; then
+      changed=$(git diff -U0 "$SINCE" HEAD -- "$file" |
+        sed -n 's/^@@ -[0-9,]* +\([0-9]*\)\(,\([0-9]*\)\)\{0,1\} @@.*/\1 \3/p' |
+        awk '{ n = ($2 == "") ? 1 : $2; for (i = 0; i < n; i++) print $1 + i }')
+      git show "HEAD:$file" | awk -v f="$file" -f dv/mutants/operators.awk |
+        awk -F'\t' -v changed="$changed" '
+          BEGIN { split(changed, list, "\n"); for (i in list) keep[list[i]] = 1 }
+          keep[$3]'
+    else
+      git show "HEAD:$file" | awk -v f="$file" -f dv/mutants/operators.awk
+    fi
   done
 }
 
@@ -38,7 +49,7 @@ fi
 # lines already in the table are not drawn again
 taken=$(awk -F'\t' '/^M[0-9]/ { print $2 ":" $3 }' "$table")
 next=$(awk -F'\t' '/^M[0-9]/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
-echo "# draw: $count rows, seed $seed, from $(git rev-parse --short HEAD)${1:+, files $*}" >> "$table"
+echo "# draw: $count rows, seed $seed, from $(git rev-parse --short HEAD)${1:+, files $*}${SINCE:+, lines changed since $(git rev-parse --short "$SINCE")}" >> "$table"
 
 pool=$(candidates | awk -F'\t' -v taken="$taken" '
   BEGIN { split(taken, list, "\n"); for (i in list) skip[list[i]] = 1 }
