@@ -925,7 +925,8 @@ The mutants are deliberate test bugs, never switches of the design. Each row of
 ``dv/mutants/mutants.tsv`` is a one-line fault of the RTL, given by its file and line, its class
 (control or data), its old and new text, the tests that must catch it and its result.
 ``dv/mutants/draw.sh COUNT SEED [FILE...]`` draws the lines with ``shuf`` from the committed RTL of
-every unit, or of the files named, and takes each line's fault from the first operator of the fixed
+every unit, or of the files named (with ``SINCE=<commit>``, of the lines changed since that commit
+only), and takes each line's fault from the first operator of the fixed
 list in ``dv/mutants/operators.awk`` that applies. Half of a draw comes from control lines and half
 from data lines, and when the files hold too few lines of one class the rest comes from the other.
 Assertion code, comments and declarations are never drawn. Each draw is recorded in the table with
@@ -969,18 +970,38 @@ waived, and no further waiver is allowed.
      - 2
      - M37, M38
      - ``bhm_trk_rdret.sv``, which has control lines only
+   * - 1240
+     - 2
+     - M39, M40
+     - the lines of ``bhm_trk_yield.sv`` changed by the same-line logic (``SINCE``)
+   * - 1241
+     - 2
+     - M41, M42
+     - the lines of ``bhm_trk_elect.sv`` changed by the same-line logic
+   * - 1242
+     - 3
+     - M43 to M45
+     - the lines of ``bhm_trk_tbl.sv`` changed by the same-line logic. M43 and M44 are on the hold
+       and handover lines.
 
-The table holds 35 rows, 19 of them on control lines. M18, M23 and M27 left it because their lines
-are gone. 32 rows are killed, M20 is proved equivalent by eqy, and M25 and M26 are waived as
-equivalent at the unit outputs (the table gives each reason).
+The table holds 42 rows, 25 of them on control lines. M18, M23 and M27 left it because their lines
+are gone. 36 rows are killed, M20 is proved equivalent by eqy, M25 and M26 are waived as
+equivalent at the unit outputs (the table gives each reason), and M42, M43 and M45 survive. The
+survivors are listed in the README's known issues, and neither a test nor an equivalence proof has
+been made for them.
 
-Rows M34 to M38 were run on the current RTL with ``make mutants MUTANTS='M34 M35 M36 M37 M38'``.
-M34 to M36 are killed by ``trk_quota``, each at an assertion of the quota unit, and M37 by
-``slice_insnp``. M38, which makes the slice's refetch counter event fire in almost every cycle,
-survived ``slice_insnp`` because no test checked that event, so ``slice_perf_refetch`` was written
-and kills it. The results of M01 to M33 are those of their last runs, on earlier commits, and were
-not repeated on the current RTL. Every row's line was located on the current RTL at its recorded
-number.
+Rows M34 to M38 were run with ``make mutants MUTANTS='M34 M35 M36 M37 M38'``, and M11 to M14 and
+M30 again with ``make mutants MUTANTS='M11 M12 M13 M14 M30'``, on the RTL before the tracker's
+same-line logic. M34 to M36 are killed by ``trk_quota``, each at an assertion of the quota unit,
+and M37 by ``slice_insnp``. M38, which makes the slice's refetch counter event fire in almost every
+cycle, survived ``slice_insnp`` because no test checked that event, so ``slice_perf_refetch`` was
+written and kills it. M11 to M14 and M30 are killed as before. M39 to M45 were drawn on the
+same-line logic and run against it with ``make mutants MUTANTS='M39 M40 M41 M42 M43 M44 M45'``. M39
+and M40 are killed by ``slice_elect_late``, M41 and M44 by ``slice_handover_chain``. M42 survives
+``slice_handover_agent``, M43 survives ``slice_handover_chain`` and M45 survives
+``slice_yield_skip_ahead``. The other rows were not run again on the current RTL, and their
+results are those of their last runs. Every row of M01 to M38 was located at its recorded line
+before the same-line logic was merged, and the rows have not been located again since.
 
 Coverage
 ========
