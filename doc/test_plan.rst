@@ -1000,8 +1000,10 @@ same-line logic and run against it with ``make mutants MUTANTS='M39 M40 M41 M42 
 and M40 are killed by ``slice_elect_late``, M41 and M44 by ``slice_handover_chain``. M42 survives
 ``slice_handover_agent``, M43 survives ``slice_handover_chain`` and M45 survives
 ``slice_yield_skip_ahead``. The other rows were not run again on the current RTL, and their
-results are those of their last runs. Every row of M01 to M38 was located at its recorded line
-before the same-line logic was merged, and the rows have not been located again since.
+results are those of their last runs. After the same-line logic was merged, the line numbers of
+M06 to M08, M12, M13 and M30 were moved to the new places of their unchanged lines, found by a line
+diff against the commit before the merge, and every row is now located at its recorded line. Rows
+M06 to M08, M12, M13 and M30 have not been run on the merged RTL.
 
 Coverage
 ========
