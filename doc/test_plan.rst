@@ -1002,8 +1002,10 @@ and M40 are killed by ``slice_elect_late``, M41 and M44 by ``slice_handover_chai
 ``slice_yield_skip_ahead``. The other rows were not run again on the current RTL, and their
 results are those of their last runs. After the same-line logic was merged, the line numbers of
 M06 to M08, M12, M13 and M30 were moved to the new places of their unchanged lines, found by a line
-diff against the commit before the merge, and every row is now located at its recorded line. Rows
-M06 to M08, M12, M13 and M30 have not been run on the merged RTL.
+diff against the commit before the merge, and every row is now located at its recorded line. M12, M13 and M30 were then run on the merged RTL with ``make mutants MUTANTS='M12 M13 M30'`` and
+are killed: M12 by ``slice_stale_own`` after ``slice_same_line`` passed, M13 by ``slice_random_1``
+at the slice testbench's cycle watchdog, and M30 by ``slice_elect_age``. M06 to M08 have not been
+run on the merged RTL.
 
 Coverage
 ========
