@@ -1103,6 +1103,7 @@ module tb_slice;
   endfunction
 
 `include "tb_slice_tests.svh"
+`include "tb_slice_perf.svh"
 
   initial begin
     int seed_dummy;

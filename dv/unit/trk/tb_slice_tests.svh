@@ -1165,6 +1165,7 @@ task automatic run_test();
     "yield_skip": t_yield_skip();
     "yield_skip_ahead": t_yield_skip_ahead();
     "yield_to_head": t_yield_to_head();
+    "perf_refetch": t_perf_refetch();
     default:     fail("unknown test");
   endcase
 endtask
