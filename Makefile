@@ -43,7 +43,7 @@ include $(sort $(wildcard dv/tb/build.mk dv/unit/*/build.mk dv/formal/build.mk))
 
 .PHONY: ci lint elab test model formal coverage regress clean $(addprefix lint-,$(LINT_CONFIGS)) $(addprefix sim-,$(BUILDS))
 
-ci: lint test elab
+ci: lint test elab formal
 
 lint: $(addprefix lint-,$(LINT_CONFIGS))
 

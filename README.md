@@ -54,7 +54,7 @@ requests, poisoned data and misbehaving snoop responders are contained.
 
 ## Use
 
-The test command is `make lint test mutants elab`. `.ci/run` installs what it needs and runs these
+The test command is `make lint test mutants elab formal`. `.ci/run` installs what it needs and runs these
 targets, with the elaboration beside the others.
 
 | target | what it runs |
@@ -74,151 +74,141 @@ targets, with the elaboration beside the others.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.745, 0.763, 0.768 and 0.761 (missed on port 0) | `make test TESTS=top_perf_write_rate` |
+| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.796, 0.798, 0.815 and 0.804 at the test's seed | `make test TESTS=top_perf_write_rate` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
-| inbound snoop answer under the write streams | at most 64 cycles | longest 58 of 2,989 | `make test TESTS=top_perf_write_rate` |
+| inbound snoop answer under the write streams | at most 64 cycles | longest 58 of 2,989 on the earlier same-line rules, not measured again | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +1,001 ps, bhm_csr +626 ps, bhm_own +83.2 ps, bhm_snp +67.7 ps, bhm_mem +912.6 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints, both mapped hierarchically. The own, snoop and memory figures are of the RTL before this round's write path changes. The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
-| hold slack after clock tree synthesis, both corners | no negative slack | bhm_err +32.6 ps (slow), +28.5 ps (fast), with placement parasitics. No routed figure | `syn/pnr_signoff.tcl` on the clock tree result of `make pnr-err` |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +933.2 ps, bhm_csr +626.1 ps, bhm_mem +863.2 ps, bhm_ord +362.1 ps, reduced slice +111.1 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_own -77.1 ps at 27 endpoints, bhm_snp -75.4 ps at 18 endpoints, bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints (both hierarchical, before the same-line logic). The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
+| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_mem and bhm_csr not laid out | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
 | RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.6 % of lines, 96.1 % of branches, 142 of 150 cover bins (missed), over the 175 tests that pass | `make coverage JOBS=3` |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
 ## Known issues
 
-- The tracker does not implement the amended same-line rules of the interface specification
-  (Requests that meet: election by age with reads past YIELD_LIMIT, the yield to a read only after
-  YIELD_LIMIT, no yield of a commit head to a read, and the handover of ownership from write to
-  write). It still yields at once to a passed read and snoops for every write of a line. The change
-  was built and passes the slice unit tests, `top_handover_same_port`, `top_handover_two_ports`,
-  `top_p2_cam_back_to_back`, `top_c3_reads_against_owned_stream` and the other use case 4 tests,
-  but with it `top_uc4_contended` and `top_c4_yield_quarantine_chain` stop at the request watchdog
-  (the item after next), so it is held back. The same-line tests of design review rows SL-1 to SL-5 and C-2 to
-  C-6 therefore run against the earlier rules.
-- bhm_own now holds a write's release request until the write's OWNED report has left its event
-  queue. Before, a release could reach the ordering unit ahead of a queued OWNED report and fire its
-  assertion `a_rel_owned`, which the held-back tracker change showed in `top_uc4_ro_ido`. No test of
-  the landed design had shown it, and no directed test of that order has been written.
-- With the held-back tracker change, `top_uc4_contended` and `top_c4_yield_quarantine_chain` stop
-  at the request watchdog although the tracker follows the specification: a write that yields to a
-  read past YIELD_LIMIT waits out that read's quarantine (about 1,040 cycles, independent of the
-  timeout) when the read's snoop times out, on top of YIELD_LIMIT and the wait behind its port's
-  head, and every request ordered behind the write waits too. The specification's yield rule and its
-  completion bound conflict in this case (design review row C-4).
-- The message model found a new case (design review row M6): a successor write's SRI can overtake a
-  RELEASED answer of its line that waits behind other answers. The specification now says a line
-  elects no request while an answer to one of its inbound snoops waits to be sent. The RTL has not
-  been examined for it, and its planned test `top_m6_successor_behind_queued_answer` is not written.
-- The specification puts the end of a quarantine at most 16 cycles after the later of the response
-  bound and the return of the speculative read, and the testbench's inbound answer allowance uses
-  that figure. The snoop unit's timer scan (microarchitecture, section Snoop unit) ends it 4 cycles
-  past the response bound at the earliest, plus up to 15 cycles of scan and one for every other
-  timer event served ahead, so the figure can be exceeded when many timer events fall due together.
-  No test has shown it.
-- `top_perf_write_rate`: ports 0 to 3 sustain 0.745, 0.763, 0.768 and 0.761 lines per cycle against
-  0.76, so port 0 misses by 0.015. The shorter snoop result path and commit path cut the snoop step
-  by about 2 cycles and the commit to W handshake step by about 0.5 cycles in the mean, but the
-  write trackers of a slice are still held about 80 cycles against their budget of 84. Counters in a
-  private build of the tracker show where: 63 or more of a slice's 64 write trackers are in use in
-  about 42 % of the cycles, and port 0 is at its cap of 24 in about 6 % of them. Every released write
-  of this test is alone on its line, so it issues its new SI one cycle after the release and owns the
-  line again 46 cycles later, which is longer than its remaining wait to become commit head. Port 0's
-  commit head was a released write still acquiring its line in about 13 % of the cycles (175
-  releases). The early reacquire of the amended same-line rules cannot shorten this. More write
-  trackers per slice (72 or 80) with a higher per-port cap, which the plan allows as a redesign, have
-  not been built.
-- `top_p2_cam_back_to_back`: four ports meeting on one line return correct data, but a request
-  exceeds the completion bound of the snoop timeout plus 2,000 cycles (3,546 cycles with the bound
-  lifted). Every write of a line issues its own SRI or SI after the previous write's write-back, so
-  each write holds the line about 72 cycles (47 of them the snoop), and strict ordering chains the
-  12 writes per line across the test's lines. The handover of ownership from a committed write to
-  the next write of the line removes most of it (the test passes with it), and it is held back (see
-  the first item).
-- `top_random_calm`: exceeds the completion bound (4,910 cycles with the bound lifted). A strictly
-  ordered read waits for every older write of its port, and a port commits only about one write per
-  43 cycles, because most commit heads reach the head still waiting for their line and must acquire
-  it with a snoop. With the bound lifted, 2 of 2,731 inbound snoops are answered after more than 64
-  cycles (longest 66).
-- `top_random_strict`: stops at the request watchdog at cycle 2,816 (bound 2,512), for the reason
-  given for `top_random_calm` (5,778 cycles with the bound lifted).
-- `top_random_ro`: stops the same way at cycle 2,816 (5,379 cycles with the bound lifted). An earlier
-  run, with the watchdog raised on an earlier design, failed with the model error "device write
-  lands on line 0x400025 while agent 5 holds a shared copy" at the refresh write of a read answered
-  MODIFIED. The model could produce that error on a correct design, because it matched such a refresh
-  to a pending device write with the same bytes, and it now takes such a write as the refresh. The
-  error was not seen again, but the earlier event was not reproduced, so its cause is not proven.
-- `top_random_ro_ido`: stops the same way at cycle 2,816 (5,328 cycles with the bound lifted).
-- `top_inbound_release`: exceeds the completion bound while eight agents contend for 16 lines
-  (5,141 cycles with the bound lifted), for the reason given for `top_random_calm`, with a commit
-  every 66 to 79 cycles per port. With the bound lifted, 10 of 1,261 inbound snoops are answered
-  after more than 64 cycles (longest 67).
-- `top_memory_errors`: exceeds the completion bound for the same reason (4,649 cycles with the bound
-  lifted). With the bound lifted, 5 of 1,666 inbound snoops are answered after more than 64 cycles
-  (longest 67).
-- `top_fabric_random_faults`: stops at the request watchdog at cycle 3,584 (bound 2,512), for the
-  reason given for `top_random_calm`. With the bound lifted it stops at its own check that every
-  enabled fault kind was applied ("no fabric fault of kind 3 was applied"), because at one fault
-  per 1,000 snoops no missing answer is drawn at this seed.
-- `top_fabric_contended_faults`: stops at the request watchdog at cycle 2,816 for the same reason.
-  With the bound lifted every request completes (longest 6,175 cycles) and the test stops at "no
-  fabric fault of kind 7 was applied". At `+verilator+seed+1` with the bound lifted, a run of its
-  traffic found a reference model error: a write that was one of several candidates of a faulted
-  snoop, and was later shown to have failed, kept expecting OKAY for its burst while the design
-  correctly answered SLVERR. The model is fixed, and that run now passes (10 request-failing faults,
-  all on contended snoops, longest request 5,339 cycles, 11 of 1,999 inbound snoops answered after
-  more than 64 cycles, the longest after 1,039, not examined).
-- `top_fabric_window_answers`: stops the same way at cycle 2,304 (bound 2,128 at a timeout of 128).
-  With the bound lifted it passes (longest request 5,437 cycles), and 18 of 1,838 inbound snoops are
-  answered after more than 64 cycles, the longest after 1,051 while its line was in quarantine.
-- `top_fabric_poison_forward`: stops the same way at cycle 2,816. With the bound lifted it passes
-  (longest request 5,300 cycles), and 2 of 2,160 inbound snoops are answered after more than 64
-  cycles (longest 66).
-- `top_fabric_poison_fatal`: stops the same way at cycle 2,816. With the bound lifted it passes
-  (longest request 4,669 cycles), and 4 of 2,079 inbound snoops are answered after more than 64
-  cycles (longest 67).
+- The tracker now follows the same-line rules of the interface specification (Requests that meet):
+  election by age with reads past YIELD_LIMIT, the bounded yield, the hold and handover, and the
+  hold kept through a yield, with which a passed read elected on a held line reads memory without
+  an SR. With it `top_perf_write_rate`, `top_handover_*`, `top_p2_cam_back_to_back`,
+  `top_c3_reads_against_owned_stream`, `top_sl1` to `top_sl5` and `top_uc4_ro` pass. The random
+  tests and the tests at the completion bound listed below still stop at the request watchdog. Why,
+  with the new rules, has not been examined, and the figures they give with the bound lifted are
+  from the earlier rules.
+- A read's passed ordering point was judged afresh every cycle from the port's head, so a read that
+  waited while the head ran half the sequence space past it counted as ahead again, made no owner
+  yield and snooped instead of taking a held line (the cause of `top_uc4_ro` exceeding the bound).
+  The mark now stays set until the tracker is used again. No slice test builds that case.
+- `top_uc4_fatal`: stopped at the request watchdog at cycle 3,328 before the passed-mark fix above,
+  from the same cause (2,774 cycles with the bound lifted). With the fix it was not run before this
+  list was written.
+- `top_uc4_contended`: the handover and the hold leave fewer SRI and SI snoops, and the test stops
+  at its own check "no fault of kind CLEAN on SRI or SI was injected" (longest request 2,147 of
+  2,512 cycles up to then). Its faults are drawn at random only. It does not queue a directed fault
+  of every kind ahead, as the fabric fault tests now do.
+- `top_c4_yield_quarantine_chain`: the read that a yielded write gives its line to now reads memory
+  without an SR, so the SR whose answer the test withholds is never issued, and the test stops at
+  its own check "1 directed faults were never applied" (longest request 1,126 of 2,064 cycles). The
+  case of design review row C-4 no longer arises in it, and a case where it still can (row H-2) has
+  no test.
+- `top_ido_read_write_tail_wrap`: stops at "only 192 stream lines completed while the read was
+  held" with the hold kept through a yield. It passed with the earlier rules. Not examined.
+- `top_c4_yield_no_snoop`: written for the hold kept through a yield. On the earlier rules every one
+  of its eight lines saw SRI, SR and SRI again and the reads failed with SLVERR. On the landed
+  tracker it was not run before this list was written.
+- Design review row H-2: an inbound snoop to the line around a yield, or a yielding write that
+  skipped its own snoop, leaves no hold, and the read it yields to then snoops. Two such faults on
+  consecutive lines of a strict port can still exceed the completion bound. No test builds it.
+- Design review row H-3: the snoop unit's timer scan can end a quarantine up to about 210 cycles
+  after the specification's figure (16 cycles after the response bound) when many timer events fall
+  due together, and a lone end up to 19 cycles after the bound. A change that compares every
+  quarantined entry's end with the cycle count and bypasses the result queue was built on a branch
+  and left ends at most 3 to 9 cycles late in saturated cases, but it missed setup by 43.3 ps (`make
+  synth-snp`) and four of its own unit tests, so it did not land.
+- The inbound snoop queue answers a lookup's MISS in the cycle after the lookup, ahead of answers
+  that wait in the queue. A stream of inbound snoops to new lines at one per cycle, each a MISS,
+  could hold a queued RELEASED answer for as long as the stream lasts. This was found in writing
+  the formal proof of the queue, whose bound assumes a gap after every accepted snoop. No test has
+  shown it.
+- `top_random_calm`: stops at the request watchdog (bound 2,512). With the earlier rules a strictly
+  ordered read waited for every older write of its port while the port committed about one write
+  per 43 cycles (4,910 cycles with the bound lifted).
+- `top_random_strict`: stops at the request watchdog, as `top_random_calm` (5,778 cycles with the
+  bound lifted on the earlier rules).
+- `top_random_ro`: stops at the request watchdog, as `top_random_calm` (5,379 cycles with the bound
+  lifted on the earlier rules). An earlier run failed with a model error at a refresh write that the
+  model then matched to a device write, which is fixed. The event was not reproduced.
+- `top_random_ro_ido`: stops at the request watchdog, as `top_random_calm` (5,328 cycles with the
+  bound lifted on the earlier rules).
+- `top_inbound_release`: the acceptance test of use case 3 stops at the request watchdog at cycle
+  3,328 (bound 2,512) with the new rules. With the earlier rules, 10 of 1,261 inbound snoops were
+  answered after more than 64 cycles (longest 67) with the bound lifted. Not measured again.
+- `top_memory_errors`: stops at the request watchdog, as with the earlier rules (4,649 cycles with
+  the bound lifted then).
+- `top_fabric_random_faults`: stops at the request watchdog. It now queues one directed fault of
+  every enabled kind ahead of its random phase. With the bound lifted on the earlier rules it
+  stopped at an RPOISON count that the model no longer requires (see `top_poison_stale_fetch`).
+- `top_fabric_contended_faults`: stops at the request watchdog. With the bound lifted on the
+  earlier rules it passed.
+- `top_fabric_window_answers`: stops at the request watchdog (bound 2,128 at a timeout of 128). With
+  the bound lifted on the earlier rules it passed, and 18 of 1,838 inbound snoops were answered after
+  more than 64 cycles, the longest after 1,051 while its line was in quarantine.
+- `top_fabric_poison_forward`: stops at the request watchdog. With the bound lifted on the earlier
+  rules it passed.
+- `top_poison_fatal_clean_bytes`: under the fatal policy the design fails a read line with SLVERR
+  when its poison marks lie only outside the bytes the read returns. The specification (Errors)
+  counts only the returned bytes, and the reference model, which takes poison per byte, expects OKAY
+  with the data.
+- `top_fabric_poison_fatal_one_line`: stops at the model error of `top_poison_fatal_clean_bytes`
+  (cycle 342). It passed before the model took poison per byte.
+- `top_fabric_poison_fatal`: stops at the same model error (cycle 1,128).
+- `top_poison_stale_fetch`: the specification now says a fetch whose data is not returned (a stale
+  fetch fetched again) may log RPOISON but need not, because no device consumed its poison, and the
+  model requires a record only for the returned data. On the landed design it was not run before
+  this list was written.
 - The inbound answer check is on in every test, with the allowance of the test plan (Inbound
-  answer allowance) in place of the 64 cycles where a quarantine, memory AW or W backpressure or a
-  slow outbound answer delays the answer. No test answers over its allowance. Up to their stop at the
-  request watchdog, the random tests with backpressure answer up to 90 cycles against allowances of
-  94 to 98, and the fabric fault tests up to 1,027 cycles in a quarantine. The figures given above
-  for answers after more than 64 cycles with the bound lifted were taken on an earlier design and
-  have not been measured again.
-- `top_handover_same_port`: two writes of one port to one line take two outbound snoops instead of
-  one (2 on every one of the 8 lines), because the handover is held back (see the first item).
-- `top_handover_two_ports`: two writes of two ports to one line take two outbound snoops instead of
-  one (2 on every one of the 8 lines), for the same reason.
-- `top_c3_reads_against_owned_stream`: stops at the request watchdog at cycle 2,816 (bound 2,512).
-  Port 0's owned writes yield at once to the passed reads of ports 1 to 3 and acquire their lines
-  again one by one at the commit head (design review row C-3). The test passes with the held-back
-  tracker change.
-- `top_c4_yield_no_snoop`: builds design review row C-4 against the fix that is being specified (a
-  read elected while the bridge holds its line skips its SR, and the write that yielded to it takes
-  the line back by handover). On the landed design every one of the eight lines read from an owned
-  write sees SRI, SR and SRI again, the SRs time out as the test arranges, and the reads fail with
-  SLVERR and a TIMEOUT record each. The longest request takes 1,752 of 2,064 cycles.
-- `top_poison_stale_fetch`: a read fetched from a poisoned CPU line, made stale by an agent store and
-  fetched again from the still poisoned line logs one RPOISON record, where the interface
-  specification (Errors) has every fetch that returns poisoned data log one, so the model expects
-  two (1 of 2 on each of the four lines). The stale fetch's data is never returned, so whether it
-  should log is a question for the specification.
-- `top_poison_fatal_clean_bytes`: under the fatal policy a read of bytes 32 to 35 of a line whose
-  poison marks lie only on other bytes gets SLVERR with zero data, and the reference model, which
-  takes poison per byte, expects OKAY with the data. The specification (Errors, poisoned read data)
-  does not say whether marks outside the returned bytes count.
-- The random fabric fault tests check that every enabled fault kind was applied, and at one fault
-  per 1,000 snoops whether a kind is drawn at all depends on the seed. The occupancy test
-  `top_occ_no_leak_after_random` queues one directed fault of every kind ahead of its random phase
-  for this reason. The other random fabric tests do not yet.
-- Design review rows C-3 and C-4: a yield to a passed read makes every owned write that is not its
-  port's commit head acquire its line again at the head, one snoop round trip per line, and a yield
-  lets a read's snoop timeout and quarantine delay a write of another port. Either can exceed the
-  completion bound. `top_c3_reads_against_owned_stream` builds C-3 and fails (listed above).
-  `top_c4_yield_quarantine_chain` builds C-4 and passes on the landed design (longest request 1,951
-  of 2,064 cycles), and stops at the request watchdog with the held-back tracker change, as the
-  design review expects of C-4. Row C-5: an owned commit head whose burst is not validated yet
-  yields to a passed read and acquires the line again, once per snoop round trip
-  (`top_c6_abort_after_yield` shows 23 outbound snoops on its line: 19 SRs of its reads and 4 SIs
-  of the write).
+  answer allowance) where a quarantine, memory AW or W backpressure or a slow outbound answer
+  delays the answer. The allowance uses the specification's quarantine end, which the design can
+  exceed (row H-3).
+- The fault model orders the candidates of a request-failing fault by the election order within one
+  port only (a younger read while an older read of its port has issued no SR since its AR, an
+  ordered write behind an unlanded older write of its port). Candidates of different ports are not
+  ordered. The TIMEOUT record of an answer inside the window is pinned only when one candidate
+  settles alone. The refresh of a released, yielded, aborted or failed write's CPU line is not
+  tracked by the model and can still be matched to a pending device write with the same bytes.
+  The fabric model's check of fabric rule 7 cannot see when the slice decided an answer, so an
+  answer queued longer than a successor's snoop round trip would not be flagged.
+- `top_perf_write_rate` meets 0.76 on every port at its seed (0.796, 0.798, 0.815, 0.804 with the
+  handover). Other seeds were not measured on the landed tracker. On the earlier rules, 80 write
+  trackers per slice gave 0.751 to 0.802 at another seed, so the margin depends on the seed.
+- Setup at 575 MHz (`make synth-<block>`, `syn/results.rst`): bhm_own misses by 77.1 ps at 27
+  endpoints (commit register through the direct commit pick into the read buffer address) and
+  bhm_snp by 75.4 ps at 18 endpoints (data beat tracker index into the data tiles' write enable),
+  both since the write path changes. The tracker (-87.4 ps hierarchical) and the full slice (-112.5
+  ps hierarchical) were last synthesized before the same-line logic, which adds the inbound-busy
+  address compare of the election and the hold logic, so their figures are stale. Changes for the
+  own and snoop unit paths are proposed in `syn/results.rst` and not built.
+- The whole block (`make synth SYNTH_HIERARCHICAL=1`, on the RTL at the start of this round) read
+  and elaborated in 11 minutes at 3.1 GB, and its synthesis step was stopped after 1 hour 26 minutes
+  in the optimization of its second coarse synthesis pass, at 9.8 GB, to free memory for the test
+  runs. Flat it did not finish in an earlier round (1 hour 31 minutes at 8.6 GB). Block timing
+  stands on the units of `syn/results.rst` and their boundary constraints.
+- Layout: bhm_err passes `syn/pnr_check.py` (`make pnr-err`, 2 hours 22 minutes). bhm_mem and
+  bhm_csr were not laid out, and neither were the reduced slice and the port group. The gate-level
+  reset check (`make gls`) passes on the reduced slice's current netlist.
+- `make formal` runs in CI beside the tests. Its last full run took 290 s at a load average of 34 to
+  39 on 8 cores, and one run at a load of about 40 took 338 s and stopped the read tracker quota
+  proof at the 300 s limit then in force (now 600 s per task). The five-minute figure therefore
+  depends on the load.
+- `make regress` has not been run in full. Two seeds of `top_fabric_poison_fatal_one_line` at ten
+  times its length both stopped at the request watchdog at cycle 2,816 in an earlier round.
+- The protocol models leave out the timeout and quarantine, non-snooped writes, aborts and write
+  chains longer than two, and programs bhm_msg_v2 and v3 restrict the agents to one line to stay
+  under five minutes (see the protocol models document). The rule that a read ahead of its
+  ordering point ranks last on a held line (row H-1) is shown safe by the models, not needed,
+  because they have no snoop timeout.
+- Three mutants of the same-line logic survive and are listed below. `make mutants` reports a
+  survivor listed here and does not fail on it, the same way a listed test does. Each needs a test
+  or an equivalence proof.
 - The completion bound cannot hold against every fabric the specification allows. The fabric may
   answer any snoop just under the timeout, and a strictly ordered chain of writes on lines whose
   snoops are answered that way waits a multiple of the timeout. The tests use single slow answers.
@@ -229,48 +219,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The tracker occupancy tests fill slice 0 only, and count write trackers on the outbound snoop
   channel, because memory writes carry AWID 0 and the interface does not tie a write tracker to its
   memory write. Their exact per-port shares are checked for one arrival order of the ports.
-- The reference model takes a memory write whose bytes equal the line's value as the refresh while
-  an agent keeps a shared copy. Where no agent holds a copy, a refresh is still matched first to a
-  pending device write with the same bytes, which could cause a false error later. No run showed it.
-- The fault model's candidates for a request-failing fault are every outstanding request of the
-  snoop's kind on the line, without the election order, so a design that failed the wrong one of
-  two contending requests would be accepted. The TIMEOUT record of an answer inside the window is
-  pinned only when one candidate settles alone, the RPOISON upper bound allows one record per
-  poisoned fetch of the line by any read, and poison is taken per line, not per byte.
-- A read fetched with poisoned data and fetched again because it became stale logs no RPOISON
-  record for that first fetch, under either policy. The interface specification's wording ("logs
-  RPOISON for each fetch that returns poisoned data") is looser than this.
 - The elaboration check runs at the reduced tracker counts (16 read, 8 write); at full size Yosys did
   not finish within 15 minutes. The full-size design is read by `make lint` and by the first step
   of `make synth`, which reads and elaborates the whole block at full size in 17 minutes.
-- The tracker misses setup at 575 MHz after its second attempt. Synthesized alone and hierarchical
-  (`make synth-trk SYNTH_HIERARCHICAL=1`), it misses by 87.4 ps at 226 endpoints, and inside the
-  hierarchical full slice by 25.6 ps at 180 endpoints, both before this round's arbiter change. The
-  remaining paths run from the allocation through the yield check's done bits, from the read
-  return's pull wait into the wake request register, and through the 192-wide round-robin mask of the
-  snoop issue arbiter. `bhm_rr_arb` now picks in groups of 16 above 32 requesters, with a grant equal
-  to the flat pick, and alone at 192 requesters it improves from +228.5 to +394.4 ps (`make
-  synth-rr_arb`). The tracker has not been synthesized again with it. The seen-bit and wake request
-  changes are not in the landed RTL.
-- This round's write path changes add three paths that have not been synthesized: from the commit
-  input register through a pick over the ports and a 64-way select of the write's state into the
-  write buffer's read command (bhm_own), from the memory write input into the AW and W registers
-  (bhm_mem), and from the result queue's pushes through its head into the snoop answer register
-  (bhm_snp, which met setup by only 67.7 ps before). Their setup slack is unknown.
-- The full slice does not finish flat on this machine (`make synth-slice_full`, stopped after about
-  42 minutes in ABC, the third time). Hierarchical (`make synth-slice_full SYNTH_HIERARCHICAL=1`) it
-  finishes, without optimization across unit boundaries, and misses setup. With the reworked tracker
-  it maps to 568,910 cells and misses by 112.5 ps at 191 endpoints: 180 in the tracker (up to 25.6
-  ps) and 11 from the commit input through the own unit into its inbound snoop answer register
-  (112.5 ps), a path that meets setup by 83.2 ps when the own unit is mapped flat. The own unit
-  now registers its commit input, which cuts that path at the unit boundary, and the write path
-  changes to the own, snoop and memory units have not been synthesized yet.
-- The whole block (`make synth`) does not finish flat on this machine (stopped after 1 hour 31
-  minutes of synthesis at 8.6 GB in an earlier round). Hierarchical (`make synth
-  SYNTH_HIERARCHICAL=1`, on the RTL before this round's changes) it read and elaborated in 45
-  minutes and was still in its second coarse synthesis pass, ahead of technology mapping, after 2
-  hours of synthesis at 11.1 GB, when it was stopped with the session. Block timing stands on the
-  units of `syn/results.rst` and their boundary constraints.
 - Port delays are now taken from the clock pin of one of the block's own flops (`syn/bhm.sdc`), so
   that after clock tree synthesis they carry each corner's insertion delay. On bhm_err after clock
   tree synthesis, with placement parasitics and the sign-off script run by hand, inputs meet hold at
@@ -288,17 +239,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   and neither the read return unit nor the class-search change was checked formally. They rest on
   the unit and top-level tests. The ordering unit's generated simulation model grew from 3.2 to 5.4
   MB with the per-group mask decodes.
-- No layout (`make pnr`) has finished on the current RTL. `make pnr` now also takes bhm_err, bhm_mem
-  and bhm_csr at full size, and `syn/pnr_check.py` fails a block unless every net is routed, the
-  router reports no DRC violation, and setup and hold slack are not negative at either corner. It has
-  been run only on hand-made inputs. The gate-level reset check passes for the reduced slice on the
-  RTL before the tracker rework and for the port group before this round's changes.
-- `make formal` passes (eight proofs by induction or PDR, and the same properties under random
-  stimulus in Verilator), but it took 746 s on a loaded machine, above the five minutes that would
-  put it into CI, so CI does not run it. The inbound snoop queue's proof is of safety only (answered
-  at most once, never without an accepted snoop, its entry never freed unanswered); that every
-  accepted snoop is answered is not proved. The credit proofs are of the port-side counters
-  against a model of the crossbar queues.
 - `M42`: survives `slice_handover_agent`. The mutant inverts the address compare of the
   election's inbound-busy check (`bhm_trk_elect.sv`), so a handover is no longer held back by a
   queued inbound snoop to the line itself. The test's agent loads are caught by the table's other
@@ -324,13 +264,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   random initial state of some part of the testbench, and which part was not found. Both runs pass
   on the current RTL. Its earlier stop at the request
   watchdog in the coverage build was on older RTL and was not reproduced.
-- `make regress` has not been run in full. Two seeds of `top_fabric_poison_fatal_one_line` at ten
-  times its length both stopped at the request watchdog at cycle 2,816.
-- The protocol model runs took 6 to 219 seconds each under a load average of 30 to 40. The
-  message model's program with a free yield-limit event did not finish within five minutes, so
-  programs v0 to v3 and the pipeline model treat every waiting read as past the yield limit at once.
-  The models leave out the timeout and quarantine, non-snooped writes, aborts and write chains longer
-  than two (see the protocol models document, section Limits).
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
   the design answers an inbound snoop MISS in that state, as the interface specification states, and
   makes sure the MISS reaches the fabric ahead of the snoop. The models do not cover that choice.
