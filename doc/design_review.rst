@@ -28,9 +28,8 @@ and P1 to P5, and their findings M2 to M5 repeat rows R2-2, R2-3 and R2-5. A mod
 last column checks the fixed architecture at small size. For the rows with a model finding it also
 produces the failing case when the fix is switched off. A row whose covering test has not been
 written yet says so and names the planned test. The fixes of rows C-3 to C-6, SL-1 to SL-5, H-1,
-M7 and M8 are rules of the interface specification that the tracker of this revision does not
-implement yet (see the known issues of the README), so their covering tests run against the earlier
-same-line rules.
+M7 and M8 are rules of the interface specification that the tracker implements, and the README's
+known issues give the covering tests that still fail.
 
 .. list-table::
    :header-rows: 1

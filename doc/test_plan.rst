@@ -755,7 +755,7 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
      - Cycles from the queue head to the snoop and memory requests of an idle read, and from memory
        R to the ready report.
    * - slice_same_line
-     - Back-to-back requests of every port to one and then two lines; every write takes its snoop.
+     - Back-to-back requests of every port to one and then two lines.
    * - slice_caps_small, slice_caps_full
      - A port's tracker caps and the other ports' reserved trackers while port 0's snoops are held.
    * - slice_insnp
@@ -807,6 +807,31 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
    * - slice_elect_age
      - A released write rejoins its line's waiters with its age and is elected ahead of a younger
        waiting write when neither is its port's commit head.
+   * - slice_handover_chain
+     - Write chains of one port and of four ports on one line cost one outbound snoop each, every
+       chained write is owned once, and a passed read inside a chain takes no snoop.
+   * - slice_handover_agent
+     - An agent load at every offset from 6 cycles before to 12 after the first write's data
+       handshake: a line held by a handover is answered RELEASED, the second write snoops only after
+       the inbound answer, and never keeps a line that the agent loaded.
+   * - slice_handover_none
+     - A write after a write that failed on CLEAN, after one that timed out, and after a
+       non-snooped write takes its own snoop.
+   * - slice_elect_late
+     - A read waiting on an owned write is served no earlier than YIELD_LIMIT cycles after it joined
+       and ahead of a younger waiting write, and within YIELD_LIMIT plus 400 cycles.
+   * - slice_head_keeps
+     - A commit head that owns its line never yields to a waiting read, and keeps its line.
+   * - slice_release_order
+     - Inbound snoops to idle and owned lines: MISS and RELEASED as the table requires, and a
+       released write snoops again only after its RELEASED answer.
+   * - slice_yield_skip, slice_yield_skip_ahead
+     - A write yields once to a late passed read, the read takes the held line without a snoop,
+       and the write is owned again by handover with no further snoop. With a read ahead of its
+       ordering point also waiting, the yielded write is elected ahead of that read.
+   * - slice_yield_to_head
+     - An owned write yields once to another port's commit head, which is served, and is owned
+       again afterwards.
    * - trk_quota
      - The admission quotas of both kinds, at full and reduced tracker counts, against a reference
        count of the reserve and cap rule under random takes and returns. Each quota must reach its
