@@ -105,6 +105,7 @@ task automatic t_same_line();
     end
   end
   drain(40000);
+  if (osnp_count[a] < 24) fail("same-line writes did not each take a snoop");
 endtask
 
 // allocation caps and per-port reservations with the snoops of port 0 held
@@ -664,8 +665,8 @@ task automatic t_yield_read();
   int n_cycles;
   head = line_of(200);
   a    = line_of(201);
-  // the commit head owns its line and does not commit; a snoop held this long would time out
-  ord_stop[0] = 1'b1;
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
   put_write(0, head, rand_strb(0), rand_line());
   w = wr_tail[0];
   put_write(0, a, rand_strb(0), rand_line());
@@ -678,12 +679,12 @@ task automatic t_yield_read();
   n_cycles = 0;
   while (rd[1][r % RD_LINES].st != RD_DONE) begin
     @(posedge clk);
-    if (++n_cycles > 400 + YIELD_LIMIT) fail("passed read waited on an owned write that has not committed");
+    if (++n_cycles > 400) fail("passed read waited on an owned write that has not committed");
   end
   wait_cycles(100);
   if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
   if (wr[0][w % SEQ_MOD].owned_count != 2) fail("yielded write not owned again");
-  ord_stop[0] = 1'b0;
+  fab_hold = 1'b0;
   drain(4000);
 endtask
 
@@ -726,11 +727,10 @@ task automatic t_no_ping_pong();
   int n_cycles;
   head = line_of(220);
   a    = line_of(221);
-  // the commit heads own their lines and do not commit; a snoop held this long would time out
-  ord_stop[0] = 1'b1;
-  ord_stop[1] = 1'b1;
+  fab_hold      = 1'b1;
+  fab_hold_addr = head;
   put_write(0, head, rand_strb(0), rand_line());
-  put_write(1, line_of(222), rand_strb(0), rand_line());
+  put_write(1, head, rand_strb(0), rand_line());
   older = wr_tail[0];
   put_write(0, a, rand_strb(0), rand_line());
   wait_cycles(60);
@@ -747,14 +747,13 @@ task automatic t_no_ping_pong();
   n_cycles = 0;
   while (rd[2][r % RD_LINES].st != RD_DONE) begin
     @(posedge clk);
-    if (++n_cycles > 200 + YIELD_LIMIT) fail("passed read waited on an owned write that has not committed");
+    if (++n_cycles > 200) fail("passed read waited on an owned write that has not committed");
   end
   wait_cycles(120);
   if (wr[0][older % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
   if (wr[0][older % SEQ_MOD].owned_count != 2) fail("older write did not win the line after the read");
   if (wr[1][younger % SEQ_MOD].owned_count != 0 || wr[1][younger % SEQ_MOD].rel_reqs != 0) fail("line passed between waiting writes");
-  ord_stop[0] = 1'b0;
-  ord_stop[1] = 1'b0;
+  fab_hold = 1'b0;
   drain(4000);
 endtask
 
