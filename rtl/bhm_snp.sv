@@ -147,6 +147,11 @@ module bhm_snp
   cresp_t                                   cin_r;
   logic                                     din_valid_r;
   sdata_t                                   din_r;
+  logic                                     c_range_r;
+  logic                                     d_range_r;
+  trk_idx_t                                 c_idx_nxt;
+  trk_idx_t                                 d_idx_nxt;
+  logic                                     cd_idx_eq_r;
 
   // table reads one cycle ahead of the decode
   upd_t                                     upd;
@@ -396,9 +401,21 @@ module bhm_snp
     end
   end
 
+  // the range checks and the index compare of the two decodes are registered with the inputs,
+  // to keep them off the data ram write enable
+  assign c_idx_nxt = i_cresp_valid ? c_in_idx : c_idx;
+  assign d_idx_nxt = i_sdata_valid ? d_in_idx : d_idx;
+
   always_ff @(posedge i_clk) begin
-    if (i_cresp_valid) cin_r <= i_cresp;
-    if (i_sdata_valid) din_r <= i_sdata;
+    if (i_cresp_valid) begin
+      cin_r     <= i_cresp;
+      c_range_r <= 32'(i_cresp.tag.trk) < NUM_TRK;
+    end
+    if (i_sdata_valid) begin
+      din_r     <= i_sdata;
+      d_range_r <= 32'(i_sdata.tag.trk) < NUM_TRK;
+    end
+    cd_idx_eq_r <= c_idx_nxt == d_idx_nxt;
   end
 
   // table reads: the entries of arriving responses, data beats and timer picks are read in the
@@ -455,8 +472,7 @@ module bhm_snp
   assign c_idx = (32'(cin_r.tag.trk) < NUM_TRK) ? cin_r.tag.trk : '0;
   assign c_base = c_prev;
   assign c_illegal = cin_valid_r && (cin_r.resp == cresp_e'(2'd3));
-  assign c_match = cin_valid_r && !c_illegal && (32'(cin_r.tag.trk) < NUM_TRK) && c_base.live
-                   && c_gen_ok;
+  assign c_match = cin_valid_r && !c_illegal && c_range_r && c_base.live && c_gen_ok;
   assign c_take = c_match && !c_base.rsp;
   assign c_stray = cin_valid_r && !c_illegal && !c_take;
 
@@ -491,8 +507,8 @@ module bhm_snp
   // data decode, after the response of the same cycle
 
   assign d_idx   = (32'(din_r.tag.trk) < NUM_TRK) ? din_r.tag.trk : '0;
-  assign d_base  = (c_take && (c_idx == d_idx)) ? c_next : d_prev;
-  assign d_match = din_valid_r && (32'(din_r.tag.trk) < NUM_TRK) && d_base.live && d_gen_ok;
+  assign d_base  = (c_take && cd_idx_eq_r) ? c_next : d_prev;
+  assign d_match = din_valid_r && d_range_r && d_base.live && d_gen_ok;
   assign d_take  = d_match && !d_base.data && !(d_base.rsp && !d_base.modified);
   assign d_stray = din_valid_r && !d_take;
 
@@ -930,6 +946,18 @@ module bhm_snp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     t_quar_done |-> (now_r - stamp_r[IDX_W'(t2_trk_r)]) >= STAMP_W'(RESP_BOUND))
   else $error("quarantine ended before the response bound");
+  a_cin_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cin_valid_r |-> c_range_r == (32'(cin_r.tag.trk) < NUM_TRK))
+  else $error("registered response range check differs from its tag");
+  a_din_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    din_valid_r |-> d_range_r == (32'(din_r.tag.trk) < NUM_TRK))
+  else $error("registered data range check differs from its tag");
+  a_cd_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cin_valid_r && din_valid_r |-> cd_idx_eq_r == (c_idx == d_idx))
+  else $error("registered index compare differs from the decode indices");
 `endif
 
 endmodule
