@@ -523,7 +523,9 @@ register with a skid entry. The combined response and the data beat are register
 decoded in the next cycle, the data after the response of the same cycle. Their tracker entry and
 generation are read while they are registered, and the decode sees that entry through the table
 writes of the same cycle, which are registered and replayed onto it. The timer events read their
-entry in the pick stage in the same way, so no decode reads the table. A reserved response code
+entry in the pick stage in the same way, so no decode reads the table. The range check of both
+tags and the compare of their tracker indices are also made at the pins and registered with the
+inputs, which keeps the data RAM write enable short. A reserved response code
 is counted as ILLEGAL, and a tag that is not live, carries an old generation or repeats an answer is
 counted as STRAY. The counts are drained into error records. The snoop data is written into a RAM
 by tracker and read when the result leaves.
