@@ -476,6 +476,7 @@ module tb_slice;
   typedef struct {
     int                  due;
     logic [MEM_ID_W-1:0] id;
+    line_addr_t          addr;
   } mem_b_t;
 
   mem_r_t     mr_q[$];
@@ -492,6 +493,7 @@ module tb_slice;
   mem_w_t     mw_q[$];
   int         mw_count;
   int         last_w_cyc[line_addr_t];
+  int         mem_b_hs[line_addr_t][$];
   int         first_ar_cyc;
   int         first_r_cyc;
   int         first_place_cyc;
@@ -594,9 +596,12 @@ module tb_slice;
         last_w_cyc[a] = cyc;
         mw_count++;
         if (trace) $display("%0d W line %h data %h strb %h", cyc, a, w.d[63:0], w.s);
-        mb_q.push_back('{due: cyc + 3, id: '0});
+        mb_q.push_back('{due: cyc + 3, id: '0, addr: a});
       end
-      if (m_bvalid && m_bready) void'(mb_q.pop_front());
+      if (m_bvalid && m_bready) begin
+        mem_b_hs[mb_q[0].addr].push_back(cyc);
+        void'(mb_q.pop_front());
+      end
       if (!m_bvalid || m_bready) begin
         m_bvalid <= 1'b0;
         if (mb_q.size() > 0 && mb_q[0].due <= cyc) begin

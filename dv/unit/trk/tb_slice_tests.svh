@@ -1137,6 +1137,130 @@ task automatic t_yield_to_head();
   drain(4000);
 endtask
 
+// an inbound snoop that reaches the slice before the holding write's B stops the handover, so the
+// next write issues SI or SRI after the answer. the snoop arrives at every offset around the B
+task automatic t_handover_queued();
+  int early_count;
+  int late_count;
+  early_count = 0;
+  late_count = 0;
+  for (int d = 0; d <= 14; d++) begin
+    line_addr_t a;
+    int w1;
+    int w2;
+    int t;
+    int t_b;
+    a = line_of(430 + d);
+    touch(a);
+    w1 = wr_tail[0];
+    mem_w_pct = 0;
+    put_write(0, a, rand_strb(0), rand_line());
+    w2 = wr_tail[0];
+    put_write(0, a, rand_strb(0), rand_line());
+    while (!wr[0][w1 % SEQ_MOD].committed) @(posedge clk);
+    wait_cycles(20);
+    mem_w_pct = 100;
+    wait_cycles(d);
+    agent_snoop(a, ISNP_READ);
+    t = last_tag(a);
+    wait_until_answered(t, 200);
+    drain(4000);
+    if (mem_b_hs[a].size() != 2) fail("memory writes of a two-write chain");
+    t_b = mem_b_hs[a][0];
+    if (trace) $display("offset %0d: snoop at %0d, B at %0d, snoops %0d", d, ins[t].t_sent, t_b, osnp_count[a]);
+    if (ins[t].t_sent < t_b) begin
+      early_count++;
+      if (osnp_count[a] != 2) fail("write took the line by handover while an inbound snoop to it was in the slice");
+      if (osnp_hs[a][1] <= ins[t].t_resp) fail("second write snooped ahead of the inbound answer");
+      if (wr[0][w2 % SEQ_MOD].owned_count != 1) fail("second write owned before its own snoop");
+    end else begin
+      late_count++;
+      if (osnp_count[a] == 2) begin
+        if (osnp_hs[a][1] <= ins[t].t_resp) fail("second write snooped ahead of the inbound answer");
+      end else if (osnp_count[a] == 1) begin
+        if (ins[t].resp != IRESP_RELEASED) fail("line held by a handover answered MISS");
+      end else begin
+        fail("snoops of a two-write chain");
+      end
+    end
+  end
+  if (early_count == 0 || late_count == 0) fail("inbound snoops did not arrive on both sides of the B");
+endtask
+
+// a read to an idle line takes the fast snoop path in every cycle around a handover on another
+// line, and issues exactly one SR
+task automatic t_handover_fast_read();
+  for (int d = 0; d <= 20; d++) begin
+    line_addr_t a;
+    line_addr_t b;
+    int r;
+    a = line_of(450 + 2 * d);
+    b = line_of(451 + 2 * d);
+    touch(a);
+    touch(b);
+    mem_w_pct = 0;
+    put_write(0, a, rand_strb(0), rand_line());
+    put_write(0, a, rand_strb(1), rand_line());
+    wait_cycles(60);
+    mem_w_pct = 100;
+    wait_cycles(d);
+    r = rd_tail[1];
+    put_read(1, b);
+    drain(4000);
+    if (osnp_count[a] != 1) fail("write chain did not cost one snoop");
+    if (osnp_count[b] != 1) fail("read to an idle line did not issue exactly one SR");
+    if (rd[1][r % RD_LINES].st != RD_DONE) fail("read not returned");
+  end
+endtask
+
+// a read fetched ahead of its ordering point is fetched again when a write gains its line, also
+// when the write's snoop is answered while every write tracker is busy and reads are admitted
+task automatic t_seen_full();
+  line_addr_t a;
+  int x;
+  int w;
+  int r;
+  a = line_of(500);
+  touch(a);
+
+  // write tracker 0 is freed again for the write of the line
+  x = wr_tail[3];
+  put_write(3, line_of(501), rand_strb(0), rand_line());
+  ord_stop[0] = 1'b1;
+  put_write(0, line_of(502), rand_strb(0), rand_line());
+  wait_cycles(20);
+  r = rd_tail[0];
+  put_read(0, a);
+  wait_cycles(150);
+  if (!wr[3][x % SEQ_MOD].cpl) fail("first write not completed");
+  if (osnp_count[a] != 1 || osnp_out[a] != 0) fail("read ahead of its ordering point not fetched");
+
+  // the write's SI waits while the other write trackers fill up
+  fab_hold      = 1'b1;
+  fab_hold_addr = a;
+  w = wr_tail[1];
+  put_write(1, a, rand_strb(1), rand_line());
+  wait_cycles(30);
+  ord_stop[2] = 1'b1;
+  ord_stop[3] = 1'b1;
+  for (int k = 0; k < 2; k++) begin
+    put_write(0, line_of(503 + k), rand_strb(0), rand_line());
+    put_write(2, line_of(505 + k), rand_strb(0), rand_line());
+    put_write(3, line_of(507 + k), rand_strb(0), rand_line());
+  end
+  wait_cycles(60);
+  for (int k = 0; k < 4; k++) put_read(k == 0 ? 1 : k, line_of(510 + k));
+  wait_cycles(60);
+  fab_hold = 1'b0;
+  wait_cycles(100);
+  if (!wr[1][w % SEQ_MOD].owned) fail("write of the line not owned");
+  ord_stop[0] = 1'b0;
+  ord_stop[2] = 1'b0;
+  ord_stop[3] = 1'b0;
+  drain(4000);
+  if (rd[0][r % RD_LINES].refetches == 0) fail("read ahead of its ordering point not fetched again after a write gained its line");
+endtask
+
 task automatic run_test();
   case (test)
     "basic":     t_basic();
@@ -1165,6 +1289,9 @@ task automatic run_test();
     "yield_skip": t_yield_skip();
     "yield_skip_ahead": t_yield_skip_ahead();
     "yield_to_head": t_yield_to_head();
+    "handover_queued": t_handover_queued();
+    "handover_fast_read": t_handover_fast_read();
+    "seen_full": t_seen_full();
     "perf_refetch": t_perf_refetch();
     default:     fail("unknown test");
   endcase
