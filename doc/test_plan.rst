@@ -751,6 +751,19 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
    * - slice_elect_age
      - A released write rejoins its line's waiters with its age and is elected ahead of a younger
        waiting write when neither is its port's commit head.
+   * - slice_handover_queued
+     - An agent load of a line held by a committed write, sent at 15 offsets around the write's
+       memory B. When the load's handshake comes before the B, the next write of the line must not
+       own it by handover but issue its own snoop after the inbound answer. Loads must fall on both
+       sides of the B.
+   * - slice_handover_fast_read
+     - A read to an idle line, sent at 21 offsets around a handover between two writes of another
+       line, so that its fast snoop issue meets the pass. The write chain must cost one snoop and
+       the read exactly one SR.
+   * - slice_seen_full
+     - A read fetched ahead of its ordering point, then a write of another port to its line whose
+       SI is held while every write tracker fills up and further reads are admitted. The read must
+       be fetched again once the write owns the line.
    * - trk_quota
      - The admission quotas of both kinds, at full and reduced tracker counts, against a reference
        count of the reserve and cap rule under random takes and returns. Each quota must reach its

@@ -1138,7 +1138,8 @@ task automatic t_yield_to_head();
 endtask
 
 // an inbound snoop that reaches the slice before the holding write's B stops the handover, so the
-// next write issues SI or SRI after the answer. the snoop arrives at every offset around the B
+// next write issues SI or SRI after the answer. the snoop arrives at every offset around the B.
+// a snoop to another line stops nothing
 task automatic t_handover_queued();
   int early_count;
   int late_count;
@@ -1185,6 +1186,39 @@ task automatic t_handover_queued();
     end
   end
   if (early_count == 0 || late_count == 0) fail("inbound snoops did not arrive on both sides of the B");
+
+  // an inbound snoop to another line, waiting on its outbound snoop, leaves the handover alone
+  begin
+    line_addr_t a;
+    line_addr_t b;
+    int w1;
+    int w2;
+    int t;
+    a = line_of(446);
+    b = line_of(447);
+    touch(a);
+    fab_hold      = 1'b1;
+    fab_hold_addr = b;
+    put_write(2, b, rand_strb(0), rand_line());
+    mem_w_pct = 0;
+    w1 = wr_tail[0];
+    put_write(0, a, rand_strb(0), rand_line());
+    w2 = wr_tail[0];
+    put_write(0, a, rand_strb(0), rand_line());
+    while (!wr[0][w1 % SEQ_MOD].committed) @(posedge clk);
+    wait_cycles(20);
+    agent_snoop(b, ISNP_READ);
+    t = last_tag(b);
+    wait_cycles(5);
+    mem_w_pct = 100;
+    wait_cycles(30);
+    fab_hold = 1'b0;
+    wait_until_answered(t, 200);
+    drain(4000);
+    if (mem_b_hs[a].size() == 0 || ins[t].t_resp <= mem_b_hs[a][0] + 10) fail("inbound snoop to the other line answered before the handover");
+    if (osnp_count[a] != 1) fail("inbound snoop to another line stopped a handover");
+    if (wr[0][w2 % SEQ_MOD].owned_count != 1) fail("second write not owned once by handover");
+  end
 endtask
 
 // a read to an idle line takes the fast snoop path in every cycle around a handover on another
