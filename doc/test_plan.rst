@@ -1020,6 +1020,23 @@ are killed: M12 by ``slice_stale_own`` after ``slice_same_line`` passed, M13 by 
 at the slice testbench's cycle watchdog, and M30 by ``slice_elect_age``. M06 to M08 have not been
 run on the merged RTL.
 
+Three slice tests were written for the survivors M42, M43 and M45 and added as second tests of
+their rows, and the rows were run with ``make mutants MUTANTS='M42 M43 M45'``. M43 moves the fast
+snoop issue of a read that is activated in the cycle another line's election passes its hold, so
+the read's tracker both takes the fast path and waits to issue the same SR again.
+``slice_handover_fast_read`` sends its read at every cycle around such a pass and kills it at the
+snoop unit's assertion that a tracker never has two snoops. M42 turns the inbound busy check of the
+election into a check for snoops to other lines. Its first effect, a handover taken while a snoop
+to the line is still queued, was not shown, because every snoop that reached the slice before the
+holding write's B was already caught by the lookup stage or by its wait on the holder when the
+election was applied. The second effect is a handover refused because an inbound snoop to another
+line is waiting, which costs the next write a snoop that the handover rules do not allow. The
+second part of ``slice_handover_queued`` builds that case. M45 survives ``slice_seen_full``. It is
+not equivalent: with every write tracker busy the next free write tracker index is 0, so the
+admission of a read clears the seen-read flag of a live write, which can then own its line without
+marking the reads fetched ahead of their ordering points. ``slice_seen_full`` is meant to build that
+case, but the read it watches was fetched again with the mutant too, and the reason was not found.
+
 Coverage
 ========
 

@@ -1260,6 +1260,7 @@ task automatic t_seen_full();
   // write tracker 0 is freed again for the write of the line
   x = wr_tail[3];
   put_write(3, line_of(501), rand_strb(0), rand_line());
+  wait_cycles(10);
   ord_stop[0] = 1'b1;
   put_write(0, line_of(502), rand_strb(0), rand_line());
   wait_cycles(20);
@@ -1288,6 +1289,7 @@ task automatic t_seen_full();
   fab_hold = 1'b0;
   wait_cycles(100);
   if (!wr[1][w % SEQ_MOD].owned) fail("write of the line not owned");
+  if (wr[1][w % SEQ_MOD].trk != trk_idx_t'(RD_TRK)) fail("write of the line not placed in write tracker 0");
   ord_stop[0] = 1'b0;
   ord_stop[2] = 1'b0;
   ord_stop[3] = 1'b0;

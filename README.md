@@ -285,20 +285,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   at most once, never without an accepted snoop, its entry never freed unanswered); that every
   accepted snoop is answered is not proved. The credit proofs are of the port-side counters
   against a model of the crossbar queues.
-- `M42`: survives `slice_handover_agent`. The mutant inverts the address compare of the
-  election's inbound-busy check (`bhm_trk_elect.sv`), so a handover is no longer held back by a
-  queued inbound snoop to the line itself. The test's agent loads are caught by the table's other
-  conditions (the inbound wait and the second lookup stage), so the check is reached only when an
-  inbound snoop to the line is queued but not yet looked up at the election. No test builds that
-  case, and equivalence has not been tried.
-- `M43`: survives `slice_handover_chain`. The mutant changes which tracker takes the fast snoop
-  issue in the cycle of a pass (`bhm_trk_tbl.sv`), which matters only for a request allocated in the
-  same cycle as it is elected and given the hold. No test builds that case, and equivalence has not
-  been tried.
-- `M45`: survives `slice_yield_skip_ahead`. The mutant also clears the seen-read flag of the next
-  free write tracker when a read is allocated (`bhm_trk_tbl.sv`). That tracker is free and its flag
-  is set again before use, unless no write tracker is free, so it may be equivalent. Neither a test
-  nor an eqy proof has been made.
+- `M45`: survives `slice_yield_skip_ahead` and `slice_seen_full`. The mutant also clears the
+  seen-read flag of the next free write tracker when a read is allocated (`bhm_trk_tbl.sv`). When
+  every write tracker is busy that index is 0, a live write, so the mutant is not equivalent.
+  `slice_seen_full` fills every write tracker while a write's SI is held and admits reads, but its
+  read fetched ahead of its ordering point is fetched again with the mutant too, and why was not
+  found.
 - `make coverage` misses its cover point target: 142 of 150 bins are hit. No test sends an inbound
   snoop to a line held by a failed write or by a write that skipped its snoop, or an inbound READ to
   a line in quarantine, and no run put a CLEAN answer on an SI of a port in the RO mode (test plan,
