@@ -755,7 +755,8 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
      - An agent load of a line held by a committed write, sent at 15 offsets around the write's
        memory B. When the load's handshake comes before the B, the next write of the line must not
        own it by handover but issue its own snoop after the inbound answer. Loads must fall on both
-       sides of the B.
+       sides of the B. Then an agent load of another line waits on that line's outbound snoop
+       while the chain is handed over, and the next write must own its line by handover.
    * - slice_handover_fast_read
      - A read to an idle line, sent at 21 offsets around a handover between two writes of another
        line, so that its fast snoop issue meets the pass. The write chain must cost one snoop and
@@ -1027,15 +1028,19 @@ the read's tracker both takes the fast path and waits to issue the same SR again
 ``slice_handover_fast_read`` sends its read at every cycle around such a pass and kills it at the
 snoop unit's assertion that a tracker never has two snoops. M42 turns the inbound busy check of the
 election into a check for snoops to other lines. Its first effect, a handover taken while a snoop
-to the line is still queued, was not shown, because every snoop that reached the slice before the
-holding write's B was already caught by the lookup stage or by its wait on the holder when the
-election was applied. The second effect is a handover refused because an inbound snoop to another
-line is waiting, which costs the next write a snoop that the handover rules do not allow. The
-second part of ``slice_handover_queued`` builds that case. M45 survives ``slice_seen_full``. It is
-not equivalent: with every write tracker busy the next free write tracker index is 0, so the
-admission of a read clears the seen-read flag of a live write, which can then own its line without
-marking the reads fetched ahead of their ordering points. ``slice_seen_full`` is meant to build that
-case, but the read it watches was fetched again with the mutant too, and the reason was not found.
+to the line is still queued, was not shown. With the mutant every snoop that reached the slice
+before the holding write's B still stopped the handover, which the table's other conditions (the
+snoop in the second lookup stage, and its wait on the holder) account for. The second effect is a
+handover refused because an inbound snoop to another line is waiting, which costs the next write a
+snoop that the handover rules do not allow. A second part of ``slice_handover_queued`` builds that
+case, and with it ``make mutants MUTANTS='M42'`` kills M42. M45 is not equivalent.
+With every write tracker busy the next free write tracker index is 0, so the admission of a read
+clears the seen-read flag of a live write, which then owns its line without marking the reads
+fetched ahead of their ordering points. ``slice_seen_full`` places the line's write in write tracker
+0, holds its SI while every write tracker fills up and admits reads, and with the mutant the
+watched read returns data older than its ordering point. The first version of the test let another
+port's write take tracker 0 and did not kill M45, and the corrected test was run again with
+``make mutants MUTANTS='M45'``.
 
 Coverage
 ========

@@ -285,12 +285,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   at most once, never without an accepted snoop, its entry never freed unanswered); that every
   accepted snoop is answered is not proved. The credit proofs are of the port-side counters
   against a model of the crossbar queues.
-- `M45`: survives `slice_yield_skip_ahead` and `slice_seen_full`. The mutant also clears the
-  seen-read flag of the next free write tracker when a read is allocated (`bhm_trk_tbl.sv`). When
-  every write tracker is busy that index is 0, a live write, so the mutant is not equivalent.
-  `slice_seen_full` fills every write tracker while a write's SI is held and admits reads, but its
-  read fetched ahead of its ordering point is fetched again with the mutant too, and why was not
-  found.
 - `make coverage` misses its cover point target: 142 of 150 bins are hit. No test sends an inbound
   snoop to a line held by a failed write or by a write that skipped its snoop, or an inbound READ to
   a line in quarantine, and no run put a CLEAN answer on an SI of a port in the RO mode (test plan,
