@@ -832,6 +832,20 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
    * - slice_yield_to_head
      - An owned write yields once to another port's commit head, which is served, and is owned
        again afterwards.
+   * - slice_handover_queued
+     - An agent load of a line held by a committed write, sent at 15 offsets around the write's
+       memory B. When the load's handshake comes before the B, the next write of the line must not
+       own it by handover but issue its own snoop after the inbound answer. Loads must fall on both
+       sides of the B. Then an agent load of another line waits on that line's outbound snoop
+       while the chain is handed over, and the next write must own its line by handover.
+   * - slice_handover_fast_read
+     - A read to an idle line, sent at 21 offsets around a handover between two writes of another
+       line, so that its fast snoop issue meets the pass. The write chain must cost one snoop and
+       the read exactly one SR.
+   * - slice_seen_full
+     - A read fetched ahead of its ordering point, then a write of another port to its line whose
+       SI is held while every write tracker fills up and further reads are admitted. The read must
+       be fetched again once the write owns the line.
    * - trk_quota
      - The admission quotas of both kinds, at full and reduced tracker counts, against a reference
        count of the reserve and cap rule under random takes and returns. Each quota must reach its
@@ -1087,6 +1101,27 @@ diff against the commit before the merge, and every row is now located at its re
 are killed: M12 by ``slice_stale_own`` after ``slice_same_line`` passed, M13 by ``slice_random_1``
 at the slice testbench's cycle watchdog, and M30 by ``slice_elect_age``. M06 to M08 have not been
 run on the merged RTL.
+
+Three slice tests were written for the survivors M42, M43 and M45 and added as second tests of
+their rows, and the rows were run with ``make mutants MUTANTS='M42 M43 M45'``. M43 moves the fast
+snoop issue of a read that is activated in the cycle another line's election passes its hold, so
+the read's tracker both takes the fast path and waits to issue the same SR again.
+``slice_handover_fast_read`` sends its read at every cycle around such a pass and kills it at the
+snoop unit's assertion that a tracker never has two snoops. M42 turns the inbound busy check of the
+election into a check for snoops to other lines. Its first effect, a handover taken while a snoop
+to the line is still queued, was not shown. With the mutant every snoop that reached the slice
+before the holding write's B still stopped the handover, which the table's other conditions (the
+snoop in the second lookup stage, and its wait on the holder) account for. The second effect is a
+handover refused because an inbound snoop to another line is waiting, which costs the next write a
+snoop that the handover rules do not allow. A second part of ``slice_handover_queued`` builds that
+case, and with it ``make mutants MUTANTS='M42'`` kills M42. M45 is not equivalent.
+With every write tracker busy the next free write tracker index is 0, so the admission of a read
+clears the seen-read flag of a live write, which then owns its line without marking the reads
+fetched ahead of their ordering points. ``slice_seen_full`` places the line's write in write tracker
+0, holds its SI while every write tracker fills up and admits reads, and with the mutant the
+watched read returns data older than its ordering point. The first version of the test let another
+port's write take tracker 0 and did not kill M45, and the corrected test was run again with
+``make mutants MUTANTS='M45'``.
 
 Coverage
 ========

@@ -98,6 +98,16 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   waited while the head ran half the sequence space past it counted as ahead again, made no owner
   yield and snooped instead of taking a held line (the cause of `top_uc4_ro` exceeding the bound).
   The mark now stays set until the tracker is used again. No slice test builds that case.
+- `slice_same_line`: fails its check that every write of a line takes its own snoop ("same-line
+  writes did not each take a snoop"), because writes of one line now take it from each other by
+  handover, as the specification requires. The check belongs to the earlier rules.
+- `slice_yield_read`: holds the commit head's snoop answer for the whole test and bounds the passed
+  read's wait at 400 cycles. With YIELD_LIMIT the read waits longer, and the held answer times out
+  first ("unexpected error event"). Stopping the commit head in the test's ordering model instead,
+  and adding YIELD_LIMIT to the bound, makes it pass. That change is a raised bound and is not made.
+- `slice_no_ping_pong`: the same as `slice_yield_read` ("passed read waited on an owned write that
+  has not committed" at its 200-cycle bound). With the commit heads stopped in the ordering model,
+  port 1's write moved to another line and YIELD_LIMIT added to the bound, it passes.
 - `top_uc4_fatal`: stopped at the request watchdog at cycle 3,328 before the passed-mark fix above,
   from the same cause (2,774 cycles with the bound lifted). With the fix it was not run before this
   list was written.
@@ -206,9 +216,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   under five minutes (see the protocol models document). The rule that a read ahead of its
   ordering point ranks last on a held line (row H-1) is shown safe by the models, not needed,
   because they have no snoop timeout.
-- Three mutants of the same-line logic survive and are listed below. `make mutants` reports a
-  survivor listed here and does not fail on it, the same way a listed test does. Each needs a test
-  or an equivalence proof.
 - The completion bound cannot hold against every fabric the specification allows. The fabric may
   answer any snoop just under the timeout, and a strictly ordered chain of writes on lines whose
   snoops are answered that way waits a multiple of the timeout. The tests use single slow answers.
@@ -239,20 +246,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   and neither the read return unit nor the class-search change was checked formally. They rest on
   the unit and top-level tests. The ordering unit's generated simulation model grew from 3.2 to 5.4
   MB with the per-group mask decodes.
-- `M42`: survives `slice_handover_agent`. The mutant inverts the address compare of the
-  election's inbound-busy check (`bhm_trk_elect.sv`), so a handover is no longer held back by a
-  queued inbound snoop to the line itself. The test's agent loads are caught by the table's other
-  conditions (the inbound wait and the second lookup stage), so the check is reached only when an
-  inbound snoop to the line is queued but not yet looked up at the election. No test builds that
-  case, and equivalence has not been tried.
-- `M43`: survives `slice_handover_chain`. The mutant changes which tracker takes the fast snoop
-  issue in the cycle of a pass (`bhm_trk_tbl.sv`), which matters only for a request allocated in the
-  same cycle as it is elected and given the hold. No test builds that case, and equivalence has not
-  been tried.
-- `M45`: survives `slice_yield_skip_ahead`. The mutant also clears the seen-read flag of the next
-  free write tracker when a read is allocated (`bhm_trk_tbl.sv`). That tracker is free and its flag
-  is set again before use, unless no write tracker is free, so it may be equivalent. Neither a test
-  nor an eqy proof has been made.
 - `make coverage` misses its cover point target: 142 of 150 bins are hit. No test sends an inbound
   snoop to a line held by a failed write or by a write that skipped its snoop, or an inbound READ to
   a line in quarantine, and no run put a CLEAN answer on an SI of a port in the RO mode (test plan,
