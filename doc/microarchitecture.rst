@@ -491,7 +491,8 @@ the write) ahead of the normal one, alternated with the refresh writes of read t
 registered before it addresses the buffers, to keep the 64-way pick out of the buffer address. The
 commits from bhm_ord are registered at the unit input. When no write-back waits and the command
 register is empty, the write-back of a registered COMMIT reads the write buffer in that cycle,
-picked among the four ports alone, so the input register costs no cycle. Pull
+picked among the four ports alone, so the input register costs no cycle. A direct write-back never
+reads the read buffer, so the read buffer address is taken from the command register alone. Pull
 answers and memory writes each have two output slots. A direct pull answer takes the memory data
 from the register in which it waits for the keep decision, and enters the answer slots in that
 cycle without a read buffer access.

@@ -329,6 +329,8 @@ module bhm_own
       .i_cmd_valid    (buf_valid),
       .o_cmd_ready    (buf_ready),
       .i_cmd          (buf_cmd),
+      .i_rbuf_cmd     (stage_valid_r && stage_r.src == MSRC_RBUF),
+      .i_rbuf_trk     (stage_r.trk),
       .o_mwr_valid    (o_mwr_valid),
       .i_mwr_ready    (i_mwr_ready),
       .o_mwr          (o_mwr),
@@ -460,7 +462,6 @@ module bhm_own
 
       // new write line
       if (i_wa_valid && i_wa.w == WR_TRK_W'(w)) begin
-        ost_nxt[w]       = O_IDLE;
         held_nxt[w]      = 1'b0;
         qd_nxt[w]        = 1'b0;
         rfr_nxt[w]       = 1'b0;
@@ -751,6 +752,13 @@ module bhm_own
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rel_v |-> !ev_owned_r[rel_idx])
   else $error("release sent ahead of its owned report");
+
+  // a new write line leaves the state alone because its tracker was freed idle, which keeps
+  // the allocation out of the inbound snoop answer
+  a_wa_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wa_valid |-> ost_r[WI_W'(i_wa.w)] == O_IDLE)
+  else $error("write line for a tracker that is not idle");
 
   a_dir_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

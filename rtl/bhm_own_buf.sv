@@ -25,6 +25,8 @@ module bhm_own_buf
     input  logic     i_cmd_valid,
     output logic     o_cmd_ready,
     input  mwr_cmd_t i_cmd,
+    input  logic     i_rbuf_cmd,
+    input  trk_idx_t i_rbuf_trk,
     output logic     o_mwr_valid,
     input  logic     i_mwr_ready,
     output mwr_req_t o_mwr,
@@ -324,12 +326,14 @@ module bhm_own_buf
 
   assign mo_hs       = o_mwr_valid && i_mwr_ready;
   assign mo_used     = 2'(o_mwr_valid) + 2'(mo_sk_v_r) + 2'(m2_v_r) - 2'(mo_hs);
-  assign o_cmd_ready = mo_used < 2'd2 && !(i_cmd.src == MSRC_RBUF && pd_take && pd_read);
+  assign o_cmd_ready = mo_used < 2'd2 && !(i_rbuf_cmd && pd_take && pd_read);
   assign cmd_take    = i_cmd_valid && o_cmd_ready;
 
+  // a read buffer command is always a registered one, so its address bypasses the command mux
+  // and keeps the commit pick off the register file address
   always_comb begin
-    rb_re    = (pd_take && pd_read) || (cmd_take && i_cmd.src == MSRC_RBUF);
-    rb_raddr = (pd_take && pd_read) ? RD_AW'(pd_head.r) : RD_AW'(i_cmd.trk);
+    rb_re    = (pd_take && pd_read) || (i_rbuf_cmd && o_cmd_ready);
+    rb_raddr = (pd_take && pd_read) ? RD_AW'(pd_head.r) : RD_AW'(i_rbuf_trk);
     wb_re    = cmd_take && i_cmd.src == MSRC_WBUF;
     wb_raddr = WR_AW'(i_cmd.trk - trk_idx_t'(RD_TRK));
     fb_re    = cmd_take && (i_cmd.src == MSRC_FBUF || (i_cmd.src == MSRC_WBUF && i_cmd.held));
@@ -441,6 +445,10 @@ module bhm_own_buf
     !(o_pdata_valid && !po_hs && po_sk_v_r && (p2_v_r || dir_v)) && !(p2_v_r && dir_v &&
       ((o_pdata_valid && !po_hs) || po_sk_v_r)))
   else $error("pull answer slots overflow");
+  a_rbuf_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_valid && i_cmd.src == MSRC_RBUF |-> i_rbuf_cmd && i_rbuf_trk == i_cmd.trk)
+  else $error("read buffer command without its registered address");
   a_direct_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dir_v |-> mrd_v_r && mrd_r.r == i_pd.r && keep_now)
