@@ -76,9 +76,9 @@ targets, with the elaboration beside the others.
 |---|---|---|---|
 | write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.796, 0.798, 0.815 and 0.804 at the test's seed | `make test TESTS=top_perf_write_rate` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
-| inbound snoop answer under the write streams | at most 64 cycles | longest 58 of 2,989 on the earlier same-line rules, not measured again | `make test TESTS=top_perf_write_rate` |
+| inbound snoop answer under the write streams | at most 64 cycles | longest 60 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +933.2 ps, bhm_csr +626.1 ps, bhm_mem +863.2 ps, bhm_ord +362.1 ps, reduced slice +111.1 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_own -77.1 ps at 27 endpoints, bhm_snp -75.4 ps at 18 endpoints, bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints (both hierarchical, before the same-line logic). The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +933.2 ps, bhm_csr +626.1 ps, bhm_mem +863.2 ps, bhm_own +55.2 ps, bhm_snp +168.1 ps, bhm_ord +362.1 ps, reduced slice +111.1 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints (both hierarchical, before the same-line logic). The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
 | layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_mem and bhm_csr not laid out | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
 | RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.6 % of lines, 96.1 % of branches, 142 of 150 cover bins (missed), over the 175 tests that pass | `make coverage JOBS=3` |
 
@@ -190,13 +190,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `top_perf_write_rate` meets 0.76 on every port at its seed (0.796, 0.798, 0.815, 0.804 with the
   handover). Other seeds were not measured on the landed tracker. On the earlier rules, 80 write
   trackers per slice gave 0.751 to 0.802 at another seed, so the margin depends on the seed.
-- Setup at 575 MHz (`make synth-<block>`, `syn/results.rst`): bhm_own misses by 77.1 ps at 27
-  endpoints (commit register through the direct commit pick into the read buffer address) and
-  bhm_snp by 75.4 ps at 18 endpoints (data beat tracker index into the data tiles' write enable),
-  both since the write path changes. The tracker (-87.4 ps hierarchical) and the full slice (-112.5
-  ps hierarchical) were last synthesized before the same-line logic, which adds the inbound-busy
-  address compare of the election and the hold logic, so their figures are stale. Changes for the
-  own and snoop unit paths are proposed in `syn/results.rst` and not built.
+- Setup at 575 MHz (`make synth-<block>`, `syn/results.rst`): the tracker (-87.4 ps hierarchical)
+  and the full slice (-112.5 ps hierarchical) were last synthesized before the same-line logic,
+  which adds the inbound-busy address compare of the election and the hold logic, so their figures
+  are stale. The own and snoop units' paths that failed after the write path changes (-77.1 and
+  -75.4 ps) are fixed (+55.2 and +168.1 ps). The port group and crossbar were not synthesized again
+  after this round's shared decode changes.
 - The whole block (`make synth SYNTH_HIERARCHICAL=1`, on the RTL at the start of this round) read
   and elaborated in 11 minutes at 3.1 GB, and its synthesis step was stopped after 1 hour 26 minutes
   in the optimization of its second coarse synthesis pass, at 9.8 GB, to free memory for the test
