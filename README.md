@@ -90,13 +90,16 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   election by age with reads past YIELD_LIMIT, the bounded yield, the hold and handover, and the
   hold kept through a yield, with which a passed read elected on a held line reads memory without
   an SR. With it `top_perf_write_rate`, `top_handover_*`, `top_p2_cam_back_to_back`,
-  `top_c3_reads_against_owned_stream`, `top_sl1` to `top_sl5` and `top_uc4_ro` pass. The random
+  `top_c3_reads_against_owned_stream`, `top_sl1` to `top_sl5`, `top_c4_yield_no_snoop` (longest
+  request 1,126 of 2,064 cycles, no SR on a yielded line), `top_uc4_ro`, `top_uc4_fatal` (2,242 of
+  2,512) and `top_fabric_random_faults` (2,504 of 2,512, so with little margin) pass. The random
   tests and the tests at the completion bound listed below still stop at the request watchdog. Why,
   with the new rules, has not been examined, and the figures they give with the bound lifted are
   from the earlier rules.
 - A read's passed ordering point was judged afresh every cycle from the port's head, so a read that
   waited while the head ran half the sequence space past it counted as ahead again, made no owner
-  yield and snooped instead of taking a held line (the cause of `top_uc4_ro` exceeding the bound).
+  yield and snooped instead of taking a held line (the cause of `top_uc4_ro` and `top_uc4_fatal`
+  exceeding the bound).
   The mark now stays set until the tracker is used again. No slice test builds that case.
 - `slice_same_line`: fails its check that every write of a line takes its own snoop ("same-line
   writes did not each take a snoop"), because writes of one line now take it from each other by
@@ -108,9 +111,10 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `slice_no_ping_pong`: the same as `slice_yield_read` ("passed read waited on an owned write that
   has not committed" at its 200-cycle bound). With the commit heads stopped in the ordering model,
   port 1's write moved to another line and YIELD_LIMIT added to the bound, it passes.
-- `top_uc4_fatal`: stopped at the request watchdog at cycle 3,328 before the passed-mark fix above,
-  from the same cause (2,774 cycles with the bound lifted). With the fix it was not run before this
-  list was written.
+- `M11`: not run. Its test `slice_same_line` fails without the mutant (see above), and a row
+  counts only when its tests pass on the design. It was killed before the same-line change.
+- `M12`: not run, for the same reason as `M11`. It was killed before the same-line change.
+- `M14`: not run, for the same reason as `M11`. It was killed before the same-line change.
 - `top_uc4_contended`: the handover and the hold leave fewer SRI and SI snoops, and the test stops
   at its own check "no fault of kind CLEAN on SRI or SI was injected" (longest request 2,147 of
   2,512 cycles up to then). Its faults are drawn at random only. It does not queue a directed fault
@@ -122,9 +126,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   no test.
 - `top_ido_read_write_tail_wrap`: stops at "only 192 stream lines completed while the read was
   held" with the hold kept through a yield. It passed with the earlier rules. Not examined.
-- `top_c4_yield_no_snoop`: written for the hold kept through a yield. On the earlier rules every one
-  of its eight lines saw SRI, SR and SRI again and the reads failed with SLVERR. On the landed
-  tracker it was not run before this list was written.
 - Design review row H-2: an inbound snoop to the line around a yield, or a yielding write that
   skipped its own snoop, leaves no hold, and the read it yields to then snoops. Two such faults on
   consecutive lines of a strict port can still exceed the completion bound. No test builds it.
@@ -154,11 +155,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   answered after more than 64 cycles (longest 67) with the bound lifted. Not measured again.
 - `top_memory_errors`: stops at the request watchdog, as with the earlier rules (4,649 cycles with
   the bound lifted then).
-- `top_fabric_random_faults`: stops at the request watchdog. It now queues one directed fault of
-  every enabled kind ahead of its random phase. With the bound lifted on the earlier rules it
-  stopped at an RPOISON count that the model no longer requires (see `top_poison_stale_fetch`).
-- `top_fabric_contended_faults`: stops at the request watchdog. With the bound lifted on the
-  earlier rules it passed.
+- `top_fabric_contended_faults`: stops at the request watchdog. The random fabric fault tests now
+  queue one directed fault of every enabled kind ahead of their random phase. With the bound lifted
+  on the earlier rules this test passed.
 - `top_fabric_window_answers`: stops at the request watchdog (bound 2,128 at a timeout of 128). With
   the bound lifted on the earlier rules it passed, and 18 of 1,838 inbound snoops were answered after
   more than 64 cycles, the longest after 1,051 while its line was in quarantine.
@@ -169,16 +168,16 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   counts only the returned bytes, and the reference model, which takes poison per byte, expects OKAY
   with the data.
 - `top_fabric_poison_fatal_one_line`: stops at the model error of `top_poison_fatal_clean_bytes`
-  (cycle 342). It passed before the model took poison per byte.
-- `top_fabric_poison_fatal`: stops at the same model error (cycle 1,128).
-- `top_poison_stale_fetch`: the specification now says a fetch whose data is not returned (a stale
-  fetch fetched again) may log RPOISON but need not, because no device consumed its poison, and the
-  model requires a record only for the returned data. On the landed design it was not run before
-  this list was written.
+  (cycle 479). It passed before the model took poison per byte.
+- `top_fabric_poison_fatal`: stops at the same model error (cycle 921).
 - The inbound answer check is on in every test, with the allowance of the test plan (Inbound
   answer allowance) where a quarantine, memory AW or W backpressure or a slow outbound answer
   delays the answer. The allowance uses the specification's quarantine end, which the design can
   exceed (row H-3).
+- The stale poisoned fetch: the specification now says a fetch whose data is not returned may log
+  RPOISON but need not, because no device consumed its poison, and the reference model requires a
+  record only for the returned data (`top_poison_stale_fetch` passes). The design logs one record
+  for a line fetched twice from poisoned data.
 - The fault model orders the candidates of a request-failing fault by the election order within one
   port only (a younger read while an older read of its port has issued no SR since its AR, an
   ordered write behind an unlanded older write of its port). Candidates of different ports are not
