@@ -200,6 +200,8 @@ module bhm_xbar
       logic [ WRF_QUEUES-1:0]               arrive;
       logic [ WRF_QUEUES-1:0]               pop;
       logic [ WRF_QUEUES-1:0][         1:0] kept;
+      logic [ WRF_QUEUES-1:0][         1:0] loaded;
+      logic [ WRF_QUEUES-1:0]               room;
       logic [ WRF_QUEUES-1:0]               direct;
       logic [ WRF_QUEUES-1:0]               spill;
       logic [ WRF_QUEUES-1:0]               fill_req;
@@ -227,13 +229,21 @@ module bhm_xbar
         assign arrive[q] = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(S));
         assign pop[q] = i_wq_pop[S][p];
         assign kept[q] = 2'(head_valid_r[q]) + 2'(next_valid_r[q]) - 2'(pop[q]);
-        assign direct[q] = arrive[q] && (held_r[q] == '0) && (kept[q] + 2'(fill_r[q]) <= 2'd1);
+        assign direct[q] = arrive[q] && (held_r[q] == '0) && room[q];
         assign spill[q] = arrive[q] && !direct[q];
+
+        // room means at most one register full after the pop and the landing read. the pop
+        // comes late from the slice and reaches the register file read address, so it is
+        // applied last. a popped queue always has room, because at most two payloads are held
+        // or landing
+        assign loaded[q] = 2'(head_valid_r[q]) + 2'(next_valid_r[q]) + 2'(fill_r[q]);
+        assign room[q] = pop[q] || (loaded[q] <= 2'd1);
 
         // a read waits for room in head or next, and one whose queue is left with no register
         // full goes first
-        assign fill_req[q] = (held_r[q] != '0) && (kept[q] + 2'(fill_r[q]) <= 2'd1);
-        assign fill_urgent[q] = fill_req[q] && (kept[q] + 2'(fill_r[q]) == 2'd0);
+        assign fill_req[q] = (held_r[q] != '0) && room[q];
+        assign fill_urgent[q] = (held_r[q] != '0) &&
+                                ((loaded[q] == 2'd0) || (pop[q] && loaded[q] == 2'd1));
 
         assign wq_shown[p][S] = head_valid_r[q];
         assign wq_payload[p][S] = head_r[q];
@@ -330,6 +340,13 @@ module bhm_xbar
         a_fill_lands :
         assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r[q] |-> kept[q] <= 2'd1)
         else $error("payload read with no head or next register to land in");
+        a_loaded_range :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) loaded[q] <= 2'd2)
+        else $error("more than two payloads held or landing");
+        a_room :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          room[q] == (kept[q] + 2'(fill_r[q]) <= 2'd1))
+        else $error("late pop decode differs from the kept count");
         a_next_behind_head :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
           next_valid_r[q] |-> head_valid_r[q])
