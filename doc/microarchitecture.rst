@@ -331,15 +331,17 @@ sends at most one line per cycle, so a register file takes at most one write per
 
 A register file has one read per cycle. A queue asks for a read while payloads of it wait in the
 register file and at most one of its head and next registers is full after this cycle's pop and
-loads. The read data leaves the register file in the next cycle and is loaded into head or next at
-the end of it, behind the payloads still held. A read is therefore issued only when its payload has
-a register to land in whether or not the queue is popped in that cycle. A queue left with both
-registers empty goes first, and otherwise the two queues alternate. A queue popped every cycle
-gets a payload every cycle while the other queue takes no reads, because each pop leaves at most
-one register full. When both queues of
-a register file are drained at once, the next register covers the cycle in which one of them waits
-for the read. A port's full backlog of 16 lines is drained within seven cycles by slices that
-each pop every other cycle (crossbar unit test xbar_drain).
+loads. The pop arrives late from the slice and reaches the read address through the arbiter, so the
+request is decoded from the registered number of payloads held in head and next or landing from a
+read, with the pop applied last. A popped queue always qualifies, because that number never exceeds
+two. The read data leaves the register file in the next cycle and is loaded into head or next at the
+end of it, behind the payloads still held. A read is therefore issued only when its payload has a
+register to land in whether or not the queue is popped in that cycle. A queue left with both
+registers empty goes first, and otherwise the two queues alternate. A queue popped every cycle gets
+a payload every cycle while the other queue takes no reads, because each pop leaves at most one
+register full. When both queues of a register file are drained at once, the next register covers the
+cycle in which one of them waits for the read. A port's full backlog of 16 lines is drained within
+seven cycles by slices that each pop every other cycle (crossbar unit test xbar_drain).
 
 Slice
 =====
