@@ -241,6 +241,12 @@ package bhm_pkg;
     line_data_t data;
   } wline_pay_t;
 
+  // bytes of its line that a read line returns, lo to hi inclusive
+  typedef struct packed {
+    logic [LINE_OFFSET_W-1:0] lo;
+    logic [LINE_OFFSET_W-1:0] hi;
+  } byte_span_t;
+
   typedef struct packed {
     logic [PORT_W-1:0]   port;
     line_addr_t          addr;
@@ -251,6 +257,7 @@ package bhm_pkg;
     logic                stale;
     logic                poison_fatal;
     timeout_t            timeout;
+    byte_span_t          bytes;
   } rline_t;
 
   // slice to port responses
@@ -461,6 +468,15 @@ package bhm_pkg;
     logic       replay;
     logic       timeout;
   } slice_perf_t;
+
+  // byte mask of a span
+  function automatic line_mask_t span_mask(byte_span_t span);
+    line_mask_t mask;
+    for (int b = 0; b < STRB_W; b++) begin
+      mask[b] = LINE_OFFSET_W'(b) >= span.lo && LINE_OFFSET_W'(b) <= span.hi;
+    end
+    return mask;
+  endfunction
 
   // slice select: xor fold of the line address, so consecutive lines rotate through the slices
   function automatic logic [SLICE_W-1:0] slice_of(line_addr_t addr);

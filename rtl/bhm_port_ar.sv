@@ -87,6 +87,7 @@ module bhm_port_ar
   logic                                         src_point_valid;
   seq_t                                         src_point;
   ax_shape_t                                    src_shape;
+  byte_span_t                                   src_span;
 
   // issue stage, one line per cycle
   logic                                         r1_valid_r;
@@ -95,6 +96,7 @@ module bhm_port_ar
   logic                                         r1_illegal_r;
   logic                                         r1_cross_r;
   page_off_t                                    r1_wrap_mask_r;
+  byte_span_t                                   r1_span_r;
   win_res_t                                     r1_win;
   logic         [    COUNT_W-1:0]               r1_seen_r;
   logic                                         r1_point_valid_r;
@@ -187,6 +189,9 @@ module bhm_port_ar
   assign src_shape = burst_shape(
       src_req.addr[PAGE_OFFSET_W-1:0], src_req.len, src_req.size, src_req.burst
   );
+  assign src_span = burst_span(
+      src_req.addr[LINE_OFFSET_W-1:0], src_req.len, src_req.size, src_req.burst
+  );
   assign r1_take = !r1_valid_r || (issue && r1_last);
   assign skid_valid_nxt = src_valid && !r1_take;
 
@@ -255,6 +260,7 @@ module bhm_port_ar
       r1_illegal_r     <= src_shape.illegal;
       r1_cross_r       <= src_shape.cross_4k;
       r1_wrap_mask_r   <= src_shape.wrap_mask;
+      r1_span_r        <= src_span;
       r1_seen_r        <= src_seen;
       r1_point_valid_r <= src_point_valid;
       r1_point_r       <= src_point;
@@ -333,6 +339,8 @@ module bhm_port_ar
     issue_entry.line.stale        = 1'b0;
     issue_entry.line.poison_fatal = r1_req_r.poison_fatal;
     issue_entry.line.timeout      = r1_req_r.timeout;
+    issue_entry.line.bytes.lo     = r1_first_r ? r1_span_r.lo : '0;
+    issue_entry.line.bytes.hi     = (r1_left_r == line_count_t'(1)) ? r1_span_r.hi : '1;
   end
 
   // the index offered by the return unit stays offered until it is taken, so with no table

@@ -173,6 +173,39 @@ package bhm_port_pkg;
     return shape;
   endfunction
 
+  // first byte of the first line and last byte of the last line that a read burst returns. a
+  // wrap container larger than a line ends on the byte before its start, in the line it began in
+  function automatic byte_span_t burst_span(logic [LINE_OFFSET_W-1:0] start,
+                                            logic [AXI_LEN_W-1:0] len, logic [AXI_SIZE_W-1:0] size,
+                                            logic [1:0] burst);
+    byte_span_t                     span;
+    logic       [BURST_BYTES_W-1:0] total;
+    logic       [LINE_OFFSET_W-1:0] container;
+    logic       [LINE_OFFSET_W-1:0] extent;
+
+    total     = BURST_BYTES_W'({1'b0, len} + 1'b1) << size;
+    container = (LINE_OFFSET_W'(1) << size) - 1'b1;
+    extent    = LINE_OFFSET_W'(total - 1'b1);
+    span.lo   = start;
+    unique case (burst)
+      BURST_FIXED: begin
+        span.hi = start | container;
+      end
+      BURST_WRAP: begin
+        if (total > BURST_BYTES_W'(LINE_BYTES)) begin
+          span.hi = start - 1'b1;
+        end else begin
+          span.lo = start & ~extent;
+          span.hi = start | extent;
+        end
+      end
+      default: begin
+        span.hi = (start & ~container) + extent;
+      end
+    endcase
+    return span;
+  endfunction
+
   // first failing check of a request; a poisoned write under the forward policy passes
   // with ERR_WPOISON and is still performed
   function automatic err_code_e burst_check(logic illegal, logic cross_4k, logic hit,

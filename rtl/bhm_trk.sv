@@ -197,6 +197,8 @@ module bhm_trk
   logic       [ RD_TRK-1:0]               stale;
   logic       [ RD_TRK-1:0]               poisoned;
   logic       [ RD_TRK-1:0]               poison_fatal;
+  logic                                   mrd_poisoned;
+  logic                                   snp_poisoned;
   axi_resp_e  [ RD_TRK-1:0]               resp;
   logic       [ RD_TRK-1:0][  PORT_W-1:0] rd_port;
   logic       [ RD_TRK-1:0][RD_IDX_W-1:0] rd_idx;
@@ -396,6 +398,8 @@ module bhm_trk
       .i_snp_issued_trk  (i_snp_issued_trk),
       .i_mrd_rsp_valid   (i_mrd_rsp_valid),
       .i_mrd_rsp         (i_mrd_rsp),
+      .i_mrd_poisoned    (mrd_poisoned),
+      .i_snp_poisoned    (snp_poisoned),
       .i_mwr_hs_valid    (i_mwr_hs_valid),
       .i_mwr_hs          (i_mwr_hs),
       .i_wfree           (i_wfree),
@@ -512,8 +516,14 @@ module bhm_trk
       .i_port         (rd_port),
       .i_rd_idx       (rd_idx),
       .i_key          (keys[RD_TRK-1:0]),
+      .i_alloc_valid  (s0_new && !s0_new_wr),
+      .i_alloc_trk    (nf_rd),
+      .i_alloc_bytes  (i_rq[s0_port].bytes),
       .i_mrd_rsp_valid(i_mrd_rsp_valid),
       .i_mrd_rsp      (i_mrd_rsp),
+      .i_snp_rsp      (i_snp_rsp),
+      .o_mrd_poisoned (mrd_poisoned),
+      .o_snp_poisoned (snp_poisoned),
       .o_rrdy_sel     (rrdy_sel),
       .o_rrdy_fail    (rrdy_fail),
       .o_pull_sel     (pull_sel),

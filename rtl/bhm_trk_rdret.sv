@@ -22,11 +22,19 @@ module bhm_trk_rdret
     input logic       [RD_TRK-1:0][RD_IDX_W-1:0] i_rd_idx,
     input line_addr_t [RD_TRK-1:0]               i_key,
 
-    // memory data of this cycle
-    input logic     i_mrd_rsp_valid,
+    // bytes returned by a newly allocated read
+    input logic                  i_alloc_valid,
+    input logic       [RI_W-1:0] i_alloc_trk,
+    input byte_span_t            i_alloc_bytes,
+
+    // memory and snoop data of this cycle, and whether the bytes its read returns are poisoned
+    input  logic     i_mrd_rsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input mrd_rsp_t i_mrd_rsp,
+    input  mrd_rsp_t i_mrd_rsp,
+    input  snp_rsp_t i_snp_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic     o_mrd_poisoned,
+    output logic     o_snp_poisoned,
 
     // result delivered, and the pull that took it
     output logic [RD_TRK-1:0] o_rrdy_sel,
@@ -57,51 +65,67 @@ module bhm_trk_rdret
 
   // the one-hot grants are not needed where the index is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [  RD_TRK-1:0] place_grant;
+  logic       [  RD_TRK-1:0] place_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [    RI_W-1:0] ans_pick;
-  logic      [  RD_TRK-1:0] ans_grant;
+  logic       [    RI_W-1:0] ans_pick;
+  logic       [  RD_TRK-1:0] ans_grant;
 
   // placement and waiting pulls
-  logic      [  RD_TRK-1:0] placed_r;
-  logic      [  RD_TRK-1:0] pull_wait_r;
-  logic      [  RD_TRK-1:0] place_req;
-  logic      [    RI_W-1:0] place_pick;
-  logic                     place_pick_v;
-  logic                     place_load;
-  logic                     pull_in;
-  logic      [    RI_W-1:0] pull_r;
+  logic       [  RD_TRK-1:0] placed_r;
+  logic       [  RD_TRK-1:0] pull_wait_r;
+  logic       [  RD_TRK-1:0] place_req;
+  logic       [    RI_W-1:0] place_pick;
+  logic                      place_pick_v;
+  logic                      place_load;
+  logic                      pull_in;
+  logic       [    RI_W-1:0] pull_r;
 
   // answers
-  logic                     ans_pick_v;
-  logic                     ans_load;
-  logic      [  RD_TRK-1:0] ans_okay;
-  logic      [  RD_TRK-1:0] ans_refetch;
-  logic      [  RD_TRK-1:0] ans_err;
-  logic                     ans_okay_any;
-  logic                     ans_refetch_any;
-  logic                     ans_err_any;
-  axi_resp_e                ans_resp;
-  logic      [         1:0] ans_resp_bits;
-  logic      [  PORT_W-1:0] sel_port;
-  logic      [RD_IDX_W-1:0] sel_rd_idx;
-  logic      [  RD_TRK-1:0] sel;
-  logic                     rrdy_load;
-  logic      [  RD_TRK-1:0] direct_onehot;
-  logic                     direct;
-  logic      [    RI_W-1:0] direct_r;
-  logic                     direct_poison;
-  logic      [         1:0] pd_cred_r;
-  logic                     pull_ready_r;
+  logic                      ans_pick_v;
+  logic                      ans_load;
+  logic       [  RD_TRK-1:0] ans_okay;
+  logic       [  RD_TRK-1:0] ans_refetch;
+  logic       [  RD_TRK-1:0] ans_err;
+  logic                      ans_okay_any;
+  logic                      ans_refetch_any;
+  logic                      ans_err_any;
+  axi_resp_e                 ans_resp;
+  logic       [         1:0] ans_resp_bits;
+  logic       [  PORT_W-1:0] sel_port;
+  logic       [RD_IDX_W-1:0] sel_rd_idx;
+  logic       [  RD_TRK-1:0] sel;
+  logic                      rrdy_load;
+  logic       [  RD_TRK-1:0] direct_onehot;
+  logic                      direct;
+  logic       [    RI_W-1:0] direct_r;
+  logic                      direct_clean;
+  logic       [         1:0] pd_cred_r;
+  logic                      pull_ready_r;
 
   // poison events
-  logic                     err_push;
-  logic                     err_full;
-  logic                     err_empty;
-  err_evt_t                 err_in;
+  logic                      err_push;
+  logic                      err_full;
+  logic                      err_empty;
+  err_evt_t                  err_in;
+
+  // returned bytes
+  byte_span_t                bytes_r         [RD_TRK];
+  byte_span_t                mrd_bytes;
+  byte_span_t                snp_bytes;
+
+  // poison counts only in the bytes the read returns. a write tracker's index reads some read's
+  // span, and the table ignores the result for it
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) bytes_r[i_alloc_trk] <= i_alloc_bytes;
+  end
+
+  assign mrd_bytes      = bytes_r[RI_W'(i_mrd_rsp.trk)];
+  assign snp_bytes      = bytes_r[RI_W'(i_snp_rsp.trk)];
+  assign o_mrd_poisoned = (i_mrd_rsp.poison & span_mask(mrd_bytes)) != '0;
+  assign o_snp_poisoned = (i_snp_rsp.poison & span_mask(snp_bytes)) != '0;
 
   // placement: every allocated read tracker reports its line once
-  assign place_req = ~i_free & ~placed_r;
+  assign place_req      = ~i_free & ~placed_r;
 
   bhm_rr_arb #(
       .N(RD_TRK)
@@ -140,15 +164,15 @@ module bhm_trk_rdret
   assign pull_r  = RI_W'(i_pull.trk);
 
   // a pull that waits when the memory data of its read arrives is answered from that data in the
-  // same cycle. a stale read or an error is answered by the picker instead. as with every answer,
-  // a mark in the same cycle is too late for it
+  // same cycle. a stale read, an error or a line with any poison mark is answered by the picker
+  // instead, from the table's poison bit of the returned bytes, which keeps the span lookup out of
+  // this path. as with every answer, a mark in the same cycle is too late for it
   always_comb begin
     direct_r = RI_W'(i_mrd_rsp.trk);
-    direct_poison = i_mrd_rsp.poison != '0;
+    direct_clean = i_mrd_rsp.poison == '0;
     direct = i_mrd_rsp_valid && i_mrd_rsp.trk < trk_idx_t'(RD_TRK) && i_memwait[direct_r] &&
              pull_wait_r[direct_r] && !i_stale[direct_r] &&
-             i_mrd_rsp.resp == RESP_OKAY && !(direct_poison && i_poison_fatal[direct_r]) &&
-             pd_cred_r != '0 && !(direct_poison && err_full);
+             i_mrd_rsp.resp == RESP_OKAY && direct_clean && pd_cred_r != '0;
   end
 
   // other answers wait until no memory data is on its way into the read buffer
@@ -207,17 +231,17 @@ module bhm_trk_rdret
     end
   end
 
-  // poisoned read data event, logged when the line is answered with its data
-  assign err_push = (direct && direct_poison) || (ans_load && ans_err_any);
+  // poisoned read data event, logged when the line is answered by the picker
+  assign err_push = ans_load && ans_err_any;
 
   always_comb begin
     err_in       = '0;
     err_in.code  = ERR_RPOISON;
-    err_in.fatal = (sel & i_poison_fatal) != '0;
+    err_in.fatal = (ans_grant & i_poison_fatal) != '0;
     err_in.src   = ESRC_SLICE;
     err_in.unit  = 2'(SLICE);
     for (int i = 0; i < RD_TRK; i++) begin
-      err_in.addr |= sel[i] ? {i_key[i], LINE_OFFSET_W'(0)} : '0;
+      err_in.addr |= ans_grant[i] ? {i_key[i], LINE_OFFSET_W'(0)} : '0;
     end
   end
 
@@ -320,6 +344,9 @@ module bhm_trk_rdret
       o_place
   ))
   else $error("placement report changed while stalled");
+  a_span_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> i_alloc_bytes.lo <= i_alloc_bytes.hi)
+  else $error("read allocated with an empty byte span");
   a_pd_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pd_cred_r <= 2'(PD_SLOTS))
   else $error("pull credits out of range");

@@ -81,6 +81,8 @@ module bhm_trk_tbl
     input logic     i_mrd_rsp_valid,
     input mrd_rsp_t i_mrd_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic     i_mrd_poisoned,
+    input logic     i_snp_poisoned,
     input logic     i_mwr_hs_valid,
     input mwr_hs_t  i_mwr_hs,
 
@@ -496,11 +498,11 @@ module bhm_trk_tbl
           if (state_r[i] == TS_SNOOP && !mod_r[i]) begin
             mdata_nxt[i]    = 1'b1;
             resp_nxt[i]     = i_mrd_rsp.resp;
-            poisoned_nxt[i] = i_mrd_rsp.poison != '0;
+            poisoned_nxt[i] = i_mrd_poisoned;
           end else if (state_r[i] == TS_MEMWAIT) begin
             mdata_nxt[i]    = 1'b1;
             resp_nxt[i]     = i_mrd_rsp.resp;
-            poisoned_nxt[i] = i_mrd_rsp.poison != '0;
+            poisoned_nxt[i] = i_mrd_poisoned;
             if (tok_r[i] && !hov_r[i]) begin
               handover = 1'b1;
               ho_state = TS_READY;
@@ -550,7 +552,7 @@ module bhm_trk_tbl
               mod_nxt[i]      = 1'b1;
               mdata_nxt[i]    = 1'b0;
               resp_nxt[i]     = RESP_OKAY;
-              poisoned_nxt[i] = i_snp_rsp.poison != '0;
+              poisoned_nxt[i] = i_snp_poisoned;
               state_nxt[i]    = TS_REFRESH;
               need_rrf_nxt[i] = 1'b1;
             end
