@@ -796,6 +796,7 @@ module tb_port;
     burst_c b;
     int u;
     int lat;
+    logic [63:0] lanes;
     if (!idx_map.exists(int'(rline.rd_idx))) fail("rline for an index with no entry");
     e = idx_map[int'(rline.rd_idx)];
     b = e.b;
@@ -821,6 +822,15 @@ module tb_port;
         fail("non-snooped read marked stale after its point");
     end
     if (rline.snoop && rline.stale) fail("snooped read marked stale");
+    lanes = '0;
+    for (int n = 0; n <= int'(b.len); n++) begin
+      if (b.visit_of_beat[n] == e.visit) begin
+        for (int lane = b.lower[n]; lane <= b.upper[n]; lane++) lanes[lane] = 1'b1;
+      end
+    end
+    if (span_mask(rline.bytes) != lanes)
+      fail($sformatf("rline bytes %0d to %0d, expected the lanes %h", rline.bytes.lo, rline.bytes.hi,
+                     lanes));
     r_inflight[rline_slice]++;
     r_credit_due[rline_slice].push_back(cycle + $urandom_range(credit_max, 1));
     e.lined = 1'b1;

@@ -201,6 +201,9 @@ module tb_slice;
   bit rd_fatal = 1'b0;
   bit rerr_seen[256];
   int err_count[err_code_e];
+  // RPOISON records by their fatal flag, for a test that expects each one
+  int rpoison_count[2];
+  bit rpoison_counted = 1'b0;
 
   // line values: the coherent value, memory, and the cpu cache of one agent group
   line_data_t exp_d [line_addr_t];
@@ -224,10 +227,10 @@ module tb_slice;
     hist[a].push_back('{t: cyc, d: d, p: p});
   endfunction
 
-  // a poisoned value the line held at some time from t0 to t1
-  function automatic bit poisoned_between(line_addr_t a, int t0, int t1);
+  // a value the line held at some time from t0 to t1 with a poisoned byte under mask
+  function automatic bit poisoned_between(line_addr_t a, int t0, int t1, line_mask_t mask);
     for (int k = hist[a].size() - 1; k >= 0; k--) begin
-      if (hist[a][k].t <= t1 && hist[a][k].p != '0) return 1'b1;
+      if (hist[a][k].t <= t1 && (hist[a][k].p & mask) != '0) return 1'b1;
       if (hist[a][k].t <= t0) break;
     end
     return 1'b0;
@@ -313,6 +316,7 @@ module tb_slice;
     int         t_refetch;
     int         t_pull;
     bit         fatal;
+    byte_span_t bytes;
   } rd_t;
 
   localparam int RD_ISSUED = 0;
@@ -363,7 +367,8 @@ module tb_slice;
     wr_total++;
   endtask
 
-  task automatic put_read(int p, line_addr_t a);
+  // lo and hi: the bytes of the line that the read returns
+  task automatic put_read(int p, line_addr_t a, int lo = 0, int hi = LINE_BYTES - 1);
     int s;
     rline_t l;
     touch(a);
@@ -375,6 +380,7 @@ module tb_slice;
     rd[p][s%RD_LINES].t_head = -1;
     rd[p][s%RD_LINES].t_issue = cyc;
     rd[p][s%RD_LINES].fatal = rd_fatal;
+    rd[p][s%RD_LINES].bytes = '{lo: LINE_OFFSET_W'(lo), hi: LINE_OFFSET_W'(hi)};
     l = '0;
     l.port    = PORT_W'(p);
     l.addr    = a;
@@ -386,6 +392,7 @@ module tb_slice;
     l.spec    = spec[0];
     l.poison_fatal = rd_fatal;
     l.timeout = timeout_t'(req_tmo);
+    l.bytes   = rd[p][s%RD_LINES].bytes;
     rq_q[p].push_back(l);
     rd_tail[p]++;
     rd_total++;
@@ -902,7 +909,7 @@ module tb_slice;
           if (!((late_seen && pdata.resp == RESP_SLVERR) ||
                 (rerr_seen[rd[p][s].trk] && pdata.resp == RESP_SLVERR) ||
                 (rd[p][s].fatal && pdata.resp == RESP_SLVERR &&
-                 poisoned_between(rd[p][s].addr, t0, cyc)))) begin
+                 poisoned_between(rd[p][s].addr, t0, cyc, span_mask(rd[p][s].bytes))))) begin
             fail("read failed");
           end
           if (pdata.data != '0 || pdata.poison != '0) fail("failed read answered with data");
@@ -920,7 +927,8 @@ module tb_slice;
           if (head_t[p].exists(rd[p][s].point) && head_t[p][rd[p][s].point] > t0)
             t0 = head_t[p][rd[p][s].point];
           if (rd[p][s].refetches > 0) t0 = rd[p][s].t_refetch;
-          if (rd[p][s].fatal && pdata.poison != '0) fail("poisoned data returned under the fatal policy");
+          if (rd[p][s].fatal && (pdata.poison & span_mask(rd[p][s].bytes)) != '0)
+            fail("poisoned data returned under the fatal policy");
           if (!held_between(a, t0, cyc, pdata.data, pdata.poison)) begin
             $display("read port %0d idx %0d line %h trk %0d refetches %0d: got %h exp %h mem %h", p, s, a,
                      rd[p][s].trk, rd[p][s].refetches, pdata.data[63:0], exp_d[a][63:0],
@@ -999,11 +1007,13 @@ module tb_slice;
         if (!(err.code == ERR_CLEAN_INV && (clean_pct > 0 || clean_seen)) && !(err.code == ERR_TIMEOUT && late_seen) &&
             !(err.code == ERR_MEM_SLVERR && rerr_pct > 0) &&
             !(err.code == ERR_RPOISON && wpoison_pct > 0 && !err.fatal) &&
-            !(err.code == ERR_RPOISON && rd_fatal && err.fatal)) begin
+            !(err.code == ERR_RPOISON && rd_fatal && err.fatal) &&
+            !(err.code == ERR_RPOISON && rpoison_counted)) begin
           $display("error event %s", err.code.name());
           fail("unexpected error event");
         end
         err_count[err.code] = err_count.exists(err.code) ? err_count[err.code] + 1 : 1;
+        if (err.code == ERR_RPOISON) rpoison_count[err.fatal]++;
       end
     end
   end

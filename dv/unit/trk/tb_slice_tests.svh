@@ -616,6 +616,57 @@ task automatic t_stale_poison_fatal();
   rd_fatal = 1'b0;
 endtask
 
+// reads of a line with poison marks in bytes 8 to 15, from memory or from a cpu's modified copy,
+// under both policies. a read counts the poison only in the bytes it returns: one RPOISON record,
+// and SLVERR under the fatal policy, when its bytes include a marked one, otherwise OKAY with the
+// line and no record
+task automatic t_poison_span();
+  line_mask_t marks;
+  int spans[3][2] = '{'{0, 7}, '{15, 15}, '{16, 63}};
+  int k;
+
+  marks = line_mask_t'(64'h0000_0000_0000_ff00);
+  rpoison_counted = 1'b1;
+  k = 0;
+  for (int fatal = 0; fatal < 2; fatal++) begin
+    for (int modified = 0; modified < 2; modified++) begin
+      for (int j = 0; j < 3; j++) begin
+        line_addr_t a;
+        bit hit;
+        int rec[2];
+        int failed;
+
+        a = line_of(200 + k);
+        touch(a);
+        if (modified) begin
+          cpu_own(a);
+          set_exp(a, exp_d[a], marks);
+        end else begin
+          set_exp(a, exp_d[a], marks);
+          mem_p[a] = marks;
+        end
+        hit = (marks & span_mask('{lo: LINE_OFFSET_W'(spans[j][0]),
+                                      hi: LINE_OFFSET_W'(spans[j][1])})) != '0;
+        rec    = rpoison_count;
+        failed = rd_err_count;
+        rd_fatal = 1'(fatal);
+        put_read(k % NUM_PORTS, a, spans[j][0], spans[j][1]);
+        drain(4000);
+        if (rpoison_count[fatal] != rec[fatal] + int'(hit) || rpoison_count[1-fatal] != rec[1-fatal])
+          fail($sformatf("line %h bytes %0d to %0d fatal %0d modified %0d: %0d RPOISON records, %0d expected",
+                         a, spans[j][0], spans[j][1], fatal, modified,
+                         rpoison_count[0] + rpoison_count[1] - rec[0] - rec[1], int'(hit)));
+        if (rd_err_count != failed + int'(hit && fatal == 1))
+          fail($sformatf("line %h bytes %0d to %0d fatal %0d modified %0d: read %s", a, spans[j][0],
+                         spans[j][1], fatal, modified, rd_err_count != failed ? "failed" : "not failed"));
+        k++;
+      end
+    end
+  end
+  rd_fatal = 1'b0;
+  check_memory();
+endtask
+
 // a released write keeps its age: the older of two waiting writes, neither a commit head, goes first
 task automatic t_elect_age();
   line_addr_t head;
@@ -1328,6 +1379,7 @@ task automatic run_test();
     "handover_fast_read": t_handover_fast_read();
     "seen_full": t_seen_full();
     "perf_refetch": t_perf_refetch();
+    "poison_span": t_poison_span();
     default:     fail("unknown test");
   endcase
 endtask
