@@ -105,7 +105,8 @@ ready, and the receiver takes them in the cycle they are valid.
      - bhm_port, bhm_xbar
      - credits
      - one gathered write line or one read line, with sequence number or read index and the
-       modes of the request
+       modes of the request. A read line carries the first and last byte of the line that it
+       returns
    * - wq, rq
      - bhm_xbar, bhm_trk
      - pop
@@ -216,7 +217,10 @@ read's AR handshake has been allocated in bhm_ord. Each line takes a read table 
 (rd_alloc) and is sent under per-slice credits, through a queue that is bypassed when empty. When no
 line is queued or waiting for its entry, the line is sent in its issue cycle with the index that
 bhm_dat offers, and the entry is taken in the next cycle. This relies on an offered index staying
-offered until it is taken. A failed burst takes one local entry and sends nothing. A non-snooped read whose ordering point has
+offered until it is taken. Every read line carries the first and last byte that its beats
+return in the line (its byte span), worked out once per burst and taken whole for the lines between
+the first and the last. A WRAP burst that comes back to its first line returns the bytes below its
+start address on that second visit. A failed burst takes one local entry and sends nothing. A non-snooped read whose ordering point has
 not passed at issue is sent with its stale flag set. Burst tags come from a 64-entry free list.
 
 The R unit takes delivered lines into a two-entry buffer and cuts each into its beats (narrow,
@@ -463,10 +467,18 @@ for poison under the fatal policy and for timeouts, the memory code for memory e
 waits when the memory data of its read arrives is answered from that data in the same cycle (a
 direct answer), unless the read is stale or failed. The other answers are picked round-robin and
 read the read buffer, so they wait while memory data is on its way into it. Two answer credits
-follow the answer slots in bhm_own. The tracker logs RPOISON when it answers a poisoned line with
-its data. A stale read is answered refetch even when its data is poisoned under the fatal policy,
-because that data is never returned and bhm_dat pulls the read again. A read that timed out leaves its line at the end of its quarantine whether or not its
-SLVERR has been pulled, because the pull may wait for a write that needs the line.
+follow the answer slots in bhm_own. A stale read is answered refetch even when its data is poisoned
+under the fatal policy, because that data is never returned and bhm_dat pulls the read again. A
+read that timed out leaves its line at the end of its quarantine whether or not its SLVERR has been
+pulled, because the pull may wait for a write that needs the line.
+
+Poison counts only in the bytes that a read returns. The read return part keeps each read
+tracker's byte span from its allocation, and when memory or MODIFIED snoop data arrives it reduces
+the data's poison marks under the span to the one poisoned bit of the table. That bit decides the
+SLVERR under the fatal policy and the RPOISON record, which is logged when the read is answered
+with its data or with that SLVERR. The line's own marks travel on with the data, and the port sets
+RUSER from the active lanes of each beat. A line that has any poison mark is answered by the picker
+and never directly, which keeps the span lookup out of the direct answer.
 
 A read leaves its line when its snoop is answered MISS or CLEAN, and its memory read completes
 under the watch while the waiters of the line are elected. After MODIFIED the read stays the

@@ -614,8 +614,9 @@ completions, and checks every line, allocation and response against the AXI burs
    * - Test
      - What it checks
    * - port_random
-     - 3,000 random bursts with checks and errors: line splitting, masks, sequence numbers, ordering
-       window room, read table entries, B and R in per-ID order.
+     - 3,000 random bursts with checks and errors: line splitting, masks, the bytes each read line
+       returns, sequence numbers, ordering window room, read table entries, B and R in per-ID
+       order.
    * - port_random_fatal
      - The same with poisoned writes under the fatal policy.
    * - port_backpressure
@@ -801,6 +802,12 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
      - Under the fatal policy, a read whose first fetch is poisoned and whose line is invalidated
        before its ordering point is fetched again. It returns the line's data when the second fetch
        is clean, and SLVERR with one fatal RPOISON record when the second fetch is poisoned too.
+   * - slice_poison_span
+     - Reads of a line whose poison marks cover bytes 8 to 15, fetched from memory and from a
+       MODIFIED answer, under both policies, returning bytes 0 to 7, byte 15 alone or bytes 16 to
+       63. A read logs one RPOISON record with the policy's fatal flag, and fails with SLVERR under
+       the fatal policy, exactly when its bytes include a marked one. Otherwise it returns the line
+       without a record.
    * - slice_perf_refetch
      - Three reads marked stale while they fetch, then random traffic with agents on six lines. The
        slice's refetch counter event must pulse once for every refetch answer at the read return.

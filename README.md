@@ -163,13 +163,13 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   more than 64 cycles, the longest after 1,051 while its line was in quarantine.
 - `top_fabric_poison_forward`: stops at the request watchdog. With the bound lifted on the earlier
   rules it passed.
-- `top_poison_fatal_clean_bytes`: under the fatal policy the design fails a read line with SLVERR
-  when its poison marks lie only outside the bytes the read returns. The specification (Errors)
-  counts only the returned bytes, and the reference model, which takes poison per byte, expects OKAY
-  with the data.
-- `top_fabric_poison_fatal_one_line`: stops at the model error of `top_poison_fatal_clean_bytes`
-  (cycle 479). It passed before the model took poison per byte.
-- `top_fabric_poison_fatal`: stops at the same model error (cycle 921).
+- `top_fabric_poison_fatal_one_line`: stops at its own check "slice 0: 1 directed faults were
+  never applied" (cycle 4,904) after every request has completed (longest 581 cycles). The directed
+  poison fault needs a MODIFIED answer on slice 0, and the agents hold only the test's one line,
+  which maps to slice 1, so slice 0 never answers MODIFIED.
+- `top_fabric_poison_fatal`: stops at the request watchdog (cycle 2,816), as
+  `top_fabric_poison_forward`. With read poison counted in the returned bytes it no longer stops
+  at the model error of cycle 921.
 - The inbound answer check is on in every test, with the allowance of the test plan (Inbound
   answer allowance) where a quarantine, memory AW or W backpressure or a slow outbound answer
   delays the answer. The allowance uses the specification's quarantine end, which the design can
