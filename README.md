@@ -155,21 +155,31 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   answered after more than 64 cycles (longest 67) with the bound lifted. Not measured again.
 - `top_memory_errors`: stops at the request watchdog, as with the earlier rules (4,649 cycles with
   the bound lifted then).
-- `top_fabric_contended_faults`: stops at the request watchdog. The random fabric fault tests now
-  queue one directed fault of every enabled kind ahead of their random phase. With the bound lifted
-  on the earlier rules this test passed.
+- `top_fabric_contended_faults`: stops at the request watchdog at cycle 2,816 (bound 2,512). A hand
+  run of its command with `+req_limit=30000` passes, with the longest request at 4,243 cycles. Its
+  directed faults at cycle 117 (an answer after the timeout on line 0x400026 and a missing answer
+  on line 0x40000d) keep both lines in quarantine until about cycle 1,160, so port 2 completes its
+  first write at cycle 1,249, and the backlog behind the strict port order then drains no faster
+  than in `top_fabric_poison_forward`.
 - `top_fabric_window_answers`: stops at the request watchdog (bound 2,128 at a timeout of 128). With
   the bound lifted on the earlier rules it passed, and 18 of 1,838 inbound snoops were answered after
   more than 64 cycles, the longest after 1,051 while its line was in quarantine.
-- `top_fabric_poison_forward`: stops at the request watchdog. With the bound lifted on the earlier
-  rules it passed.
+- `top_fabric_poison_forward`: stops at the request watchdog at cycle 2,816 (bound 2,512). A hand
+  run of its command with `+req_limit=30000` passes, with the longest request at 3,986 cycles. No
+  single request is starved. Through the run each port holds about 30 write and 30 to 50 read bursts
+  and completes about one write burst per 50 to 100 cycles, and its strictly ordered reads wait for
+  the older writes. Consecutive snoops of one line are 50 to 59 cycles apart in 40 % of cases (each
+  read of a line shared by an agent takes its own SR and CLEAN), and 1,218 of the 1,624 inbound
+  snoops to the test's 48 lines are answered RELEASED, after which the released write snoops its
+  line again behind the line's other requests.
 - `top_fabric_poison_fatal_one_line`: stops at its own check "slice 0: 1 directed faults were
   never applied" (cycle 4,904) after every request has completed (longest 581 cycles). The directed
   poison fault needs a MODIFIED answer on slice 0, and the agents hold only the test's one line,
   which maps to slice 1, so slice 0 never answers MODIFIED.
 - `top_fabric_poison_fatal`: stops at the request watchdog (cycle 2,816), as
   `top_fabric_poison_forward`. With read poison counted in the returned bytes it no longer stops
-  at the model error of cycle 921.
+  at the model error of cycle 921, and a hand run with `+req_limit=30000` passes with 4 RPOISON
+  records (the model allows 4 to 28) and the longest request at 4,213 cycles.
 - The inbound answer check is on in every test, with the allowance of the test plan (Inbound
   answer allowance) where a quarantine, memory AW or W backpressure or a slow outbound answer
   delays the answer. The allowance uses the specification's quarantine end, which the design can
