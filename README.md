@@ -171,7 +171,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   the older writes. Consecutive snoops of one line are 50 to 59 cycles apart in 40 % of cases (each
   read of a line shared by an agent takes its own SR and CLEAN), and 1,218 of the 1,624 inbound
   snoops to the test's 48 lines are answered RELEASED, after which the released write snoops its
-  line again behind the line's other requests.
+  line again behind the line's other requests. A run of a copy of the tracker with event prints
+  counted 2 to 18 snoops for 176 of the 643 coherent write lines and two SRs for 287 of the 600 read
+  lines. On line 0x400009 of slice 2, the first line of port 1's write accepted at
+  cycle 146 takes the line by handover at cycle 253, is released at cycle 522, waits while four
+  reads snoop it at 54-cycle steps (two of them younger and past YIELD_LIMIT), and snoops it again
+  at cycle 766. The burst answers at cycle 1,068.
 - `top_fabric_poison_fatal_one_line`: stops at its own check "slice 0: 1 directed faults were
   never applied" (cycle 4,904) after every request has completed (longest 581 cycles). The directed
   poison fault needs a MODIFIED answer on slice 0, and the agents hold only the test's one line,
