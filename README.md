@@ -262,7 +262,7 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `make coverage` misses its cover point target: 142 of 150 bins are hit. No test sends an inbound
   snoop to a line held by a failed write or by a write that skipped its snoop, or an inbound READ to
   a line in quarantine, and no run put a CLEAN answer on an SI of a port in the RO mode (test plan,
-  Coverage). The 16 tests listed here as failing write no coverage data, so their share is not in
+  Coverage). The 16 tests that failed in that run write no coverage data, so their share is not in
   the figures.
 - `top_uc4_strict` runs different fabric, agent and memory traffic in the coverage build than in
   `make test` at the same seed (the same bursts, but 1,543 against 1,499 inbound snoops, and its
