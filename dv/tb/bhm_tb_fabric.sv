@@ -265,12 +265,13 @@ module bhm_tb_fabric
   endfunction
 
   // one directed fault of every enabled kind ahead of random traffic, so that no seed leaves a
-  // kind unapplied, each on a slice where its rate is set
-  function automatic void inject_every_kind();
+  // kind unapplied, each on a slice where its rate is set. a test that queues its faults itself
+  // rather than setting rates names its kinds with a bit each in kinds
+  function automatic void inject_every_kind(bit [FAULT_KINDS-1:0] kinds = '0);
     for (int k = 1; k < FAULT_KINDS; k++) begin
-      if (!kind_enabled(k)) continue;
+      if (!kind_enabled(k) && !kinds[k]) continue;
       for (int i = 0; i < NSLICE; i++)
-        if (fault_rate[(k + i) % NSLICE][k] > 0) begin
+        if (fault_rate[(k + i) % NSLICE][k] > 0 || kinds[k]) begin
           inject(k, -1, 0, k == F_CLEAN_INV ? 6 : 7, (k + i) % NSLICE);
           break;
         end

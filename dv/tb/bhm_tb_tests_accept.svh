@@ -229,6 +229,14 @@
       end
     join_none
 
+    // one fabric fault of every kind queued ahead of the random ones
+    begin
+      bit [F_KINDS:0] kinds = '0;
+      for (int k = UC4_PORT_KINDS; k < UC4_KINDS; k++) kinds[uc4_fabric_kind(k)] = 1'b1;
+      u_fabric.inject_every_kind(kinds);
+      faults += UC4_KINDS - UC4_PORT_KINDS;
+    end
+
     for (int n = 0; n < per_port; n++) begin
       for (int p = 0; p < NPORT; p++) begin
         requests++;
