@@ -403,7 +403,7 @@ known issues give the covering tests that still fail.
        hold)
      - None yet. Electing a released write ahead of the reads would let repeated agent accesses to
        the line hold the read back instead.
-     - no test yet (planned: top_h2_inbound_around_yield)
+     - top_h2_inbound_around_yield (result in the known issues and the test plan)
    * - H-3
      - The snoop unit finds expired timers by scanning one group of 16 trackers per cycle and serves
        the entries it finds one per cycle, timeouts first, before it scans the next group. When a

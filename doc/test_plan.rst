@@ -287,6 +287,24 @@ Inbound snoops and same-line service
      - 1, 3
      - An agent load reaches the slice while the first of two writes waits for its memory data
        handshake, so the second write must snoop: exactly two outbound snoops for the pair.
+   * - top_h2_inbound_around_yield
+     - 3, 4
+     - Design review row H-2. At a timeout of 64 cycles port 0's head waits for a quarantine in
+       slice 0, and its next two writes own consecutive lines elsewhere, each with a CPU line held.
+       A passed read of another port waits for each line, the second 740 cycles after the first,
+       and an agent load of the line 200 cycles into the read's wait releases the write. The home
+       node holds the write-back of the CPU line, and with it the RELEASED answer, until the read
+       has waited 326 cycles, past YIELD_LIMIT, so the read is elected ahead of the released write
+       without a hold and issues SR, which is answered after the timeout. Each line must see
+       exactly one SR, its agent load answered RELEASED and its SR fault taken, and every request
+       must meet the completion bound of 2,064 cycles and every inbound answer its allowance.
+   * - top_isnp_miss_stream
+     - 3
+     - Port 0 owns eight lines of slice 2 behind a head stalled for 480 cycles, and agents snoop
+       all eight at once so that their RELEASED answers queue. Behind them the fabric sends 400
+       inbound READs, one per cycle, to lines of slice 2 that the bridge has never held, each to be
+       answered MISS. Every answer, the eight RELEASED answers included, must come within 64
+       cycles. The test prints each RELEASED answer's delay and the answers sent ahead of it.
 
 Requests held near the bound
 ----------------------------

@@ -1766,6 +1766,19 @@ void m_isnp_answer(long long line_in, int resp) {
   l->reader_again = 0;
 }
 
+/* an inbound READ that the fabric sends on its own, which it may do for any line; returns 0
+   while another inbound snoop of the line is outstanding */
+int m_isnp_probe(long long line_in) {
+  line_t *l = get_line((uint64_t)line_in);
+  if (l->isnp_pending) return 0;
+  l->isnp_pending = 1;
+  l->isnp_kind = 0;
+  l->regained = 0;
+  l->reader_again = 0;
+  count_isnp++;
+  return 1;
+}
+
 static void fill_check(line_t *l, int agent) {
   char who[32];
   snprintf(who, sizeof who, "agent %d", agent);

@@ -629,6 +629,15 @@ module bhm_tb_fabric
     ok = 1'b1;
   endtask
 
+  // an inbound READ that no agent asked for, which the fabric may send for any line; returns ok
+  // low if an inbound snoop of the line was already outstanding or a reset intervened
+  task automatic probe(longint line, output int resp, output bit ok);
+    ok = 1'b0;
+    resp = 0;
+    if (m_isnp_probe(line) == 0) return;
+    inbound(line, 1'b0, resp, ok);
+  endtask
+
   task automatic agent_op(int agent, longint line, int op);
     int code;
     int resp;

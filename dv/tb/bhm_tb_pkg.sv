@@ -35,6 +35,7 @@ package bhm_tb_pkg;
   import "DPI-C" function void m_own_answer(input longint line, input longint t);
   import "DPI-C" function void m_isnp_answer(input longint line, input int resp);
   import "DPI-C" function int m_agent_access(input int agent, input longint line, input int op);
+  import "DPI-C" function int m_isnp_probe(input longint line);
   import "DPI-C" function int m_overdue(input longint limit);
   import "DPI-C" function int m_outstanding();
   import "DPI-C" function void m_final();

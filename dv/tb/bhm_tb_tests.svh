@@ -1227,6 +1227,7 @@
   `include "bhm_tb_tests_bound.svh"
   `include "bhm_tb_tests_occupancy.svh"
   `include "bhm_tb_tests_handover.svh"
+  `include "bhm_tb_tests_inbound.svh"
 
   initial begin
     int seed = 1;
@@ -1313,6 +1314,8 @@
       "c4_yield_no_snoop": t_c4_yield_no_snoop();
       "poison_stale_fetch": t_poison_stale_fetch();
       "poison_clean_bytes": t_poison_clean_bytes();
+      "h2_inbound_around_yield": t_h2_inbound_around_yield();
+      "isnp_miss_stream": t_isnp_miss_stream();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
