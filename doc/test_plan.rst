@@ -489,9 +489,9 @@ ports.
    * - top_uc4_contended
      - 4
      - Use case 4 in RO mode with each fabric fault that fails a request placed on the first snoop
-       of its slice that several requests of the model could have issued. One fabric fault of every
-       kind is queued ahead of the random phase, as in the random fabric fault tests, so that every
-       kind is applied whatever the number of SRI and SI snoops the handover leaves.
+       of its slice that several requests of the model could have issued. Every use case 4 test
+       queues one fabric fault of every kind ahead of its random phase, as the random fabric fault
+       tests do, so that each kind is applied however few SRI and SI snoops the handover leaves.
 
 Tracker occupancy
 -----------------

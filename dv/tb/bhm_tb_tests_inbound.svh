@@ -74,12 +74,17 @@
       int sr_n = int'(srs_of(x[k]));
       int rel = u_fabric.answer_codes.exists(x[k]) && u_fabric.answer_codes[x[k]].size() > 0 ?
                 u_fabric.answer_codes[x[k]][0] : -1;
-      $display("line %h (slice %0d): read queued at %0d, agent load at +%0d, %0d outbound snoops of which %0d SR, inbound answer %s, SR fault %s",
+      string answer = rel < 0 ? "none" : "MISS";
+      string taken = "taken";
+      if (rel > 0) answer = "RELEASED";
+      if (left > 0) taken = "not taken";
+      $display("line %h (slice %0d): read queued at %0d, agent load %0d cycles later, %0d outbound snoops of which %0d SR, inbound answer %s, SR fault %s",
                x[k], m_slice_of(x[k]), t_read[k], t_load[k] - t_read[k], snoops_of(x[k]), sr_n,
-               rel < 0 ? "none" : rel ? "RELEASED" : "MISS", left > 0 ? "not taken" : "taken");
+               answer, taken);
       if (u_fabric.snoop_times.exists(x[k]))
         foreach (u_fabric.snoop_times[x[k]][i])
-          $display("  outbound snoop %0d at +%0d", i, u_fabric.snoop_times[x[k]][i] - t_read[k]);
+          $display("  outbound snoop %0d at cycle %0d (%0d from the read)", i,
+                   u_fabric.snoop_times[x[k]][i], u_fabric.snoop_times[x[k]][i] - t_read[k]);
       if (rel != 1) begin
         $display("line %h: the agent load was not answered RELEASED", x[k]);
         bad++;
