@@ -300,11 +300,13 @@ Inbound snoops and same-line service
        must meet the completion bound of 2,064 cycles and every inbound answer its allowance.
    * - top_isnp_miss_stream
      - 3
-     - Port 0 owns eight lines of slice 2 behind a head stalled for 480 cycles, and agents snoop
-       all eight at once so that their RELEASED answers queue. Behind them the fabric sends 400
+     - Port 0 owns eight lines of slice 2 behind a head stalled for 480 cycles, every other one
+       with a CPU line held, and agents snoop all eight at once so that their RELEASED answers
+       queue, four of them behind the write-back of the CPU line. Behind them the fabric sends 400
        inbound READs, one per cycle, to lines of slice 2 that the bridge has never held, each to be
        answered MISS. Every answer, the eight RELEASED answers included, must come within 64
-       cycles. The test prints each RELEASED answer's delay and the answers sent ahead of it.
+       cycles. The test prints each RELEASED answer's delay, the answers sent ahead of it and, after
+       a write-back, its delay from that write's data handshake.
 
 Requests held near the bound
 ----------------------------

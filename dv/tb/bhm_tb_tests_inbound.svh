@@ -106,8 +106,9 @@
     pass();
   endtask
 
-  // port 0 owns eight lines of slice 2 behind its stalled head, and agents snoop all eight at once
-  // so that their RELEASED answers queue. the fabric then sends inbound READs to lines of slice 2
+  // port 0 owns eight lines of slice 2 behind its stalled head, every other one with a CPU line
+  // held, and agents snoop all eight at once so that their RELEASED answers queue, half of them
+  // behind the write-back of the CPU line. the fabric then sends inbound READs to lines of slice 2
   // that the bridge has never touched, one per cycle for ISNP_STREAM cycles, each answered MISS.
   // the inbound answer check of pass() must hold for the RELEASED answers as for the others
   localparam int ISNP_STREAM = 400;
@@ -132,6 +133,7 @@
       line++;
     end
 
+    for (int k = 0; k < ISNP_OWNED; k += 2) u_fabric.agent_op(k, owned[k], OP_STORE);
     u_fabric.slow_line = head;
     u_fabric.slow_latency = 480;
     partial_write(0, 0, head);
@@ -186,6 +188,13 @@
       $display("owned line %h: inbound handshake at %0d, answer %s after %0d cycles, %0d answers of the slice sent in between",
                owned[k], t_hs, u_fabric.answer_codes[owned[k]][0] ? "RELEASED" : "MISS",
                t_ans - t_hs, u_fabric.answers_between(2, t_hs + 1, t_ans));
+      // the CPU line's write-back is the first memory write of the line
+      if (k % 2 == 0) begin
+        if (!u_fabric.mem_w_times.exists(owned[k]) || u_fabric.mem_w_times[owned[k]].size() == 0)
+          fail($sformatf("owned line %h: the CPU line was not written back", owned[k]));
+        $display("  CPU line written back at %0d, answer %0d cycles after that data handshake",
+                 u_fabric.mem_w_times[owned[k]][0], t_ans - u_fabric.mem_w_times[owned[k]][0]);
+      end
     end
     if (lost > 0) fail($sformatf("%0d stream snoops were not sent or not answered", lost));
     if (released_fresh > 0)
