@@ -265,12 +265,13 @@ module bhm_tb_fabric
   endfunction
 
   // one directed fault of every enabled kind ahead of random traffic, so that no seed leaves a
-  // kind unapplied, each on a slice where its rate is set
-  function automatic void inject_every_kind();
+  // kind unapplied, each on a slice where its rate is set. a test that queues its faults itself
+  // rather than setting rates names its kinds with a bit each in kinds
+  function automatic void inject_every_kind(bit [FAULT_KINDS-1:0] kinds = '0);
     for (int k = 1; k < FAULT_KINDS; k++) begin
-      if (!kind_enabled(k)) continue;
+      if (!kind_enabled(k) && !kinds[k]) continue;
       for (int i = 0; i < NSLICE; i++)
-        if (fault_rate[(k + i) % NSLICE][k] > 0) begin
+        if (fault_rate[(k + i) % NSLICE][k] > 0 || kinds[k]) begin
           inject(k, -1, 0, k == F_CLEAN_INV ? 6 : 7, (k + i) % NSLICE);
           break;
         end
@@ -626,6 +627,15 @@ module bhm_tb_fabric
     answered[s][tag] = 1'b0;
     resp = answer_resp[s][tag];
     ok = 1'b1;
+  endtask
+
+  // an inbound READ that no agent asked for, which the fabric may send for any line; returns ok
+  // low if an inbound snoop of the line was already outstanding or a reset intervened
+  task automatic probe(longint line, output int resp, output bit ok);
+    ok = 1'b0;
+    resp = 0;
+    if (m_isnp_probe(line) == 0) return;
+    inbound(line, 1'b0, resp, ok);
   endtask
 
   task automatic agent_op(int agent, longint line, int op);
