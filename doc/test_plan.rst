@@ -1633,8 +1633,8 @@ is proved for bhm_rr_arb at 16 requesters (see Proofs) and is assumed here.
      - Bound
      - Parameter
    * - fabric
-     - no inbound snoop in the cycle after an accepted one
-     - (fixed)
+     - none, an inbound snoop can come in every cycle
+     - (none)
    * - tracker CAM, lookup port
      - i_ilk_ready is low for at most 1 cycle while a lookup waits
      - STALL_MAX = 1
@@ -1652,14 +1652,16 @@ is proved for bhm_rr_arb at 16 requesters (see Proofs) and is assumed here.
      - at most 15 lookups of other entries while the watched entry waits for its own
      - (assumed)
 
-Under these bounds the watched snoop is answered at most 114 cycles after its handshake. The bound
-is the sum of the longest stay in each state of its entry: 32 cycles in the lookup queue (16 lookups
-of 2 cycles), 6 in the lookup (1 stalled, 4 to the result and the result cycle), 5 held by a write
-and 32 in the answer queue. The lookup queue and the lookup are passed twice because of the retry,
-and the handshake adds one cycle. The answer queue is bounded by the queue depth rather than by its
-arbiter, because while an answer waits some answer is sent in every cycle, and the fabric adds at
-most one snoop every two cycles. The wrapper computes the bound from its parameters, but it has
-been proved only for the values in the table. It is an upper bound, and a cover shows an answer
+Under these bounds the watched snoop is answered at most 218 cycles after its handshake. The bound
+is the sum of the longest stay in each state of its entry: 92 cycles in the lookup queue, 6 in the
+lookup (1 stalled, 4 to the result and the result cycle), 5 held by a write and 16 in the answer
+queue. The lookup queue and the lookup are passed twice because of the retry, and the handshake
+adds one cycle. While the watched snoop is queued, the other entries make at most 15 lookups ahead
+of it and send at most 30 answers, each answer holding the lookups for a cycle, and each of these
+45 steps can take 2 cycles with the stall. In the answer queue no lookup starts, so each of the 15
+other entries sends at most one answer ahead of the watched one, and the bound does not depend on
+the arbiter or on the rate of inbound snoops. The wrapper computes the bound from its parameters,
+but it has been proved only for the values in the table. It is an upper bound, and a cover shows an answer
 at least 16 cycles after its handshake. The specification's 64 cycles are a figure of the whole
 block under its own conditions and are measured by the top-level tests, not by this proof.
 

@@ -64,7 +64,7 @@ module bhm_own_isnp
   /* verilator lint_off UNUSEDSIGNAL */
   logic [INSNP_DEPTH-1:0] new_grant, ans_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic accept, look_load, look_direct, direct_miss, ans_load, stall_evt;
+  logic accept, look_free, look_load, look_direct, direct_miss, ans_load, stall_evt;
   logic ans_fast;
   logic [INSNP_W-1:0] ans_fast_e;
 
@@ -110,11 +110,14 @@ module bhm_own_isnp
 
   assign o_isnp_ready = ready_r;
   assign accept = i_isnp_valid && ready_r;
-  assign look_load = new_v && (!o_ilk_valid || i_ilk_ready);
+
+  // no lookup starts while an answer waits. a miss still goes out the cycle after its lookup,
+  // ahead of the queued answers, because it must precede a later outbound snoop to its line, so
+  // only the misses of lookups already under way can pass a waiting answer
+  assign look_free = (!o_ilk_valid || i_ilk_ready) && !ans_v;
+  assign look_load = new_v && look_free;
   // a snoop that finds the lookup path idle is looked up straight from the input
-  assign look_direct = accept && !new_v && (!o_ilk_valid || i_ilk_ready);
-  // a miss goes out the cycle after its lookup, ahead of queued answers, so it always
-  // precedes a later outbound snoop to the same line
+  assign look_direct = accept && !new_v && look_free;
   assign direct_miss = i_ilk_rsp_valid && i_ilk_rsp.res == ILK_MISS;
   assign ans_load = ans_v && !direct_miss;
 
@@ -237,6 +240,23 @@ module bhm_own_isnp
   end
 
 `ifndef SYNTHESIS
+  // cycles each answer has waited to be sent
+  logic [7:0] ans_wait_r[INSNP_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < INSNP_DEPTH; e++) begin
+      if (!i_rst_n || st_r[e] != E_ANS) ans_wait_r[e] <= '0;
+      else if (ans_wait_r[e] != '1) ans_wait_r[e] <= ans_wait_r[e] + 1'b1;
+    end
+  end
+
+  for (genvar e = 0; e < INSNP_DEPTH; e++) begin : g_ans_bound
+    a_ans_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ans_wait_r[e] < 8'(INSNP_DEPTH))
+    else $error("queued inbound answer waited %0d cycles", ans_wait_r[e]);
+  end
+
   a_accept_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> free_any)
   else $error("inbound snoop accepted with a full queue");

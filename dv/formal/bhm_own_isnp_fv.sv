@@ -15,11 +15,13 @@ module bhm_own_isnp_fv
     input logic [STIM_W-1:0] i_stim
 );
 
-  // longest stay of the watched snoop in the lookup queue, in lookup, held and in the answer queue
-  localparam int QUEUED_MAX = INSNP_DEPTH * (STALL_MAX + 1);
+  // longest stay of the watched snoop in the lookup queue, in lookup, held and in the answer
+  // queue. while it is queued, the other entries make at most INSNP_DEPTH - 1 lookups ahead of it
+  // and send at most 2 * (INSNP_DEPTH - 1) answers, each of which can hold the lookups for a cycle
+  localparam int QUEUED_MAX = 3 * (INSNP_DEPTH - 1) * (STALL_MAX + 1) + STALL_MAX + 1;
   localparam int LOOKUP_MAX = STALL_MAX + RESULT_MAX + 1;
   localparam int HELD_MAX = HOLD_MAX + 1;
-  localparam int ANSWER_MAX = 2 * INSNP_DEPTH;
+  localparam int ANSWER_MAX = INSNP_DEPTH;
   localparam int ROUND_MAX = QUEUED_MAX + LOOKUP_MAX;
   localparam int RESPONSE_MAX = 1 + (RETRY_MAX + 1) * ROUND_MAX + HELD_MAX + ANSWER_MAX;
 
@@ -61,18 +63,15 @@ module bhm_own_isnp_fv
   logic                 watch_out_r;
   logic [  INSNP_W-1:0] watch_entry_r;
   logic                 accept;
-  logic                 accept_r;
 
-  // fabric: a tag is not reused while its snoop is outstanding. a bounded fabric leaves a cycle
-  // between two snoops, because answers that miss at once would otherwise take every answer slot
+  // fabric: a tag is not reused while its snoop is outstanding
   always_comb begin
     isnp      = '0;
     isnp.kind = isnp_type_e'(i_stim[8]);
     isnp.tag  = i_stim[16+:FAB_TAG_W];
     isnp.addr = i_stim[64+:LINE_ADDR_W];
   end
-  assign isnp_valid = i_stim[0] && !(watch_out_r && isnp.tag == watch_tag_r) &&
-      !(bounded && accept_r);
+  assign isnp_valid = i_stim[0] && !(watch_out_r && isnp.tag == watch_tag_r);
 
   // tracker cam: every accepted lookup and every WAIT is answered later, one result a cycle
   logic [INSNP_DEPTH-1:0] asked_r;
@@ -188,13 +187,11 @@ module bhm_own_isnp_fv
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occupied_r  <= '0;
-      accept_r    <= 1'b0;
       watch_tag_r <= i_stim[200+:FAB_TAG_W];
       watch_out_r <= 1'b0;
       age_r       <= '0;
     end else begin
       occupied_r <= occupied_r + OCC_W'(accept) - OCC_W'(iresp_valid);
-      accept_r   <= accept;
       if (watch_accept) begin
         watch_out_r   <= 1'b1;
         watch_entry_r <= u_isnp.free_idx;
@@ -304,7 +301,11 @@ module bhm_own_isnp_fv
   logic   [ AGE_W-1:0] spent_r;
   logic   [ AGE_W-1:0] phase_age_r;
   logic   [STEP_W-1:0] others_r;
-  logic   [STEP_W-1:0] accepts_r;
+  logic   [STEP_W-1:0] sent_r;
+  logic   [STEP_W-1:0] gated_r;
+  logic                other_sent;
+  logic                gated;
+  logic   [ OCC_W-1:0] active_others;
 
   for (genvar e = 0; e < INSNP_DEPTH; e++) begin : g_next_tap
     assign next_tap[e] = u_isnp.st_nxt[e];
@@ -314,21 +315,39 @@ module bhm_own_isnp_fv
   assign phase_next   = phase_of(next_tap[watch_entry_r]);
   assign other_lookup = u_isnp.look_load && u_isnp.new_idx != watch_entry_r;
 
+  // answers of other entries, and cycles in which a waiting answer holds the lookups back
+  assign other_sent = (u_isnp.direct_miss && rsp.entry != watch_entry_r) ||
+      (u_isnp.ans_load && u_isnp.ans_idx != watch_entry_r) ||
+      (u_isnp.ans_fast && u_isnp.ans_fast_e != watch_entry_r);
+  assign gated = u_isnp.new_v && (!ilk_valid || ilk_ready) && u_isnp.ans_v;
+
+  // other entries that have been looked up and not answered
+  always_comb begin
+    active_others = '0;
+    for (int e = 0; e < INSNP_DEPTH; e++) begin
+      if (INSNP_W'(e) != watch_entry_r && st_tap[e] != ST_FREE && st_tap[e] != ST_NEW)
+        active_others += OCC_W'(1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spent_r     <= '0;
       phase_age_r <= '0;
       others_r    <= '0;
-      accepts_r   <= '0;
+      sent_r      <= '0;
+      gated_r     <= '0;
     end else if (watch_accept || (watch_out_r && phase_next != phase)) begin
       spent_r     <= watch_accept ? AGE_W'(1) : age_r + 1'b1;
       phase_age_r <= '0;
       others_r    <= '0;
-      accepts_r   <= '0;
+      sent_r      <= '0;
+      gated_r     <= '0;
     end else if (watch_out_r) begin
       phase_age_r <= phase_age_r + 1'b1;
       others_r    <= others_r + STEP_W'(other_lookup);
-      accepts_r   <= accepts_r + STEP_W'(accept);
+      sent_r      <= sent_r + STEP_W'(other_sent);
+      gated_r     <= gated_r + STEP_W'(gated);
     end
   end
 
@@ -366,7 +385,9 @@ module bhm_own_isnp_fv
   h_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !watched || phase != PH_QUEUED || (others_r <= STEP_W'(INSNP_DEPTH - 1) &&
-        32'(phase_age_r) <= 32'(others_r) * (STALL_MAX + 1) + 32'(stall_r)));
+        gated_r <= sent_r &&
+        32'(sent_r) + 32'(active_others) <= INSNP_DEPTH - 1 + 32'(others_r) &&
+        32'(phase_age_r) <= (32'(others_r) + 32'(gated_r)) * (STALL_MAX + 1) + 32'(stall_r)));
   h_lookup_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !watched || phase != PH_LOOKUP || asked_or_waiting || 32'(phase_age_r) <= 32'(stall_r));
@@ -381,9 +402,8 @@ module bhm_own_isnp_fv
         hold_age_r <= STEP_W'(HOLD_MAX)));
   h_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !watched || phase != PH_ANSWER || (
-        32'(in_use) + 32'(phase_age_r) <= INSNP_DEPTH + 32'(accepts_r) &&
-        2 * 32'(accepts_r) <= 32'(phase_age_r) + 32'(accept_r)));
+    !watched || phase != PH_ANSWER || (32'(phase_age_r) <= 32'(sent_r) &&
+        32'(sent_r) + 32'(active_others) <= INSNP_DEPTH - 1));
   h_spent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !watched || 32'(spent_r) <= 1 + 32'(retries_r) * ROUND_MAX + (
