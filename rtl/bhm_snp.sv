@@ -45,19 +45,19 @@ module bhm_snp
   localparam int IDX_W = $clog2(NUM_TRK);
 
   // timer scan of SCAN_W entries per cycle. a timeout is declared at most SCAN_GROUPS + 3 cycles
-  // after it expires, plus one cycle for each other timer event served ahead of it
+  // after it expires, plus one cycle for each other timer event or quarantine end served ahead
+  // of it
   localparam int SCAN_W = 16;
   localparam int SCAN_GROUPS = (NUM_TRK + SCAN_W - 1) / SCAN_W;
   localparam int GROUP_W = $clog2(SCAN_GROUPS);
   localparam int LANE_W = $clog2(SCAN_W);
   // timeout and quarantine ends are kept as cycle counts. an end reads as passed for half the
-  // count range after it, far beyond any timer lateness; a quarantine end that waits longer for
-  // queue room is seen again a count period later, which only lengthens the quarantine
+  // count range after it, far beyond any timer lateness
   localparam int STAMP_W = 12;
 
-  // the quarantine runs a few cycles past the response bound to cover input registers
-  // between the fabric pins and this unit
-  localparam int QUAR_END = RESP_BOUND + 4;
+  // a quarantine end is matched at the response bound and applied two cycles later, one cycle
+  // after the decode of a response or data beat that arrived at the bound
+  localparam int QUAR_END = RESP_BOUND;
 
   // result queue: room for the answer of every live snoop is reserved at issue
   localparam int RES_DEPTH = 2 ** $clog2(NUM_TRK + 64);
@@ -96,6 +96,7 @@ module bhm_snp
     logic resp;
     logic data;
     logic timer;
+    logic qend;
   } upd_t;
 
   // per-tracker state, packed so that synthesis keeps registers, not a memory port per entry
@@ -211,7 +212,6 @@ module bhm_snp
   logic       [    SCAN_W-1:0]              scan_owed;
   logic       [    SCAN_W-1:0][  GEN_W-1:0] scan_gen;
   logic       [    SCAN_W-1:0]              pick_timeout_r;
-  logic       [    SCAN_W-1:0]              pick_quar_r;
   logic       [    SCAN_W-1:0]              pick_owed_r;
   logic       [    SCAN_W-1:0][  GEN_W-1:0] pick_gen_r;
   logic       [   GROUP_W-1:0]              pick_group_r;
@@ -223,7 +223,6 @@ module bhm_snp
   logic       [     GEN_W-1:0]              t2_gen_r;
   logic                                     t2_valid_r;
   trk_idx_t                                 t2_trk_r;
-  logic                                     t2_quar_r;
   logic                                     t2_owed_r;
   entry_t                                   t_base;
   logic                                     t_clash;
@@ -235,9 +234,34 @@ module bhm_snp
   logic                                     t_owed_push;
   logic                                     t_late_push;
   logic                                     t_write;
-  logic                                     t_quar_done;
-  logic                                     t_data_stray;
   res_t                                     t_res;
+
+  // quarantine ends
+  logic       [   NUM_TRK-1:0]              end_due_r;
+  logic       [   NUM_TRK-1:0]              end_cand;
+  logic       [   NUM_TRK-1:0]              end_sel;
+  logic       [SCAN_GROUPS-1:0]             cand_group;
+  logic       [SCAN_GROUPS-1:0]             cand_group_first;
+  logic       [SCAN_GROUPS-1:0][SCAN_W-1:0] cand_lane_first;
+  trk_idx_t                                 cand_trk;
+  logic                                     q_valid_r;
+  trk_idx_t                                 q_trk_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t                                   q_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     q_clash;
+  logic                                     q_done;
+  logic                                     q_retry;
+  logic                                     q_late_done;
+  logic                                     q_data_stray;
+  logic       [   NUM_TRK-1:0]              pend_tmo_r;
+  logic       [   NUM_TRK-1:0]              pend_late_r;
+  logic                                     c_late;
+  logic                                     d_late;
+  logic                                     out_timeout;
+  logic                                     out_late;
+  logic                                     byp_valid_r;
+  trk_idx_t                                 byp_trk_r;
 
   // result queue and output
   logic       [RES_PUSHES-1:0]              res_push;
@@ -250,6 +274,7 @@ module bhm_snp
   logic                                     res_empty;
   logic       [ RES_CNT_W-1:0]              res_count;
   logic                                     head_data;
+  logic                                     head_fast;
   logic                                     p1_valid_r;
   logic                                     res_direct;
   res_t                                     p1_r;
@@ -299,18 +324,21 @@ module bhm_snp
     if (wr.resp && hit.resp) value = c_val;
     if (wr.data && hit.data) value = d_val;
     if (wr.timer && hit.timer) value = t_val;
+    if (wr.qend && hit.qend) value = '0;
     return value;
   endfunction
 
   function automatic upd_t hits(trk_idx_t idx, trk_idx_t acc_idx, trk_idx_t hs_idx,
-                                trk_idx_t resp_idx, trk_idx_t data_idx, trk_idx_t timer_idx);
+                                trk_idx_t resp_idx, trk_idx_t data_idx, trk_idx_t timer_idx,
+                                trk_idx_t end_idx);
     return
     '{
         accept: idx == acc_idx,
         issue: idx == hs_idx,
         resp: idx == resp_idx,
         data: idx == data_idx,
-        timer: idx == timer_idx
+        timer: idx == timer_idx,
+        qend: idx == end_idx
     }
     ;
   endfunction
@@ -421,7 +449,14 @@ module bhm_snp
   // table reads: the entries of arriving responses, data beats and timer picks are read in the
   // cycle before their decode, which sees them through the writes of the read cycle
 
-  assign upd = '{accept: accept, issue: handshake, resp: c_take, data: d_take, timer: t_write};
+  assign upd = '{
+          accept: accept,
+          issue: handshake,
+          resp: c_take,
+          data: d_take,
+          timer: t_write,
+          qend: q_done
+      };
   assign c_in_idx = (32'(i_cresp.tag.trk) < NUM_TRK) ? i_cresp.tag.trk : '0;
   assign d_in_idx = (32'(i_sdata.tag.trk) < NUM_TRK) ? i_sdata.tag.trk : '0;
   assign t_in_idx = TRK_W'(int'(pick_group_r) * SCAN_W + int'(pick_lane));
@@ -444,16 +479,16 @@ module bhm_snp
       c_rd_r      <= entry_r[IDX_W'(c_in_idx)];
       c_gen_eq_r  <= gen_r[IDX_W'(c_in_idx)] == i_cresp.tag.gen;
       c_kind_rd_r <= kind_r[IDX_W'(c_in_idx)];
-      c_hit_r     <= hits(c_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r);
+      c_hit_r     <= hits(c_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r, q_trk_r);
     end
     if (i_sdata_valid) begin
       d_rd_r     <= entry_r[IDX_W'(d_in_idx)];
       d_gen_eq_r <= gen_r[IDX_W'(d_in_idx)] == i_sdata.tag.gen;
-      d_hit_r    <= hits(d_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r);
+      d_hit_r    <= hits(d_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r, q_trk_r);
     end
     t_rd_r     <= entry_r[IDX_W'(t_in_idx)];
     t_gen_eq_r <= gen_r[IDX_W'(t_in_idx)] == pick_gen_r[pick_lane];
-    t_hit_r    <= hits(t_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r);
+    t_hit_r    <= hits(t_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r, q_trk_r);
   end
 
   // a generation changes only at issue, which leaves its entry not live
@@ -549,9 +584,7 @@ module bhm_snp
         past_tmo = now_r - tmo_end_r[idx];
         past_quar = now_r - quar_end_r[idx];
         scan_timeout[lane] = entry_r[idx].live && !entry_r[idx].quar && !past_tmo[STAMP_W-1];
-        scan_quar[lane] = entry_r[idx].quar && !entry_r[idx].owed && !past_quar[STAMP_W-1]
-                          && (timer_room || !(entry_r[idx].rsp && entry_r[idx].modified
-                                              && entry_r[idx].data));
+        scan_quar[lane] = entry_r[idx].quar && !past_quar[STAMP_W-1];
         scan_owed[lane] = entry_r[idx].owed && timer_room;
         scan_gen[lane] = gen_r[idx];
       end
@@ -561,7 +594,7 @@ module bhm_snp
   // pick stage: serves the found entries of one group one per cycle, declarations first, and
   // takes the next group when it picks its last one. entries that wait for queue room are not
   // found, so a full queue cannot hold the scan on one group
-  assign pick_hit    = pick_timeout_r | pick_quar_r | pick_owed_r;
+  assign pick_hit    = pick_timeout_r | pick_owed_r;
   assign pick_sel    = (pick_timeout_r != '0) ? pick_timeout_r : pick_hit;
   assign pick_onehot = pick_sel & ~(pick_sel - 1'b1);
   assign pick_load   = ((pick_hit & ~pick_onehot) == '0);
@@ -578,7 +611,6 @@ module bhm_snp
       now_r          <= '0;
       scan_group_r   <= '0;
       pick_timeout_r <= '0;
-      pick_quar_r    <= '0;
       pick_owed_r    <= '0;
       t2_valid_r     <= 1'b0;
     end else begin
@@ -586,12 +618,10 @@ module bhm_snp
       t2_valid_r <= (pick_hit != '0);
       if (pick_load) begin
         pick_timeout_r <= scan_timeout;
-        pick_quar_r    <= scan_quar;
         pick_owed_r    <= scan_owed;
         scan_group_r   <= (scan_group_r == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_r + 1'b1;
       end else begin
         pick_timeout_r <= pick_timeout_r & ~pick_onehot;
-        pick_quar_r    <= pick_quar_r & ~pick_onehot;
         pick_owed_r    <= pick_owed_r & ~pick_onehot;
       end
     end
@@ -603,10 +633,73 @@ module bhm_snp
       pick_group_r <= scan_group_r;
     end
     t2_trk_r  <= t_in_idx;
-    t2_quar_r <= pick_quar_r[pick_lane];
     t2_owed_r <= pick_owed_r[pick_lane];
     t2_gen_r  <= pick_gen_r[pick_lane];
   end
+
+  // quarantine ends. every end falls due at its own count, because a slice makes at most one
+  // snoop handshake a cycle, and the scan marks any end it finds passed as a fallback. a due end
+  // waits while its tracker owes its timeout result or has a TIMEOUT or LATE_MOD result on its way
+  // to the output, so it never overtakes one, and is then picked lowest tracker first. the end
+  // is applied to the table outside the timer decode, so it never waits for timer events
+  always_comb begin
+    for (int i = 0; i < NUM_TRK; i++) begin
+      end_cand[i] = end_due_r[i] && entry_r[i].quar && !entry_r[i].owed && !pend_tmo_r[i] &&
+                    !pend_late_r[i];
+    end
+  end
+
+  always_comb begin
+    logic [SCAN_W-1:0] lanes;
+    cand_trk = '0;
+    end_sel  = '0;
+    for (int g = 0; g < SCAN_GROUPS; g++) begin
+      lanes = '0;
+      for (int lane = 0; lane < SCAN_W; lane++) begin
+        if (g * SCAN_W + lane < NUM_TRK) lanes[lane] = end_cand[g*SCAN_W+lane];
+      end
+      cand_group[g]      = (lanes != '0);
+      cand_lane_first[g] = lanes & ~(lanes - 1'b1);
+    end
+    cand_group_first = cand_group & ~(cand_group - 1'b1);
+    for (int g = 0; g < SCAN_GROUPS; g++) begin
+      for (int lane = 0; lane < SCAN_W; lane++) begin
+        if (g * SCAN_W + lane < NUM_TRK && cand_group_first[g] && cand_lane_first[g][lane]) begin
+          end_sel[g*SCAN_W+lane] = 1'b1;
+          cand_trk |= TRK_W'(g * SCAN_W + lane);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_due_r <= '0;
+      q_valid_r <= 1'b0;
+    end else begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        end_due_r[i] <= entry_r[i].quar && ((end_due_r[i] && !end_sel[i]) ||
+                        (quar_end_r[i] == now_r) ||
+                        (scan_quar[i%SCAN_W] && (i / SCAN_W == int'(scan_group_r))) ||
+                        (q_retry && (32'(q_trk_r) == i)));
+      end
+      q_valid_r <= (cand_group != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    q_trk_r <= cand_trk;
+  end
+
+  // the picked end is applied from the registered entry. a response or data beat of its tracker
+  // in decode in this cycle, or a result pushed since the pick, sends it back to wait
+  assign q_entry      = entry_r[IDX_W'(q_trk_r)];
+  assign q_clash      = (cin_valid_r && c_idx == q_trk_r) || (din_valid_r && d_idx == q_trk_r);
+  assign q_done       = q_valid_r && q_entry.quar && !q_entry.owed && !q_clash &&
+                        !pend_tmo_r[IDX_W'(q_trk_r)] && !pend_late_r[IDX_W'(q_trk_r)];
+  assign q_retry      = q_valid_r && q_entry.quar && !q_done;
+  assign q_late_done  = q_entry.rsp && q_entry.modified && q_entry.data;
+  assign q_data_stray = q_done && q_entry.data && !q_entry.rsp;
 
   // timer events. a picked entry may have been answered, or freed and issued again, since its
   // group was scanned, so its generation and state are checked again here. a timer event that meets
@@ -620,14 +713,11 @@ module bhm_snp
 
   assign t_late_done = t_base.rsp && t_base.modified && t_base.data;
   assign t_valid = t2_valid_r && !t_clash && t_gen_ok;
-  assign t_declare = t_valid && !t2_quar_r && !t2_owed_r && t_base.live && !t_base.quar;
+  assign t_declare = t_valid && !t2_owed_r && t_base.live && !t_base.quar;
   assign t_owed_push = t_valid && t2_owed_r && t_base.owed && timer_room;
   assign t_timeout = (t_declare && timer_room) || t_owed_push;
   assign t_late_push = t_owed_push && t_late_done;
-  assign t_quar_done  = t_valid && t2_quar_r && t_base.quar && !t_base.owed
-                        && (timer_room || !t_late_done);
-  assign t_data_stray = t_quar_done && t_base.data && !t_base.rsp;
-  assign t_write = t_declare || t_owed_push || t_quar_done;
+  assign t_write = t_declare || t_owed_push;
 
   always_comb begin
     t_next = t_base;
@@ -637,9 +727,6 @@ module bhm_snp
       t_next.owed = !timer_room;
     end else if (t_owed_push) begin
       t_next.owed = 1'b0;
-    end else if (t_quar_done) begin
-      t_next = '0;
-      t_res  = '{trk: t2_trk_r, kind: SRES_QUAR_DONE, err: 1'b0};
     end
   end
 
@@ -658,6 +745,7 @@ module bhm_snp
           gen_r[i]   <= new_osnp.tag.gen;
         end
         if (handshake && (32'(hs_trk) == i)) entry_r[i].live <= 1'b1;
+        if (q_done && (32'(q_trk_r) == i)) entry_r[i] <= '0;
         if (c_take && (32'(c_idx) == i)) entry_r[i] <= c_next;
         if (d_take && (32'(d_idx) == i)) entry_r[i] <= d_next;
         if (t_write && (32'(t2_trk_r) == i)) entry_r[i] <= t_next;
@@ -710,7 +798,7 @@ module bhm_snp
   assign res_in[0] = c_res;
   assign res_push[1] = d_push;
   assign res_in[1] = d_res;
-  assign res_push[2] = t_timeout || t_quar_done;
+  assign res_push[2] = t_timeout;
   assign res_in[2] = t_res;
   assign res_push[3] = t_late_push;
   assign res_in[3] = '{trk: t2_trk_r, kind: SRES_LATE_MOD, err: 1'b0};
@@ -747,7 +835,7 @@ module bhm_snp
 
   // released reservations are registered with the pushes, so for one cycle a result is counted
   // both as reserved and as queued, which only errs toward less room
-  assign release_cnt = 3'(c_push) + 3'(d_push) + 3'(t_late_push) + 3'(t_quar_done && !t_late_done);
+  assign release_cnt = 3'(c_push) + 3'(d_push) + 3'(t_late_push) + 3'(q_done && !q_late_done);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -763,11 +851,45 @@ module bhm_snp
   // a result with an error record leaves the queue only when the event fifo has room for it
   assign err_room  = (err_count <= ERR_CNT_W'(ERR_DEPTH - 2));
   assign head_data = (res_head.kind == SRES_MODIFIED) || (res_head.kind == SRES_LATE_MOD);
-  assign res_pop   = !res_empty && (!res_head.err || err_room);
+  // a quarantine end applied in this cycle takes the output register in the next one, so no
+  // result enters the ram read stage while an end is picked and none goes straight out in the
+  // cycle after
+  assign head_fast = !head_data && !res_head.err && !p1_valid_r;
+  assign res_pop   = !res_empty && (!res_head.err || err_room) && !(q_valid_r && !head_fast) &&
+                     !(byp_valid_r && head_fast);
 
   // a result without data or error record skips the ram read stage when that stage is empty,
   // so results still leave in queue order
-  assign res_direct = res_pop && !head_data && !res_head.err && !p1_valid_r;
+  assign res_direct = res_pop && head_fast;
+
+  // quarantine ends never enter the queue. TIMEOUT and LATE_MOD results are marked per tracker
+  // from their push until they leave the ram read stage, and an end waits for them
+  assign c_late      = c_push && (c_res.kind == SRES_LATE_MOD);
+  assign d_late      = d_push && (d_res.kind == SRES_LATE_MOD);
+  assign out_timeout = p1_valid_r && (p1_r.kind == SRES_TIMEOUT);
+  assign out_late    = p1_valid_r && (p1_r.kind == SRES_LATE_MOD);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_tmo_r  <= '0;
+      pend_late_r <= '0;
+      byp_valid_r <= 1'b0;
+    end else begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (t_timeout && (32'(t2_trk_r) == i)) pend_tmo_r[i] <= 1'b1;
+        else if (out_timeout && (32'(p1_r.trk) == i)) pend_tmo_r[i] <= 1'b0;
+        if ((c_late && (32'(c_idx) == i)) || (d_late && (32'(d_idx) == i)) ||
+            (t_late_push && (32'(t2_trk_r) == i)))
+          pend_late_r[i] <= 1'b1;
+        else if (out_late && (32'(p1_r.trk) == i)) pend_late_r[i] <= 1'b0;
+      end
+      byp_valid_r <= q_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    byp_trk_r <= q_trk_r;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -776,7 +898,7 @@ module bhm_snp
       issued_valid_r <= 1'b0;
     end else begin
       p1_valid_r <= res_pop && !res_direct;
-      rsp_valid_r <= p1_valid_r || res_direct;
+      rsp_valid_r <= p1_valid_r || res_direct || byp_valid_r;
       issued_valid_r <= handshake;
     end
   end
@@ -789,17 +911,23 @@ module bhm_snp
     if (handshake) begin
       issued_trk_r <= hs_trk;
     end
-    if (p1_valid_r) begin
-      rsp_r.trk    <= p1_r.trk;
-      rsp_r.kind   <= p1_r.kind;
-      rsp_r.poison <= p1_data_r ? data_q[DATA_RAM_W-1-:STRB_W] : '0;
-      rsp_r.data   <= p1_data_r ? data_q[DATA_W-1:0] : '0;
-    end else if (res_direct) begin
-      rsp_r.trk    <= res_head.trk;
-      rsp_r.kind   <= res_head.kind;
-      rsp_r.poison <= '0;
-      rsp_r.data   <= '0;
+  end
+
+  // the output register is loaded every cycle under registered selects, so the queue head
+  // reaches it through no pop decision. it is read only while its valid is set
+  always_ff @(posedge i_clk) begin
+    if (byp_valid_r) begin
+      rsp_r.trk  <= byp_trk_r;
+      rsp_r.kind <= SRES_QUAR_DONE;
+    end else if (p1_valid_r) begin
+      rsp_r.trk  <= p1_r.trk;
+      rsp_r.kind <= p1_r.kind;
+    end else begin
+      rsp_r.trk  <= res_head.trk;
+      rsp_r.kind <= res_head.kind;
     end
+    rsp_r.poison <= (p1_valid_r && p1_data_r) ? data_q[DATA_RAM_W-1-:STRB_W] : '0;
+    rsp_r.data   <= (p1_valid_r && p1_data_r) ? data_q[DATA_W-1:0] : '0;
   end
 
   assign o_rsp_valid = rsp_valid_r;
@@ -816,7 +944,7 @@ module bhm_snp
   assign drain_stray   = !(p1_valid_r && p1_r.err) && !err_for_head && !err_full
                          && (illegal_pend_r == '0) && (stray_pend_r != '0);
   assign err_push = (p1_valid_r && p1_r.err) || drain_illegal || drain_stray;
-  assign stray_new = 2'(c_stray) + 2'(c_data_stray) + 2'(d_stray) + 2'(t_data_stray);
+  assign stray_new = 2'(c_stray) + 2'(c_data_stray) + 2'(d_stray) + 2'(q_data_stray);
 
   always_comb begin
     err_in = '{
@@ -888,7 +1016,7 @@ module bhm_snp
       perf_cresp_r <= c_take ? onehot3(cin_r.resp) : '0;
       perf_timeout_r <= t_declare;
       idle_r <= !any_busy && !out_valid_r && !skid_valid_r && res_empty && (res_push_r == '0)
-                && !p1_valid_r
+                && !p1_valid_r && !q_valid_r && !byp_valid_r
                 && !rsp_valid_r && !issued_valid_r && err_empty && (stray_pend_r == '0) && (illegal_pend_r == '0)
                 && (stray_new_r == '0) && !illegal_new_r
                 && !cin_valid_r && !din_valid_r;
@@ -942,9 +1070,19 @@ module bhm_snp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (stray_pend_r != '1) && (illegal_pend_r != '1))
   else $error("pending stray count saturated");
+  a_bypass_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) byp_valid_r |-> !p1_valid_r && !res_direct)
+  else $error("quarantine end met a queued result at the output register");
+  a_bypass_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    q_done |-> !(res_push_r[0] && res_in_r[0].trk == q_trk_r)
+            && !(res_push_r[1] && res_in_r[1].trk == q_trk_r)
+            && !(res_push_r[2] && res_in_r[2].trk == q_trk_r)
+            && !(res_push_r[3] && res_in_r[3].trk == q_trk_r))
+  else $error("quarantine end overtakes a result of its tracker");
   a_quar_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    t_quar_done |-> (now_r - stamp_r[IDX_W'(t2_trk_r)]) >= STAMP_W'(RESP_BOUND))
+    q_done |-> (now_r - stamp_r[IDX_W'(q_trk_r)]) > STAMP_W'(RESP_BOUND))
   else $error("quarantine ended before the response bound");
   a_cin_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,6 +5,8 @@ module tb_snp;
   localparam int LATE_GAP = 48;
   localparam int MAX_LATE = 40;
   localparam int DECLARE_BOUND = 256;
+  // a quarantine may end 16 cycles after the response bound, and the tracker takes one of them
+  localparam int END_LATE = 15;
   localparam int IN_TIME_MARGIN = 2;
   localparam int WATCHDOG = 400000;
 
@@ -85,6 +87,7 @@ module tb_snp;
   int          reset_at;
   int          reset_len;
   bit          late_check;
+  bit          end_check;
 
   // stimulus bookkeeping
   typedef struct {
@@ -158,6 +161,9 @@ module tb_snp;
   int          got_perf_cresp[3];
   int          got_perf_timeout;
   int          worst_late;
+  int          worst_end;
+  int          worst_end_own;
+  int          last_res_cyc[NUM_TRK];
   int          results;
   int          pending;
   int          handshakes;
@@ -434,6 +440,18 @@ module tb_snp;
     if (e.kind == SRES_TIMEOUT || e.kind == SRES_QUAR_DONE) begin
       if (cyc - e.lo > worst_late) worst_late = cyc - e.lo;
     end
+    // quarantine end, from the response bound, or from the tracker's own last result when that
+    // left later
+    if (e.kind == SRES_QUAR_DONE) begin
+      int from;
+      from = (last_res_cyc[rsp.trk] > e.lo) ? last_res_cyc[rsp.trk] : e.lo;
+      if (cyc - e.lo > worst_end) worst_end = cyc - e.lo;
+      if (cyc - from > worst_end_own) worst_end_own = cyc - from;
+      if (end_check && cyc - from > END_LATE)
+        fail($sformatf("tracker %0d quarantine ended %0d cycles after the response bound (own last result at %0d)",
+                       rsp.trk, cyc - e.lo, last_res_cyc[rsp.trk]));
+    end
+    last_res_cyc[rsp.trk] = cyc;
     if ((e.kind == SRES_MODIFIED || e.kind == SRES_LATE_MOD) && (rsp.data != e.data || rsp.poison != e.poison))
       fail($sformatf("tracker %0d %s data or poison mismatch", rsp.trk, rsp.kind.name()));
     results++;
@@ -496,6 +514,7 @@ module tb_snp;
     issued_q.delete();
     issued_at.delete();
     for (int t = 0; t < NUM_TRK; t++) begin
+      last_res_cyc[t] = 0;
       busy[t]      = 1'b0;
       live[t]      = 1'b0;
       timed_out[t] = 1'b0;
@@ -553,6 +572,7 @@ module tb_snp;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 2;
     late_check = !$test$plusargs("no_late_check");
+    end_check = $test$plusargs("end_check");
 
 
     clear_model();
@@ -727,6 +747,8 @@ module tb_snp;
       "snoops %0d results %0d timeouts %0d (%0d owed, %0d with late data) strays %0d illegal %0d worst timer lateness %0d",
       issued, results, exp_perf_timeout, owed_pushes, owed_late, exp_stray, exp_illegal,
       worst_late);
+    $display("worst quarantine end %0d cycles after the response bound, %0d after the later of the bound and the tracker's own last result",
+             worst_end, worst_end_own);
     $display("%0d cycles, %0d handshakes: %0d snoops per 100 cycles", cyc, handshakes,
              handshakes * 100 / cyc);
     $display("TEST PASSED");
