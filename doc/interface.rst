@@ -677,6 +677,12 @@ that meet, Hold and handover).
 Each slice queues up to 16 inbound snoops. o_isnp_ready is low only while the queue is full and
 during reset. Answers are not returned in the order the snoops arrived.
 
+An answer that a write gives after a memory data handshake (RELEASED after a write-back or the
+refresh of a released write, MISS after the refresh of a failed or aborted write) is valid no more
+than 18 cycles after that handshake, the later of the write's AW and W handshakes, however many
+other inbound snoops arrive meanwhile. While such an answer waits to be sent, the slice looks up no
+further inbound snoop, so a stream of snoops that are answered MISS at once cannot hold it back.
+
 Snoop timeout and quarantine
 ----------------------------
 

@@ -515,6 +515,15 @@ WAIT parks the entry until the active tracker changes state, and the entry is th
 HOLD attaches the entry to an owned write, which asks bhm_ord for a release, and the answer follows
 the write-back or refresh data handshake, or comes at once.
 
+An answer given by a write goes out in the cycle it is given when no other answer waits and no MISS
+is due, and otherwise waits in the answer queue, picked round-robin. No lookup starts while an
+answer waits. The MISS of a lookup already under way still goes out first, because it must precede
+a later snoop of its line, but each other entry can then send at most one answer, MISS or queued,
+ahead of the waiting one, which is therefore sent at most 15 cycles after it was queued, however
+fast inbound snoops arrive. The formal proof of the queue (test plan, Formal proofs) shows this
+bound with no gap between snoops. A stream of snoops to idle lines can no longer hold a queued
+answer back, and a lookup is delayed by one cycle for each answer sent ahead of it.
+
 The tracker is freed at the data handshake of its write-back, in the cycle of the mwr_hs report
 when nothing else holds it (an inbound snoop, a release answer on its way or a report not yet sent).
 Its completion then waits in a
@@ -543,24 +552,61 @@ by tracker and read when the result leaves.
 
 At the snoop handshake the unit stores, per tracker, the cycle counts at which the timeout and the
 quarantine end, on a free-running 12-bit count. A scan stage compares one group of 16 trackers per
-cycle with their ends, and a pick stage serves the expired entries of that group one per cycle,
-timeouts first, before it takes the next group. A timeout is therefore declared at most 15 cycles
-after it expires, plus one cycle for every other timer event served ahead of it. It is declared
-even when the result queue is full, and its result is then queued by a later scan. The quarantine
-ends 1,028 cycles after the handshake at the earliest, four cycles past the response bound to cover
-the input registers.
+cycle with their timeout ends, and a pick stage serves the expired entries of that group one per
+cycle, timeouts first, before it takes the next group. A timeout is therefore declared at most 15
+cycles after it expires, plus one cycle for every other timer event served ahead of it. It is
+declared even when the result queue is full, and its result is then queued by a later scan.
+
+Quarantine ends do not pass through the scan. Every tracker compares its end count with the cycle
+count in every cycle and registers a due bit, and because a slice makes at most one snoop handshake
+per cycle, at most one end falls due in a cycle. The scan also sets the due bit of any end it finds
+passed, as a fallback. A due end waits while its tracker owes its TIMEOUT result or has a TIMEOUT or
+LATE_MOD result in the result queue or in the RAM read stage (a pending bit per tracker and kind,
+set at the push and cleared when the result leaves that stage), so it never overtakes one. The due
+ends are picked lowest tracker first, and the picked end is applied to the table in the next cycle
+from the registered entry, outside the timer decode, so it never waits for timer events. A response
+or data beat of the tracker in decode in that cycle, or a result pushed since the pick, sends the
+end back to wait. QUAR_DONE does not enter the result queue. It takes the output register in the
+cycle after the end is applied, and the queue gives up that slot: no result enters the RAM read
+stage while an end is picked, and none goes straight to the output register in the cycle after.
+
+.. list-table:: Quarantine end, in cycles after the snoop handshake
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycle
+   * - latest response or data beat at the pins (response bound), end count matched
+     - 1,024
+   * - decode of that response or data beat, end picked
+     - 1,025
+   * - end applied to the table
+     - 1,026
+   * - QUAR_DONE valid at the tracker
+     - 1,028
+
+An end is later than 1,028 by one cycle for every other end picked ahead of it, by two cycles when
+it is sent back to wait, and, when its tracker still has a TIMEOUT or LATE_MOD result on its way,
+it reaches the tracker four cycles after that result. Such a result waits in the result queue
+behind the results ahead of it, so a LATE_MOD completed near the response bound behind a backlog,
+or a TIMEOUT result held by a stalled error record channel, makes its end late by that wait. The
+snoop unit tests print both figures (``worst quarantine end``). Because every end takes one output
+slot ahead of the queue, a burst of ends after back-to-back timed-out snoops holds every other
+result for as long as the burst lasts.
 
 The issue report has its own channel and leaves in the cycle after the snoop handshake, so a slice
 can issue one snoop per cycle. The speculative read flag of a snoop stays with it in the output
 register, where bhm_mem sees it together with the fabric handshake. A snoop is accepted only while
-bhm_mem reports room for speculative reads. The results (MISS, CLEAN, MODIFIED, TIMEOUT, LATE_MOD,
-QUAR_DONE) enter a result queue of 256 entries at full size (the tracker count plus 64, rounded up
+bhm_mem reports room for speculative reads. The results (MISS, CLEAN, MODIFIED, TIMEOUT, LATE_MOD)
+enter a result queue of 256 entries at full size (the tracker count plus 64, rounded up
 to a power of two), up to four in a cycle (bhm_snp_resq), in the order they must reach
 the tracker. Room for the answer of every live snoop is reserved at issue. A queued result leaves
 through two register stages, the second reading the snoop data RAM. An empty queue presents the
 first result pushed in a cycle at its head in that cycle, and a result that carries no data and no
 error record goes straight to the output register when the first stage is empty, so a MISS reaches
-the tracker three cycles after it arrives at the pins.
+the tracker three cycles after it arrives at the pins. The output register is loaded in every cycle
+under registered selects (a quarantine end, the RAM read stage, else the queue head), so the queue
+head reaches it through no pop decision.
 
 Memory master
 -------------
