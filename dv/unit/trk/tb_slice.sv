@@ -5,6 +5,8 @@ module tb_slice;
   parameter int WR_TRK = 8;
   localparam int SLICE = 1;
   localparam int WATCHDOG = 300000;
+  // an answer queued behind the write-back goes out at most this many cycles after its data handshake
+  localparam int ANS_AFTER_WHS = 18;
   localparam int SEQ_MOD = 1 << SEQ_W;
 
   logic clk = 1'b0;

@@ -1296,6 +1296,43 @@ task automatic t_seen_full();
   if (rd[0][r % RD_LINES].refetches == 0) fail("read ahead of its ordering point not fetched again after a write gained its line");
 endtask
 
+// an answer that waits for a write-back goes out within its bound of the data handshake while
+// inbound snoops to idle lines arrive in every cycle, each of them answered MISS
+task automatic t_isnp_miss_stream();
+  for (int stream = 0; stream < 2; stream++) begin
+    line_addr_t a;
+    int w;
+    int t;
+    int late;
+    a = line_of(460 + stream);
+    touch(a);
+    isnp_lim  = 400;
+    mem_w_pct = 0;
+    w = wr_tail[1];
+    put_write(1, a, rand_strb(0), rand_line());
+    while (!wr[1][w % SEQ_MOD].committed) @(posedge clk);
+    wait_cycles(20);
+    agent_snoop(a, ISNP_READ);
+    t = last_tag(a);
+    wait_cycles(30);
+    if (!ins[t].busy) fail("committed write answered before its write-back");
+    if (stream == 1) begin
+      for (int k = 0; k < 200; k++)
+        agent_snoop(line_of(600 + k), k % 2 == 0 ? ISNP_READ : ISNP_INVALIDATE);
+      wait_cycles(60);
+    end
+    mem_w_pct = 100;
+    wait_until_answered(t, 300);
+    late = ins[t].t_resp - last_w_cyc[a];
+    $display("answer %0d cycles after the write's data handshake, %0s", late,
+             stream == 1 ? "inbound snoops arriving in every cycle" : "no other inbound snoop");
+    if (ins[t].resp != IRESP_RELEASED) fail("committed write: RELEASED");
+    if (late > ANS_AFTER_WHS) fail("answer held back by inbound snoops answered MISS");
+    drain(4000);
+    isnp_lim = 64;
+  end
+endtask
+
 task automatic run_test();
   case (test)
     "basic":     t_basic();
@@ -1328,6 +1365,7 @@ task automatic run_test();
     "handover_fast_read": t_handover_fast_read();
     "seen_full": t_seen_full();
     "perf_refetch": t_perf_refetch();
+    "isnp_miss_stream": t_isnp_miss_stream();
     default:     fail("unknown test");
   endcase
 endtask
