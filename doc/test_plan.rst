@@ -846,6 +846,10 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
      - A read fetched ahead of its ordering point, then a write of another port to its line whose
        SI is held while every write tracker fills up and further reads are admitted. The read must
        be fetched again once the write owns the line.
+   * - slice_isnp_miss_stream
+     - An agent load waits on a committed write whose write-back is held, first alone and then
+       while 200 agent snoops to idle lines arrive one per cycle, each answered MISS. RELEASED must
+       be valid at most 18 cycles after the write's data handshake both times.
    * - trk_quota
      - The admission quotas of both kinds, at full and reduced tracker counts, against a reference
        count of the reserve and cap rule under random takes and returns. Each quota must reach its
@@ -887,6 +891,11 @@ window, and error record.
      - Answers that arrive around the timeout.
    * - snp_packed_64, snp_packed_mix
      - Adjacent trackers snooped back to back with faults.
+   * - snp_quar_end_64, snp_quar_end_512, snp_quar_end_mix
+     - Every snoop faulty with every tracker busy, at the shortest and longest timeouts, and a mix
+       with answers around the timeout. Every QUAR_DONE must leave at most 15 cycles after the
+       later of the response bound and the tracker's own last result, which leaves the tracker one
+       cycle of the specification's 16.
 
 Memory master (bhm_mem)
 -----------------------
