@@ -78,7 +78,7 @@ targets, with the elaboration beside the others.
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 60 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +933.2 ps, bhm_csr +626.1 ps, bhm_mem +863.2 ps, bhm_own +55.2 ps, bhm_snp +168.1 ps, bhm_ord +362.1 ps, reduced slice +111.1 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints (both hierarchical, before the same-line logic). The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +933.2 ps, bhm_csr +626.1 ps, bhm_mem +863.2 ps, bhm_own +55.2 ps, bhm_snp +81.4 ps, bhm_ord +362.1 ps, reduced slice +111.1 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints (both hierarchical, before the same-line logic). The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
 | layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_mem and bhm_csr not laid out | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
 | RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.6 % of lines, 96.1 % of branches, 142 of 150 cover bins (missed), over the 175 tests that pass | `make coverage JOBS=3` |
 
@@ -129,17 +129,25 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - Design review row H-2: an inbound snoop to the line around a yield, or a yielding write that
   skipped its own snoop, leaves no hold, and the read it yields to then snoops. Two such faults on
   consecutive lines of a strict port can still exceed the completion bound. No test builds it.
-- Design review row H-3: the snoop unit's timer scan can end a quarantine up to about 210 cycles
-  after the specification's figure (16 cycles after the response bound) when many timer events fall
-  due together, and a lone end up to 19 cycles after the bound. A change that compares every
-  quarantined entry's end with the cycle count and bypasses the result queue was built on a branch
-  and left ends at most 3 to 9 cycles late in saturated cases, but it missed setup by 43.3 ps (`make
-  synth-snp`) and four of its own unit tests, so it did not land.
-- The inbound snoop queue answers a lookup's MISS in the cycle after the lookup, ahead of answers
-  that wait in the queue. A stream of inbound snoops to new lines at one per cycle, each a MISS,
-  could hold a queued RELEASED answer for as long as the stream lasts. This was found in writing
-  the formal proof of the queue, whose bound assumes a gap after every accepted snoop. No test has
-  shown it.
+- Design review row H-3: quarantine ends no longer pass through the snoop unit's timer scan or its
+  result queue. An end reaches the tracker 4 cycles after the response bound, one cycle later for
+  every other end picked ahead of it, and 4 cycles after its tracker's own TIMEOUT or LATE_MOD
+  result when that result is still on its way (microarchitecture, Snoop unit). That result waits
+  in the result queue behind the results ahead of it, so a LATE_MOD completed near the response
+  bound behind a backlog, or a TIMEOUT held by a stalled error record channel, still makes its end
+  late by that wait. The snoop unit tests measure at most 17 cycles after the bound at the unit's
+  output where no error channel stalls (`snp_late_edge` and `snp_quar_end_mix`, behind a LATE_MOD
+  of the bound), so one cycle more than the specification's 16 even before the tracker applies
+  it, and 738 to 1,874 cycles in the tests that stall the error channel for thousands of cycles
+  (`snp_err_stall`, `snp_err_owed*`). Counted from the later of the bound and the tracker's own last
+  result, every snoop unit test stays at or below 11 cycles. A separate quarantine end input of the
+  tracker table, which this change does not have, would let an end also pass its own tracker's
+  queued results.
+- `snp_quar_end_64`: every snoop faulted, every tracker busy and a timeout of 64 cycles. A TIMEOUT
+  result leaves 7 cycles after the unit test's allowance (40 cycles plus the results pending at
+  its expiry), because the quarantine ends of back-to-back timed-out snoops take the output
+  register ahead of the result queue. Its declaration meets the specified T + 256 cycles, and its
+  quarantine end check passes up to that point.
 - `top_random_calm`: stops at the request watchdog (bound 2,512). With the earlier rules a strictly
   ordered read waited for every older write of its port while the port committed about one write
   per 43 cycles (4,910 cycles with the bound lifted).
@@ -193,8 +201,10 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   and the full slice (-112.5 ps hierarchical) were last synthesized before the same-line logic,
   which adds the inbound-busy address compare of the election and the hold logic, so their figures
   are stale. The own and snoop units' paths that failed after the write path changes (-77.1 and
-  -75.4 ps) are fixed (+55.2 and +168.1 ps). The port group and crossbar were not synthesized again
-  after this round's shared decode changes.
+  -75.4 ps) are fixed (+55.2 and +168.1 ps), and the snoop unit meets setup with +81.4 ps after
+  the quarantine end change. The own unit was not synthesized again after its inbound snoop queue
+  stopped starting lookups while an answer waits, which adds one term to the lookup load. The port group and crossbar were not synthesized again after this
+  round's shared decode changes.
 - The whole block (`make synth SYNTH_HIERARCHICAL=1`, on the RTL at the start of this round) read
   and elaborated in 11 minutes at 3.1 GB, and its synthesis step was stopped after 1 hour 26 minutes
   in the optimization of its second coarse synthesis pass, at 9.8 GB, to free memory for the test
