@@ -692,9 +692,11 @@ module bhm_snp
   end
 
   // the picked end is applied from the registered entry. a response or data beat of its tracker
-  // in decode in this cycle, or a result pushed since the pick, sends it back to wait
+  // in decode in this cycle, or a result pushed since the pick, sends it back to wait. the raw
+  // tags are compared, because a tag out of range never names a picked tracker
   assign q_entry      = entry_r[IDX_W'(q_trk_r)];
-  assign q_clash      = (cin_valid_r && c_idx == q_trk_r) || (din_valid_r && d_idx == q_trk_r);
+  assign q_clash      = (cin_valid_r && cin_r.tag.trk == q_trk_r) ||
+                        (din_valid_r && din_r.tag.trk == q_trk_r);
   assign q_done       = q_valid_r && q_entry.quar && !q_entry.owed && !q_clash &&
                         !pend_tmo_r[IDX_W'(q_trk_r)] && !pend_late_r[IDX_W'(q_trk_r)];
   assign q_retry      = q_valid_r && q_entry.quar && !q_done;
