@@ -159,16 +159,27 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `top_random_ro_ido`: stops at the request watchdog, as `top_random_calm` (5,328 cycles with the
   bound lifted on the earlier rules).
 - `top_inbound_release`: the acceptance test of use case 3 stops at the request watchdog at cycle
-  3,328 (bound 2,512) with the new rules. With the earlier rules, 10 of 1,261 inbound snoops were
-  answered after more than 64 cycles (longest 67) with the bound lifted. Not measured again.
+  3,328 (bound 2,512). No request is stuck. With the bound lifted (`+req_limit=1000000`) it passes
+  every other check, its longest request takes 4,503 cycles, and all 1,049 inbound snoops are
+  answered within 64 cycles (longest 63). The wait is queueing: the test holds back only the
+  requests not yet presented, so every port keeps up to 64 bursts in the block while eight agents
+  contend for the 16 lines, and a write that is not its port's commit head is released by the
+  agent snoop that waited on its SRI (769 SRI and SI for 418 write lines). About one request per
+  60 cycles completes per port, so the youngest of about 64 waits about 64 times as long. Whether
+  the completion bound is meant to hold at this load is open.
 - `top_memory_errors`: stops at the request watchdog, as with the earlier rules (4,649 cycles with
   the bound lifted then).
 - `top_fabric_contended_faults`: stops at the request watchdog. The random fabric fault tests now
   queue one directed fault of every enabled kind ahead of their random phase. With the bound lifted
   on the earlier rules this test passed.
-- `top_fabric_window_answers`: stops at the request watchdog (bound 2,128 at a timeout of 128). With
-  the bound lifted on the earlier rules it passed, and 18 of 1,838 inbound snoops were answered after
-  more than 64 cycles, the longest after 1,051 while its line was in quarantine.
+- `top_fabric_window_answers`: stops at the request watchdog (bound 2,128 at a timeout of 128). No
+  request is stuck. With the bound lifted it passes every other check, its longest request takes
+  4,486 cycles (5,264 before the quarantine end change), and 5 of 1,576 inbound snoops are answered
+  after more than 64 cycles, the longest after 1,033 while its line was in quarantine, all within
+  their allowance. The first request over the bound (a port 1 read accepted at cycle 140) waited
+  behind reads of its line served one at a time and an owned write that held the line for 430
+  cycles, before any snoop had timed out, so the cause is the same queueing as in
+  `top_inbound_release`, with quarantines on top.
 - `top_fabric_poison_forward`: stops at the request watchdog. With the bound lifted on the earlier
   rules it passed.
 - `top_poison_fatal_clean_bytes`: under the fatal policy the design fails a read line with SLVERR
