@@ -227,7 +227,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `make formal` runs in CI beside the tests. Its last full run took 290 s at a load average of 34 to
   39 on 8 cores, and one run at a load of about 40 took 338 s and stopped the read tracker quota
   proof at the 300 s limit then in force (now 600 s per task). The five-minute figure therefore
-  depends on the load.
+  depends on the load. The first full run with the inbound snoop queue's proof without a gap
+  between snoops took 549 s at a load average of about 25, with every task passed and the read
+  tracker quota proof the longest at 449 s. Run one after another at a load of about 20, the
+  queue's four tasks took 98, 140, 52 and 42 s (bounded proof and cover, free proof and cover),
+  against 40, 94, 35 and 29 s for the proof with the gap, so the figures in the test plan (Formal
+  proofs) are of the earlier proof.
 - `make regress` has not been run in full. Two seeds of `top_fabric_poison_fatal_one_line` at ten
   times its length both stopped at the request watchdog at cycle 2,816 in an earlier round.
 - The protocol models leave out the timeout and quarantine, non-snooped writes, aborts and write
