@@ -78,7 +78,7 @@ targets, with the elaboration beside the others.
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 60 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +933.2 ps, bhm_csr +626.1 ps, bhm_mem +863.2 ps, bhm_own +55.2 ps, bhm_snp +81.4 ps, bhm_ord +362.1 ps, reduced slice +111.1 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints (both hierarchical, before the same-line logic). The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +933.2 ps, bhm_csr +626.1 ps, bhm_mem +863.2 ps, bhm_own +55.2 ps, bhm_snp +1.1 ps, bhm_ord +362.1 ps, reduced slice +111.1 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints (both hierarchical, before the same-line logic). The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
 | layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_mem and bhm_csr not laid out | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
 | RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.6 % of lines, 96.1 % of branches, 142 of 150 cover bins (missed), over the 175 tests that pass | `make coverage JOBS=3` |
 
@@ -212,8 +212,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   and the full slice (-112.5 ps hierarchical) were last synthesized before the same-line logic,
   which adds the inbound-busy address compare of the election and the hold logic, so their figures
   are stale. The own and snoop units' paths that failed after the write path changes (-77.1 and
-  -75.4 ps) are fixed (+55.2 and +168.1 ps), and the snoop unit meets setup with +81.4 ps after
-  the quarantine end change. The own unit was not synthesized again after its inbound snoop queue
+  -75.4 ps) are fixed (+55.2 and +168.1 ps). After the quarantine end change the snoop unit meets
+  setup with only +1.1 ps, through the pop decision of its result queue into the load enable of
+  the RAM read stage (`syn/results.rst`), and a run one small change earlier gave +81.4 ps. The own unit was not synthesized again after its inbound snoop queue
   stopped starting lookups while an answer waits, which adds one term to the lookup load. The port group and crossbar were not synthesized again after this
   round's shared decode changes.
 - The whole block (`make synth SYNTH_HIERARCHICAL=1`, on the RTL at the start of this round) read
