@@ -875,6 +875,10 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
      - A read fetched ahead of its ordering point, then a write of another port to its line whose
        SI is held while every write tracker fills up and further reads are admitted. The read must
        be fetched again once the write owns the line.
+   * - slice_isnp_miss_stream
+     - An agent load waits on a committed write whose write-back is held, first alone and then
+       while 200 agent snoops to idle lines arrive one per cycle, each answered MISS. RELEASED must
+       be valid at most 18 cycles after the write's data handshake both times.
    * - trk_quota
      - The admission quotas of both kinds, at full and reduced tracker counts, against a reference
        count of the reserve and cap rule under random takes and returns. Each quota must reach its
@@ -916,6 +920,11 @@ window, and error record.
      - Answers that arrive around the timeout.
    * - snp_packed_64, snp_packed_mix
      - Adjacent trackers snooped back to back with faults.
+   * - snp_quar_end_64, snp_quar_end_512, snp_quar_end_mix
+     - Every snoop faulty with every tracker busy, at the shortest and longest timeouts, and a mix
+       with answers around the timeout. Every QUAR_DONE must leave at most 15 cycles after the
+       later of the response bound and the tracker's own last result, which leaves the tracker one
+       cycle of the specification's 16.
 
 Memory master (bhm_mem)
 -----------------------
@@ -1662,8 +1671,8 @@ is proved for bhm_rr_arb at 16 requesters (see Proofs) and is assumed here.
      - Bound
      - Parameter
    * - fabric
-     - no inbound snoop in the cycle after an accepted one
-     - (fixed)
+     - none, an inbound snoop can come in every cycle
+     - (none)
    * - tracker CAM, lookup port
      - i_ilk_ready is low for at most 1 cycle while a lookup waits
      - STALL_MAX = 1
@@ -1681,14 +1690,16 @@ is proved for bhm_rr_arb at 16 requesters (see Proofs) and is assumed here.
      - at most 15 lookups of other entries while the watched entry waits for its own
      - (assumed)
 
-Under these bounds the watched snoop is answered at most 114 cycles after its handshake. The bound
-is the sum of the longest stay in each state of its entry: 32 cycles in the lookup queue (16 lookups
-of 2 cycles), 6 in the lookup (1 stalled, 4 to the result and the result cycle), 5 held by a write
-and 32 in the answer queue. The lookup queue and the lookup are passed twice because of the retry,
-and the handshake adds one cycle. The answer queue is bounded by the queue depth rather than by its
-arbiter, because while an answer waits some answer is sent in every cycle, and the fabric adds at
-most one snoop every two cycles. The wrapper computes the bound from its parameters, but it has
-been proved only for the values in the table. It is an upper bound, and a cover shows an answer
+Under these bounds the watched snoop is answered at most 218 cycles after its handshake. The bound
+is the sum of the longest stay in each state of its entry: 92 cycles in the lookup queue, 6 in the
+lookup (1 stalled, 4 to the result and the result cycle), 5 held by a write and 16 in the answer
+queue. The lookup queue and the lookup are passed twice because of the retry, and the handshake
+adds one cycle. While the watched snoop is queued, the other entries make at most 15 lookups ahead
+of it and send at most 30 answers, each answer holding the lookups for a cycle, and each of these
+45 steps can take 2 cycles with the stall. In the answer queue no lookup starts, so each of the 15
+other entries sends at most one answer ahead of the watched one, and the bound does not depend on
+the arbiter or on the rate of inbound snoops. The wrapper computes the bound from its parameters,
+but it has been proved only for the values in the table. It is an upper bound, and a cover shows an answer
 at least 16 cycles after its handshake. The specification's 64 cycles are a figure of the whole
 block under its own conditions and are measured by the top-level tests, not by this proof.
 
