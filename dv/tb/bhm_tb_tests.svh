@@ -1227,6 +1227,7 @@
   `include "bhm_tb_tests_bound.svh"
   `include "bhm_tb_tests_occupancy.svh"
   `include "bhm_tb_tests_handover.svh"
+  `include "bhm_tb_tests_holders.svh"
 
   initial begin
     int seed = 1;
@@ -1313,6 +1314,11 @@
       "c4_yield_no_snoop": t_c4_yield_no_snoop();
       "poison_stale_fetch": t_poison_stale_fetch();
       "poison_clean_bytes": t_poison_clean_bytes();
+      "inbound_failed_write": t_inbound_failed_write();
+      "inbound_failed_writeback": t_inbound_failed_writeback();
+      "inbound_nonsnooped_write": t_inbound_nonsnooped_write();
+      "inbound_quarantine_read": t_inbound_quarantine_read();
+      "ro_si_clean": t_ro_si_clean();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
