@@ -1201,8 +1201,7 @@ table's distinction between an owned write before and after its commit is made i
 not separated by these bins. The inbound stall is the event of the stall counter (an inbound snoop
 that is not answered at once), which includes the stall on the line at the commit head without
 separating it. The hand-over bin counts a tracker that leaves its line to its waiters. The
-hand-over of ownership from write to write without a snoop is not built (see the README's known
-issues), so it has no bin.
+ownership handover from write to write without a snoop has no bin of its own.
 
 Results
 -------
@@ -1470,35 +1469,90 @@ was written for them.
      - a read waiting for its memory data that still holds its line's token when the data
        arrives, and hands the line to its waiters then
 
-The 8 cover bins not hit, and why:
+That run missed 8 cover bins. Each now has a directed test, and the tests were run in the
+coverage build with this command::
+
+   make coverage JOBS=3 TESTS='top_inbound_failed_write top_inbound_failed_writeback top_inbound_nonsnooped_write top_inbound_quarantine_read top_ro_si_clean'
+
+All five pass there, and their data files hit every one of the 8 bins. The times each bin was
+sampled, per test:
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 40 36 24
 
-   * - Bins
-     - Reason
-   * - ``cg_inbound``: holder ``write_failed``, and it crossed with READ and with INVALIDATE
-       (3 bins)
-     - No test of the list sends an inbound snoop to a line while its write holds it in the failed
-       state. The fault tests put CLEAN or a missing answer on a write's snoop, but no agent of
-       theirs reached that line in the cycles before the failed write was freed. No directed test
-       has been written.
-   * - ``cg_inbound``: holder ``write_nosnoop``, and it crossed with READ and with INVALIDATE
-       (3 bins)
-     - No test sends an inbound snoop to a line held by a write that skipped its snoop.
-       ``top_sl4_failed_first_of_chain`` has its agent load the line between such a write and the
-       next one, not while the write holds it. No directed test has been written.
+   * - Bin
+     - Test
+     - Samples
+   * - ``cg_inbound``: holder ``write_failed``
+     - ``top_inbound_failed_write``, ``top_inbound_failed_writeback``,
+       ``top_inbound_quarantine_read``
+     - 61, 4, 3
+   * - ``cg_inbound``: ``write_failed`` crossed with READ
+     - the same
+     - 30, 2, 3
+   * - ``cg_inbound``: ``write_failed`` crossed with INVALIDATE
+     - ``top_inbound_failed_write``, ``top_inbound_failed_writeback``
+     - 31, 2
+   * - ``cg_inbound``: holder ``write_nosnoop``
+     - ``top_inbound_nonsnooped_write``
+     - 6
+   * - ``cg_inbound``: ``write_nosnoop`` crossed with READ
+     - ``top_inbound_nonsnooped_write``
+     - 2
+   * - ``cg_inbound``: ``write_nosnoop`` crossed with INVALIDATE
+     - ``top_inbound_nonsnooped_write``
+     - 4
    * - ``cg_inbound``: ``quarantine`` crossed with READ
-     - ``top_inbound_quarantine_answer`` snoops lines in quarantine with INVALIDATE only, and no
-       other test has an agent read a line in quarantine.
+     - ``top_inbound_failed_write``, ``top_inbound_quarantine_read``
+     - 6, 6
    * - ``cg_request``: SI answered CLEAN in the RO mode
-     - CLEAN on SI is a fabric fault. The use case 4 tests in the RO modes put it on the first
-       snoop of a slice that it fits, which in every run was an SRI or the SI of a port in another
-       mode. ``top_fabric_each_fault`` runs in strict mode.
+     - ``top_ro_si_clean``
+     - 6
 
-The bins hit since the subset run include every bin of the RO modes but the one above, every error
-code and every counter.
+The five data files alone give 79 of 150 bins, 3,333 of 3,526 RTL lines (94.5%) and 2,788 of
+3,310 branch points (84.2%), and the target fails on that subset for the bins and branches that
+it leaves out. The whole list has not been run again with the new tests, so no merged figure of
+the whole list with them has been measured, and the figures in the tables above remain those of
+the earlier run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_inbound_failed_write
+     - A partial or full-line write whose SRI or SI is answered CLEAN, with an agent load or store
+       whose inbound READ or INVALIDATE is sent at each cycle from 6 before to 12 after the CLEAN
+       (76 lines). Then at the 64-cycle timeout, writes whose snoop is never answered, with the
+       inbound snoop sent from 8 cycles before to 28 cycles after the response bound has passed
+       since the snoop (20 lines, 10 at a time). Every answer must be MISS, an answer to a snoop
+       that arrived while the outbound snoop or the quarantine was open must not come before the
+       CLEAN or the response bound, and no line may be written. The model checks the SLVERR, the
+       CLEAN_INV and TIMEOUT records and that memory holds the line's value at every answer.
+   * - top_inbound_failed_writeback
+     - A two-line burst whose first line is answered MODIFIED and whose last beat comes without
+       WLAST, and a timed-out write whose late MODIFIED arrives inside the quarantine, each on one
+       line per slice. The home node holds the write-back of the CPU line for 150 cycles while an
+       agent load or store reaches the line. The answer must be MISS and follow that write's data
+       handshake (and the response bound, for the late answer), the CPU line is written once, the
+       second line of the aborted burst not at all, and the abort logs one WLAST record.
+   * - top_inbound_nonsnooped_write
+     - Port 0's commit head waits 480 cycles for its SRI answer while its next write, with NS set
+       in a window that honours it, owns a line of another slice without a snoop. An agent load
+       and store of that line (after a snooped write of it, so the fabric must snoop the bridge)
+       must be answered MISS while the write waits, the write must take no snoop and reach memory
+       after both answers and after the head's answer, once.
+   * - top_inbound_quarantine_read
+     - An agent load reaches a read and a write whose snoop is never answered (timeout 64) at 100,
+       500 and 1,000 cycles after the snoop, after a completed write of the line so that the load
+       needs an inbound READ. The answer must be MISS, meet the quarantine, and not come before the
+       response bound has passed since the snoop.
+   * - top_ro_si_clean
+     - CLEAN on the SI of full-line writes of port 1 (RO mode) and port 3 (RO and IDO mode), at
+       the commit head and behind a head stalled for 300 cycles, with and without RO set. The line
+       fails and is not written, and the next write of the line snoops again and lands once.
 
 ``top_uc4_strict`` passes in the coverage build of the current RTL (longest request 1,711 cycles,
 longest inbound answer 75 cycles against an allowance of 100) and in ``make test`` (1,504 and 72
