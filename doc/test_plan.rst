@@ -1474,8 +1474,9 @@ coverage build with this command::
 
    make coverage JOBS=3 TESTS='top_inbound_failed_write top_inbound_failed_writeback top_inbound_nonsnooped_write top_inbound_quarantine_read top_ro_si_clean'
 
-All five pass there, and their data files hit every one of the 8 bins. The times each bin was
-sampled, per test:
+All five pass there, and also in ``make test`` built without C++ optimization (``make test
+SIM_OPT=-O0``). Their data files hit every one of the 8 bins. The times each bin was sampled, per
+test:
 
 .. list-table::
    :header-rows: 1
@@ -1542,8 +1543,8 @@ the earlier run.
      - Port 0's commit head waits 480 cycles for its SRI answer while its next write, with NS set
        in a window that honours it, owns a line of another slice without a snoop. An agent load
        and store of that line (after a snooped write of it, so the fabric must snoop the bridge)
-       must be answered MISS while the write waits, the write must take no snoop and reach memory
-       after both answers and after the head's answer, once.
+       must be answered MISS while the write waits, and the write must take no snoop and reach
+       memory once, after both answers.
    * - top_inbound_quarantine_read
      - An agent load reaches a read and a write whose snoop is never answered (timeout 64) at 100,
        500 and 1,000 cycles after the snoop, after a completed write of the line so that the load
@@ -1583,8 +1584,284 @@ coverage data file. The known issues are not consulted, so a known failure fails
 The cycle watchdog of 200,000 cycles and the request watchdog keep their values, so a run whose
 traffic outlasts 200,000 cycles fails at the cycle watchdog.
 
-The whole regression has not been run. To show the target, two seeds of one test ran on the
-coverage build of the subset above::
+The whole regression has not been run. One part of it was started on the five rows that pass at
+their normal length in ``make test``, ``top_uc4_strict``, ``top_uc4_ro``, ``top_uc4_ro_ido``,
+``top_uc4_fatal`` and ``top_fabric_random_faults``, with seeds 1 to 20 (100 runs, 5,000 requests
+per port for the use case 4 rows and 1,500 for the fabric row), as two commands run one after the
+other at the lowest priority::
+
+   nice -n 19 make regress BUILD=build/regress JOBS=2 SEEDS=20 TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal'
+   nice -n 19 make regress BUILD=build/regress JOBS=2 SEEDS=20 TESTS='top_fabric_random_faults'
+
+The runner takes the runs in the order of the list and then of the seed, two at a time. The
+machine was shared, at a load average of 8 to 29 on its 8 cores, and the run was stopped after
+88 minutes. By then 46 runs had ended, the 20 of ``top_uc4_strict``, the 20 of ``top_uc4_ro`` and
+seeds 1 to 5 and 7 of ``top_uc4_ro_ido``, and every one failed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 20 34 14
+
+   * - Run
+     - Seed
+     - Result
+     - A request over the bound (first reported)
+     - Longest completed request
+   * - ``top_uc4_strict``
+     - 1
+     - request watchdog, cycle 19,200
+     - port 0 read, ID 5, 0x10002940, accepted at 16,642
+     - 2,517
+   * - ``top_uc4_strict``
+     - 2
+     - request watchdog, cycle 21,504
+     - port 1 read, ID 4, 0x1000a940, accepted at 18,924
+     - 2,576
+   * - ``top_uc4_strict``
+     - 3
+     - request watchdog, cycle 3,584
+     - port 1 read, ID 6, 0x10000d00, accepted at 1,025
+     - 1,979
+   * - ``top_uc4_strict``
+     - 4
+     - request watchdog, cycle 5,376
+     - port 3 read, ID 3, 0x20000080, accepted at 2,853
+     - 2,114
+   * - ``top_uc4_strict``
+     - 5
+     - request watchdog, cycle 4,352
+     - port 0 read, ID 7, 0x200006c0, accepted at 1,839
+     - 2,207
+   * - ``top_uc4_strict``
+     - 6
+     - request watchdog, cycle 26,112
+     - port 2 read, ID 4, 0x10009cc0, accepted at 23,420
+     - 2,604
+   * - ``top_uc4_strict``
+     - 7
+     - request watchdog, cycle 20,224
+     - port 1 read, ID 7, 0x20000400, accepted at 17,584
+     - 2,498
+   * - ``top_uc4_strict``
+     - 8
+     - request watchdog, cycle 16,640
+     - port 3 read, ID 4, 0x10004c00, accepted at 14,005
+     - 2,654
+   * - ``top_uc4_strict``
+     - 9
+     - request watchdog, cycle 9,984
+     - port 2 read, ID 5, 0x1000c600, accepted at 7,432
+     - 2,511
+   * - ``top_uc4_strict``
+     - 10
+     - request watchdog, cycle 4,096
+     - port 2 read, ID 5, 0x10005500, accepted at 1,529
+     - 2,506
+   * - ``top_uc4_strict``
+     - 11
+     - request watchdog, cycle 5,632
+     - port 3 read, ID 6, 0x10000a80, accepted at 3,061
+     - 2,212
+   * - ``top_uc4_strict``
+     - 12
+     - request watchdog, cycle 6,144
+     - port 3 read, ID 2, 0x1000591c, accepted at 3,501
+     - 2,480
+   * - ``top_uc4_strict``
+     - 13
+     - request watchdog, cycle 6,400
+     - port 1 read, ID 6, 0x10008000, accepted at 3,854
+     - 2,310
+   * - ``top_uc4_strict``
+     - 14
+     - request watchdog, cycle 11,776
+     - port 0 read, ID 1, 0x1000e7c0, accepted at 9,251
+     - 2,559
+   * - ``top_uc4_strict``
+     - 15
+     - request watchdog, cycle 5,632
+     - port 0 read, ID 6, 0x10001540, accepted at 3,090
+     - 2,593
+   * - ``top_uc4_strict``
+     - 16
+     - request watchdog, cycle 9,216
+     - port 3 read, ID 7, 0x10003180, accepted at 6,658
+     - 2,514
+   * - ``top_uc4_strict``
+     - 17
+     - request watchdog, cycle 6,912
+     - port 1 read, ID 0, 0x1000b580, accepted at 4,348
+     - 2,625
+   * - ``top_uc4_strict``
+     - 18
+     - request watchdog, cycle 4,864
+     - port 1 read, ID 3, 0x100075c0, accepted at 2,316
+     - 2,523
+   * - ``top_uc4_strict``
+     - 19
+     - request watchdog, cycle 3,584
+     - port 1 read, ID 5, 0x10000940, accepted at 1,065
+     - 2,463
+   * - ``top_uc4_strict``
+     - 20
+     - request watchdog, cycle 3,584
+     - port 0 read, ID 6, 0x1000a440, accepted at 1,035
+     - 2,186
+   * - ``top_uc4_ro``
+     - 1
+     - request watchdog, cycle 17,152
+     - port 3 read, ID 7, 0x10004d6a, accepted at 14,528
+     - 2,579
+   * - ``top_uc4_ro``
+     - 2
+     - request watchdog, cycle 12,544
+     - port 3 read, ID 7, 0x10006300, accepted at 9,944
+     - 2,281
+   * - ``top_uc4_ro``
+     - 3
+     - end-of-test check, one request took 2,657 cycles
+     - -
+     - 2,657
+   * - ``top_uc4_ro``
+     - 4
+     - request watchdog, cycle 7,936
+     - port 2 read, ID 6, 0x10006740, accepted at 5,373
+     - 2,624
+   * - ``top_uc4_ro``
+     - 5
+     - request watchdog, cycle 4,096
+     - port 0 read, ID 7, 0x10003e00, accepted at 1,545
+     - 2,582
+   * - ``top_uc4_ro``
+     - 6
+     - request watchdog, cycle 25,088
+     - port 0 read, ID 4, 0x100091c0, accepted at 22,561
+     - 2,402
+   * - ``top_uc4_ro``
+     - 7
+     - request watchdog, cycle 6,144
+     - port 1 read, ID 2, 0x200007c0, accepted at 3,599
+     - 2,675
+   * - ``top_uc4_ro``
+     - 8
+     - request watchdog, cycle 13,312
+     - port 0 read, ID 3, 0x10007c00, accepted at 10,748
+     - 2,540
+   * - ``top_uc4_ro``
+     - 9
+     - request watchdog, cycle 10,240
+     - port 0 read, ID 3, 0x10008f00, accepted at 7,724
+     - 2,231
+   * - ``top_uc4_ro``
+     - 10
+     - request watchdog, cycle 7,680
+     - port 0 read, ID 1, 0x10006340, accepted at 5,102
+     - 2,021
+   * - ``top_uc4_ro``
+     - 11
+     - request watchdog, cycle 13,056
+     - port 0 read, ID 0, 0x100069c0, accepted at 10,517
+     - 2,388
+   * - ``top_uc4_ro``
+     - 12
+     - request watchdog, cycle 6,144
+     - port 1 read, ID 5, 0x100068dc, accepted at 3,609
+     - 2,310
+   * - ``top_uc4_ro``
+     - 13
+     - request watchdog, cycle 19,968
+     - port 1 read, ID 5, 0x1000c100, accepted at 17,405
+     - 2,571
+   * - ``top_uc4_ro``
+     - 14
+     - request watchdog, cycle 10,752
+     - port 0 read, ID 3, 0x100069c0, accepted at 8,197
+     - 2,564
+   * - ``top_uc4_ro``
+     - 15
+     - request watchdog, cycle 6,400
+     - port 1 read, ID 2, 0x10009140, accepted at 3,885
+     - 2,507
+   * - ``top_uc4_ro``
+     - 16
+     - request watchdog, cycle 6,144
+     - port 3 read, ID 7, 0x1000c640, accepted at 3,414
+     - 2,372
+   * - ``top_uc4_ro``
+     - 17
+     - request watchdog, cycle 19,200
+     - port 3 read, ID 4, 0x1000fd57, accepted at 16,677
+     - 2,575
+   * - ``top_uc4_ro``
+     - 18
+     - request watchdog, cycle 8,960
+     - port 2 read, ID 4, 0x10006bc0, accepted at 6,309
+     - 2,480
+   * - ``top_uc4_ro``
+     - 19
+     - request watchdog, cycle 14,336
+     - port 1 read, ID 7, 0x10000f00, accepted at 11,755
+     - 2,666
+   * - ``top_uc4_ro``
+     - 20
+     - request watchdog, cycle 4,864
+     - port 2 read, ID 6, 0x1000f001, accepted at 2,299
+     - 2,475
+   * - ``top_uc4_ro_ido``
+     - 1
+     - request watchdog, cycle 12,800
+     - port 3 read, ID 5, 0x200000c0, accepted at 10,507
+     - 2,447
+   * - ``top_uc4_ro_ido``
+     - 2
+     - request watchdog, cycle 15,360
+     - port 2 read, ID 3, 0x1000bd40, accepted at 13,073
+     - 2,285
+   * - ``top_uc4_ro_ido``
+     - 3
+     - request watchdog, cycle 2,816
+     - port 1 read, ID 6, 0x10009a80, accepted at 531
+     - 2,354
+   * - ``top_uc4_ro_ido``
+     - 4
+     - request watchdog, cycle 8,192
+     - port 0 read, ID 6, 0x1000acc0, accepted at 5,921
+     - 2,332
+   * - ``top_uc4_ro_ido``
+     - 5
+     - request watchdog, cycle 7,168
+     - port 3 read, ID 1, 0x1000d975, accepted at 4,888
+     - 2,348
+   * - ``top_uc4_ro_ido``
+     - 7
+     - request watchdog, cycle 4,352
+     - port 2 read, ID 3, 0x10000651, accepted at 2,037
+     - 2,287
+
+Each run is repeated by the first line of its log, ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2
++verilator+seed+N +test=uc4 +modes=0 +seed=N +requests=5000`` for ``top_uc4_strict`` with N its
+seed, and with ``+modes=1`` or ``+modes=2 +timeout=256`` for the other two rows. Every failure but
+one is the request watchdog at the completion bound (2,512 cycles at the timeout of 512, 2,256 for
+``top_uc4_ro_ido`` at 256), and every request it reports over the bound is a read. ``top_uc4_ro`` at
+seed 3 ran to its end and failed the test's own check of the longest request. No run reported a
+model data error or an inbound answer over its allowance. At seeds 3 and 4 the same test at its normal
+length (500 requests per port, ``+seed=3`` and ``+seed=4`` without ``+requests``) passes in
+``make test``'s build, with its longest request at 2,411 and 1,860 cycles, so at ten times the
+length the traffic differs from the start. The use case 4 test answers outbound snoops after 40
+to 59 cycles and injects faults and memory errors at about one per 86 requests (the figure it
+prints at its normal length), both outside the conditions under which the interface specification
+(Errors) promises the completion bound, so the watchdog is stricter than the specification for
+this traffic.
+
+Not run: seeds 6 and 8 to 20 of ``top_uc4_ro_ido`` (seeds 6 and 8 were stopped while running),
+every seed of ``top_uc4_fatal`` and of ``top_fabric_random_faults``, and the eleven other rows of the regression, which fail at their normal length
+(see the README's known issues): ``top_random_strict``, ``top_random_ro``, ``top_random_ro_ido``,
+``top_random_calm``, ``top_memory_errors``, ``top_uc4_contended``,
+``top_fabric_contended_faults``, ``top_fabric_window_answers``, ``top_fabric_poison_forward``,
+``top_fabric_poison_fatal`` and ``top_fabric_poison_fatal_one_line``. No bound was raised.
+
+Earlier, to show the target, two seeds of one test ran on the coverage build of the subset
+above::
 
    make regress COVERAGE=1 SIM_OPT=-O0 TESTS=top_fabric_poison_fatal_one_line SEEDS=2 JOBS=2
 
