@@ -1842,11 +1842,11 @@ Each run is repeated by the first line of its log, ``$(BUILD)/sim/tb/sim +verila
 +verilator+seed+N +test=uc4 +modes=0 +seed=N +requests=5000`` for ``top_uc4_strict`` with N its
 seed, and with ``+modes=1`` or ``+modes=2 +timeout=256`` for the other two rows. Every failure but
 one is the request watchdog at the completion bound (2,512 cycles at the timeout of 512, 2,256 for
-``top_uc4_ro_ido`` at 256), and every request it reports over the bound is a read. ``top_uc4_ro`` at
-seed 3 ran to its end and failed the test's own check of the longest request. No run reported a
-model data error or an inbound answer over its allowance. At seeds 3 and 4 the same test at its normal
-length (500 requests per port, ``+seed=3`` and ``+seed=4`` without ``+requests``) passes in
-``make test``'s build, with its longest request at 2,411 and 1,860 cycles, so at ten times the
+``top_uc4_ro_ido`` at 256), and every request it reports over the bound is a read.
+``top_uc4_ro`` at seed 3 ran to its end and failed the test's own check of the longest request. No
+run reported a model data error or an inbound answer over its allowance. At seeds 3 and 4
+``top_uc4_strict`` at its normal length (500 requests per port, ``+seed=3`` and ``+seed=4``
+without ``+requests``) passes in ``make test``'s build, with its longest request at 2,411 and 1,860 cycles, so at ten times the
 length the traffic differs from the start. The use case 4 test answers outbound snoops after 40
 to 59 cycles and injects faults and memory errors at about one per 86 requests (the figure it
 prints at its normal length), both outside the conditions under which the interface specification
