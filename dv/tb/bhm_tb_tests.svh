@@ -1228,6 +1228,7 @@
   `include "bhm_tb_tests_occupancy.svh"
   `include "bhm_tb_tests_handover.svh"
   `include "bhm_tb_tests_inbound.svh"
+  `include "bhm_tb_tests_holders.svh"
 
   initial begin
     int seed = 1;
@@ -1316,6 +1317,11 @@
       "poison_clean_bytes": t_poison_clean_bytes();
       "h2_inbound_around_yield": t_h2_inbound_around_yield();
       "isnp_miss_stream": t_isnp_miss_stream();
+      "inbound_failed_write": t_inbound_failed_write();
+      "inbound_failed_writeback": t_inbound_failed_writeback();
+      "inbound_nonsnooped_write": t_inbound_nonsnooped_write();
+      "inbound_quarantine_read": t_inbound_quarantine_read();
+      "ro_si_clean": t_ro_si_clean();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
