@@ -78,24 +78,33 @@ targets, with the elaboration beside the others.
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 60 | `make test TESTS=top_perf_write_rate` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +55.8 ps, bhm_err +933.2 ps, bhm_csr +626.1 ps, bhm_mem +863.2 ps, bhm_own +55.2 ps, bhm_snp +1.1 ps, bhm_ord +362.1 ps, reduced slice +111.1 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.4 ps at 226 endpoints and the full slice -112.5 ps at 191 endpoints (both hierarchical, before the same-line logic). The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
-| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_mem and bhm_csr not laid out | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | port group +76.0 ps, bhm_xbar +39.2 ps, bhm_err +933.2 ps, bhm_csr +626.1 ps, bhm_mem +863.2 ps, bhm_own +55.2 ps, bhm_snp +1.1 ps, bhm_ord +362.1 ps, reduced slice +111.1 ps, `bhm_rr_arb` at 192 requesters +394.4 ps. Missed: bhm_trk -87.2 ps at 221 endpoints (hierarchical, with the same-line logic) and the full slice -112.5 ps at 191 endpoints (hierarchical, before the same-line logic, not run again). The whole block has no figure | `make synth-<block>` (see `syn/results.rst`) |
+| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_mem not finished (stopped in detailed routing; setup +451.7 ps, hold +0.9 ps after global routing), bhm_csr not laid out | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
 | RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.6 % of lines, 96.1 % of branches, 142 of 150 cover bins (missed), over the 175 tests that pass | `make coverage JOBS=3` |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
 ## Known issues
 
-- The tracker now follows the same-line rules of the interface specification (Requests that meet):
-  election by age with reads past YIELD_LIMIT, the bounded yield, the hold and handover, and the
-  hold kept through a yield, with which a passed read elected on a held line reads memory without
-  an SR. With it `top_perf_write_rate`, `top_handover_*`, `top_p2_cam_back_to_back`,
-  `top_c3_reads_against_owned_stream`, `top_sl1` to `top_sl5`, `top_c4_yield_no_snoop` (longest
-  request 1,126 of 2,064 cycles, no SR on a yielded line), `top_uc4_ro`, `top_uc4_fatal` (2,242 of
-  2,512) and `top_fabric_random_faults` (2,504 of 2,512, so with little margin) pass. The random
-  tests and the tests at the completion bound listed below still stop at the request watchdog. Why,
-  with the new rules, has not been examined, and the figures they give with the bound lifted are
-  from the earlier rules.
+- The completion bound is missed under agent contention. The tracker follows the same-line rules
+  of the interface specification (Requests that meet): election by age with reads past YIELD_LIMIT,
+  the bounded yield, the hold and handover, and the hold kept through a yield. With them
+  `top_perf_write_rate`, `top_handover_*`, `top_p2_cam_back_to_back`,
+  `top_c3_reads_against_owned_stream`, `top_sl1` to `top_sl5`, `top_c4_yield_no_snoop`,
+  `top_uc4_*` and `top_fabric_random_faults` (2,504 of 2,512 cycles, so with little margin) pass.
+  The random tests, `top_inbound_release`, `top_memory_errors` and the fabric fault tests listed
+  below stop at the request watchdog. In every one traced no request is stuck and no wake is lost.
+  The requests named wait for older writes of their strictly ordered port, and the eight agents'
+  inbound snoops to the few shared lines release every owned write that is not a commit head and
+  end its hold, so each commit waits for a fresh acquisition of its line, at 60 to 90 cycles a step
+  and often behind reads of the line that each take their own SR. At cycle 1,500 of
+  `top_random_strict` 255 of 256 write trackers are busy and each port holds 40 to 75 uncommitted
+  write lines. With the agents idle (a local run, not in the list) `top_random_strict` and
+  `top_random_calm` meet the bound (1,762 and 1,552 cycles). Two rule changes were tried on local
+  copies and neither meets the bound: ranking only reads whose ordering point has passed in group
+  1 (longest request 3,369 cycles in `top_random_calm`, 4,296 in `top_random_strict`), and in
+  addition letting a passed read take memory data without an SR after a MISS or CLEAN answer of its
+  line (4,492 in `top_random_strict`). Neither is in the design.
 - A read's passed ordering point was judged afresh every cycle from the port's head, so a read that
   waited while the head ran half the sequence space past it counted as ahead again, made no owner
   yield and snooped instead of taking a held line (the cause of `top_uc4_ro` and `top_uc4_fatal`
@@ -115,10 +124,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   counts only when its tests pass on the design. It was killed before the same-line change.
 - `M12`: not run, for the same reason as `M11`. It was killed before the same-line change.
 - `M14`: not run, for the same reason as `M11`. It was killed before the same-line change.
-- `top_uc4_contended`: the handover and the hold leave fewer SRI and SI snoops, and the test stops
-  at its own check "no fault of kind CLEAN on SRI or SI was injected" (longest request 2,147 of
-  2,512 cycles up to then). Its faults are drawn at random only. It does not queue a directed fault
-  of every kind ahead, as the fabric fault tests now do.
 - `top_c4_yield_quarantine_chain`: the read that a yielded write gives its line to now reads memory
   without an SR, so the SR whose answer the test withholds is never issued, and the test stops at
   its own check "1 directed faults were never applied" (longest request 1,126 of 2,064 cycles). The
@@ -126,9 +131,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   no test.
 - `top_ido_read_write_tail_wrap`: stops at "only 192 stream lines completed while the read was
   held" with the hold kept through a yield. It passed with the earlier rules. Not examined.
-- Design review row H-2: an inbound snoop to the line around a yield, or a yielding write that
-  skipped its own snoop, leaves no hold, and the read it yields to then snoops. Two such faults on
-  consecutive lines of a strict port can still exceed the completion bound. No test builds it.
+- `top_h2_inbound_around_yield`: the case of design review row H-2 on two consecutive lines of a
+  strict port at a snoop timeout of 64. Each read issues one SR after the RELEASED answer and
+  waits out a quarantine, and port 0's write of the second line has no response after 2,064 cycles
+  (request watchdog at cycle 2,304, 2,263 cycles with the bound lifted, every other check passing).
+  The design review gives no fix. The row's other case, a yielding write that skipped its own
+  snoop, has no test.
 - Design review row H-3: quarantine ends no longer pass through the snoop unit's timer scan or its
   result queue. An end reaches the tracker 4 cycles after the response bound, one cycle later for
   every other end picked ahead of it, and 4 cycles after its tracker's own TIMEOUT or LATE_MOD
@@ -148,16 +156,23 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   its expiry), because the quarantine ends of back-to-back timed-out snoops take the output
   register ahead of the result queue. Its declaration meets the specified T + 256 cycles, and its
   quarantine end check passes up to that point.
-- `top_random_calm`: stops at the request watchdog (bound 2,512). With the earlier rules a strictly
-  ordered read waited for every older write of its port while the port committed about one write
-  per 43 cycles (4,910 cycles with the bound lifted).
-- `top_random_strict`: stops at the request watchdog, as `top_random_calm` (5,778 cycles with the
-  bound lifted on the earlier rules).
-- `top_random_ro`: stops at the request watchdog, as `top_random_calm` (5,379 cycles with the bound
-  lifted on the earlier rules). An earlier run failed with a model error at a refresh write that the
-  model then matched to a device write, which is fixed. The event was not reproduced.
-- `top_random_ro_ido`: stops at the request watchdog, as `top_random_calm` (5,328 cycles with the
-  bound lifted on the earlier rules).
+- `top_uc4_fatal`: stops at the request watchdog at cycle 3,072 (bound 2,512). With the bound lifted
+  it passes every other check and its longest request takes 2,826 cycles. Since the use case 4
+  tests queue one fabric fault of every kind ahead of their random phase, they inject one fault per
+  68 to 74 requests (one per 86 to 95 before), against the one per 100 at which the requirements
+  state the use case's acceptance, and the random rate was not lowered to make room for the
+  directed faults. The other use case 4 tests pass (longest requests 1,722 to 2,173 cycles).
+- `top_random_calm`: stops at the request watchdog (bound 2,512, cycle 2,816). The requests named
+  (writes accepted at cycles 274 to 278) wait for older writes of their port (see the first item).
+  With the bound lifted the longest request takes 3,851 cycles.
+- `top_random_strict`: as `top_random_calm`. The requests named are reads accepted at cycles 281 to
+  284. With the bound lifted the longest request takes 5,265 cycles.
+- `top_random_ro`: stops at the request watchdog at cycle 2,816, as `top_random_calm`. Not measured
+  with the bound lifted on the current rules (5,379 cycles on the earlier rules). An earlier run
+  failed with a model error at a refresh write that the model then matched to a device write,
+  which is fixed. The event was not reproduced.
+- `top_random_ro_ido`: stops at the request watchdog at cycle 2,816, as `top_random_calm`. Not
+  measured with the bound lifted on the current rules (5,328 cycles on the earlier rules).
 - `top_inbound_release`: the acceptance test of use case 3 stops at the request watchdog at cycle
   3,328 (bound 2,512). No request is stuck. With the bound lifted (`+req_limit=1000000`) it passes
   every other check, its longest request takes 4,503 cycles, and all 1,049 inbound snoops are
@@ -167,8 +182,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   agent snoop that waited on its SRI (769 SRI and SI for 418 write lines). About one request per
   60 cycles completes per port, so the youngest of about 64 waits about 64 times as long. Whether
   the completion bound is meant to hold at this load is open.
-- `top_memory_errors`: stops at the request watchdog, as with the earlier rules (4,649 cycles with
-  the bound lifted then).
+- `top_memory_errors`: stops at the request watchdog at cycle 2,816, as `top_random_calm`. Not
+  measured with the bound lifted on the current rules (4,649 cycles on the earlier rules).
 - `top_fabric_contended_faults`: stops at the request watchdog at cycle 2,816 (bound 2,512). A hand
   run of its command with `+req_limit=30000` passes, with the longest request at 4,243 cycles. Its
   directed faults at cycle 117 (an answer after the timeout on line 0x400026 and a missing answer
@@ -223,23 +238,33 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - `top_perf_write_rate` meets 0.76 on every port at its seed (0.796, 0.798, 0.815, 0.804 with the
   handover). Other seeds were not measured on the landed tracker. On the earlier rules, 80 write
   trackers per slice gave 0.751 to 0.802 at another seed, so the margin depends on the seed.
-- Setup at 575 MHz (`make synth-<block>`, `syn/results.rst`): the tracker (-87.4 ps hierarchical)
-  and the full slice (-112.5 ps hierarchical) were last synthesized before the same-line logic,
-  which adds the inbound-busy address compare of the election and the hold logic, so their figures
-  are stale. The own and snoop units' paths that failed after the write path changes (-77.1 and
-  -75.4 ps) are fixed (+55.2 and +168.1 ps). After the quarantine end change the snoop unit meets
-  setup with only +1.1 ps, through the pop decision of its result queue into the load enable of
-  the RAM read stage (`syn/results.rst`), and a run one small change earlier gave +81.4 ps. The own unit was not synthesized again after its inbound snoop queue
-  stopped starting lookups while an answer waits, which adds one term to the lookup load. The port group and crossbar were not synthesized again after this
-  round's shared decode changes.
+- Setup at 575 MHz (`make synth-trk`, hierarchical, `syn/results.rst`): the tracker with the
+  same-line logic misses by 87.2 ps at 221 endpoints. One group runs from the read return unit's
+  answer pick, through two reductions over its grant, into the table's pool request registers
+  (-87.2 ps, 29 endpoints). The other runs from the allocation through `snoop_nxt` into
+  `owned_nxt` and on to the yield check's done bits (-51.4 ps, 192 endpoints). RTL fixes are
+  proposed in `syn/results.rst` and have not been built. The byte span lookup that read poison now
+  uses (a 128-entry span table read by the tag of the memory and snoop data) was not synthesized.
+  The full slice (-112.5 ps hierarchical) was last synthesized before the same-line logic and has
+  no new figure (its run was stopped in technology mapping). The own and snoop units' paths that
+  failed after the write path changes (-77.1 and -75.4 ps) are fixed (+55.2 and +168.1 ps). After
+  the quarantine end change the snoop unit meets setup with only +1.1 ps, through the pop decision
+  of its result queue into the load enable of the RAM read stage, and a run one small change
+  earlier gave +81.4 ps. The own unit was not synthesized again after its inbound snoop queue
+  stopped starting lookups while an answer waits, which adds one term to the lookup load. The port
+  group was not synthesized again after the shared decode changes. The crossbar drives the
+  tracker's `i_rq_valid` from its request queue's count compare rather than from a flop, so that
+  unit boundary has no register.
 - The whole block (`make synth SYNTH_HIERARCHICAL=1`, on the RTL at the start of this round) read
   and elaborated in 11 minutes at 3.1 GB, and its synthesis step was stopped after 1 hour 26 minutes
   in the optimization of its second coarse synthesis pass, at 9.8 GB, to free memory for the test
   runs. Flat it did not finish in an earlier round (1 hour 31 minutes at 8.6 GB). Block timing
   stands on the units of `syn/results.rst` and their boundary constraints.
-- Layout: bhm_err passes `syn/pnr_check.py` (`make pnr-err`, 2 hours 22 minutes). bhm_mem and
-  bhm_csr were not laid out, and neither were the reduced slice and the port group. The gate-level
-  reset check (`make gls`) passes on the reduced slice's current netlist.
+- Layout: bhm_err passes `syn/pnr_check.py` (`make pnr-err`, 2 hours 22 minutes). `make pnr-mem`
+  did not finish: its first attempt was stopped in detailed routing, in pin access, after 2 hours
+  16 minutes, and its fast-corner hold margin after global routing is +0.9 ps, so the routed
+  layout may miss hold. bhm_csr, the reduced slice and the port group were not laid out. The
+  gate-level reset check (`make gls`) passes on the reduced slice's netlist of an earlier round.
 - `make formal` runs in CI beside the tests. Its last full run took 290 s at a load average of 34 to
   39 on 8 cores, and one run at a load of about 40 took 338 s and stopped the read tracker quota
   proof at the 300 s limit then in force (now 600 s per task). The five-minute figure therefore
@@ -248,9 +273,15 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   tracker quota proof the longest at 449 s. Run one after another at a load of about 20, the
   queue's four tasks took 98, 140, 52 and 42 s (bounded proof and cover, free proof and cover),
   against 40, 94, 35 and 29 s for the proof with the gap, so the figures in the test plan (Formal
-  proofs) are of the earlier proof.
-- `make regress` has not been run in full. Two seeds of `top_fabric_poison_fatal_one_line` at ten
-  times its length both stopped at the request watchdog at cycle 2,816 in an earlier round.
+  proofs) are of the earlier proof. A later full run of `make formal` on the same proofs took 106
+  s at a load average of about 10, with every task passed.
+- `make regress` has not been run in full. Of the five rows that pass in `make test`, 46 runs at
+  ten times their length ended (`top_uc4_strict` and `top_uc4_ro` at seeds 1 to 20,
+  `top_uc4_ro_ido` at seeds 1 to 5 and 7), and all failed on the completion bound, 45 at the request
+  watchdog on reads and one (`top_uc4_ro`, seed 3) at the test's own bound check (2,657 cycles). The
+  use case 4 tests answer outbound snoops after 40 to 59 cycles and inject faults at about one per
+  86 requests, which is outside the conditions of the bound. `top_uc4_fatal`,
+  `top_fabric_random_faults` and the rest of `top_uc4_ro_ido` did not run (test plan, Regression).
 - The protocol models leave out the timeout and quarantine, non-snooped writes, aborts and write
   chains longer than two, and programs bhm_msg_v2 and v3 restrict the agents to one line to stay
   under five minutes (see the protocol models document). The rule that a read ahead of its
@@ -276,21 +307,23 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   missed by up to 55 ps before. The reference flop is an arbitrary one, so the input hold margin can
   be optimistic by the tree's skew (about 30 to 40 ps). No routed block has been checked yet.
 - The crossbar keeps each write queue's head and next lines in registers and the rest in two
-  register files per port. It maps to 219,861 cells (299,400 before) and meets setup by 55.8 ps
-  (`make synth-xbar`, run on the first version of the change, which differs from the landed one in
-  the routes' registered ready), so it and the port group (321,464) are still above the flow's
-  40,000-cell size for layout. `xbar_drain` and `top_perf_write_rate` keep their figures.
+  register files per port. It maps to 211,694 cells and meets setup by 39.2 ps (`make
+  synth-xbar`). Before its payload read request took the slice's pop last, the RTL missed by 31.6
+  ps at 65 register file read address pins. The worst path is still the pop to that address, most
+  of it unbuffered fan-out before placement. It and the port group (321,464 cells) are above the
+  flow's 40,000-cell size for layout. `xbar_drain` and `top_perf_write_rate` keep their figures.
 - The port group change that merged the first-set searches was checked for equivalence only in
   part: `bhm_ord_pick` is equivalent (123 of 123 partitions), `bhm_ord` before the class-search
   change proved 91 of 102 partitions (the 11 open ones are the repacked tables and their readers),
   and neither the read return unit nor the class-search change was checked formally. They rest on
   the unit and top-level tests. The ordering unit's generated simulation model grew from 3.2 to 5.4
   MB with the per-group mask decodes.
-- `make coverage` misses its cover point target: 142 of 150 bins are hit. No test sends an inbound
-  snoop to a line held by a failed write or by a write that skipped its snoop, or an inbound READ to
-  a line in quarantine, and no run put a CLEAN answer on an SI of a port in the RO mode (test plan,
-  Coverage). The 16 tests that failed in that run write no coverage data, so their share is not in
-  the figures.
+- `make coverage` has not been run on the whole list since five directed tests of the 8 bins it
+  missed were added (`top_inbound_failed_write`, `top_inbound_failed_writeback`,
+  `top_inbound_nonsnooped_write`, `top_inbound_quarantine_read`, `top_ro_si_clean`). The earlier
+  whole-list run hit 142 of 150 bins, and `make coverage TESTS='<the five>'` hits the other 8, so
+  no merged figure has been measured (test plan, Coverage). The tests that fail write no coverage
+  data, so their share is not in the figures.
 - `top_uc4_strict` runs different fabric, agent and memory traffic in the coverage build than in
   `make test` at the same seed (the same bursts, but 1,543 against 1,499 inbound snoops, and its
   longest request 1,711 against 1,504 cycles). The coverage build changes the random draws or the
@@ -300,10 +333,11 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
   the design answers an inbound snoop MISS in that state, as the interface specification states, and
   makes sure the MISS reaches the fabric ahead of the snoop. The models do not cover that choice.
-- The port group and crossbar slack figures are of the RTL before the shared group and place decode
-  (`bhm_ord_select`), the head stop search through `bhm_ord_first` and the crossbar's write line
-  header types. Those changes were proved equal to the logic they replace with Yosys equivalence
-  checks of each replaced piece, not of the whole units, and neither block was synthesized again.
+- The port group slack figure is of the RTL before the shared group and place decode
+  (`bhm_ord_select`) and the head stop search through `bhm_ord_first`. Those changes were proved
+  equal to the logic they replace with Yosys equivalence checks of each replaced piece, not of the
+  whole units, and the port group was not synthesized again. The crossbar's figure above is of the
+  current RTL, with its write line header types.
   The ordering unit alone meets setup by 362.1 ps with them, against 346.8 ps before (`make
   synth-ord`).
   The group pick of `bhm_ord_pick` and the grouped pick of `bhm_rr_arb` keep their own first-set
