@@ -102,9 +102,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   write lines. With the agents idle (a local run, not in the list) `top_random_strict` and
   `top_random_calm` meet the bound (1,762 and 1,552 cycles). Two rule changes were tried on local
   copies and neither meets the bound: ranking only reads whose ordering point has passed in group
-  1 (longest request 3,369 cycles in `top_random_calm`, 4,296 in `top_random_strict`), and in
+  1 (longest request 3,369 cycles in `top_random_calm` and 4,296 in `top_random_strict`, against
+  3,851 and 5,265 without it on the same RTL, before the inbound snoop queue and read poison
+  changes), and in
   addition letting a passed read take memory data without an SR after a MISS or CLEAN answer of its
-  line (4,492 in `top_random_strict`). Neither is in the design.
+  line (4,492 in `top_random_strict`). Neither is in the design. The lifted-bound figures of the
+  tests below are hand runs of each test's command with `+req_limit=100000` on the current RTL.
 - A read's passed ordering point was judged afresh every cycle from the port's head, so a read that
   waited while the head ran half the sequence space past it counted as ahead again, made no owner
   yield and snooped instead of taking a held line (the cause of `top_uc4_ro` and `top_uc4_fatal`
@@ -164,15 +167,16 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   directed faults. The other use case 4 tests pass (longest requests 1,722 to 2,173 cycles).
 - `top_random_calm`: stops at the request watchdog (bound 2,512, cycle 2,816). The requests named
   (writes accepted at cycles 274 to 278) wait for older writes of their port (see the first item).
-  With the bound lifted the longest request takes 3,851 cycles.
+  A hand run of its command with `+req_limit=100000` passes every other check, with the longest
+  request at 4,353 cycles.
 - `top_random_strict`: as `top_random_calm`. The requests named are reads accepted at cycles 281 to
-  284. With the bound lifted the longest request takes 5,265 cycles.
-- `top_random_ro`: stops at the request watchdog at cycle 2,816, as `top_random_calm`. Not measured
-  with the bound lifted on the current rules (5,379 cycles on the earlier rules). An earlier run
-  failed with a model error at a refresh write that the model then matched to a device write,
-  which is fixed. The event was not reproduced.
-- `top_random_ro_ido`: stops at the request watchdog at cycle 2,816, as `top_random_calm`. Not
-  measured with the bound lifted on the current rules (5,328 cycles on the earlier rules).
+  284. With the bound lifted the longest request takes 5,185 cycles.
+- `top_random_ro`: stops at the request watchdog at cycle 2,816, as `top_random_calm`. With the
+  bound lifted the longest request takes 4,472 cycles. An earlier run failed with a model error at
+  a refresh write that the model then matched to a device write, which is fixed. The event was not
+  reproduced.
+- `top_random_ro_ido`: stops at the request watchdog at cycle 2,816, as `top_random_calm`. With the
+  bound lifted the longest request takes 4,347 cycles.
 - `top_inbound_release`: the acceptance test of use case 3 stops at the request watchdog at cycle
   3,328 (bound 2,512). No request is stuck. With the bound lifted (`+req_limit=1000000`) it passes
   every other check, its longest request takes 4,503 cycles, and all 1,049 inbound snoops are
@@ -182,8 +186,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   agent snoop that waited on its SRI (769 SRI and SI for 418 write lines). About one request per
   60 cycles completes per port, so the youngest of about 64 waits about 64 times as long. Whether
   the completion bound is meant to hold at this load is open.
-- `top_memory_errors`: stops at the request watchdog at cycle 2,816, as `top_random_calm`. Not
-  measured with the bound lifted on the current rules (4,649 cycles on the earlier rules).
+- `top_memory_errors`: stops at the request watchdog at cycle 2,816, as `top_random_calm`. With the
+  bound lifted the longest request takes 3,686 cycles.
 - `top_fabric_contended_faults`: stops at the request watchdog at cycle 2,816 (bound 2,512). A hand
   run of its command with `+req_limit=30000` passes, with the longest request at 4,243 cycles. Its
   directed faults at cycle 117 (an answer after the timeout on line 0x400026 and a missing answer
