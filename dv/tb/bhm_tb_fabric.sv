@@ -264,17 +264,35 @@ module bhm_tb_fabric
     return 1'b0;
   endfunction
 
+  // slices that hold a line of the agents' pool, every slice when there is no pool. the random
+  // tests start their coherent requests on the pool's lines and the agents own only those, so a
+  // slice without one may never see a snoop, and never a MODIFIED answer
+  function automatic bit [NSLICE-1:0] pool_slices();
+    bit [NSLICE-1:0] slices = '0;
+    if (pool.size() == 0) return '1;
+    foreach (pool[i]) slices[m_slice_of(pool[i])] = 1'b1;
+    return slices;
+  endfunction
+
   // one directed fault of every enabled kind ahead of random traffic, so that no seed leaves a
-  // kind unapplied, each on a slice where its rate is set. a test that queues its faults itself
-  // rather than setting rates names its kinds with a bit each in kinds
+  // kind unapplied, each on a slice of the pool where its rate is set. a test that queues its
+  // faults itself rather than setting rates names its kinds with a bit each in kinds
   function automatic void inject_every_kind(bit [FAULT_KINDS-1:0] kinds = '0);
+    bit [NSLICE-1:0] reach = pool_slices();
     for (int k = 1; k < FAULT_KINDS; k++) begin
+      automatic bit queued = 1'b0;
       if (!kind_enabled(k) && !kinds[k]) continue;
-      for (int i = 0; i < NSLICE; i++)
-        if (fault_rate[(k + i) % NSLICE][k] > 0 || kinds[k]) begin
-          inject(k, -1, 0, k == F_CLEAN_INV ? 6 : 7, (k + i) % NSLICE);
-          break;
+      for (int i = 0; i < NSLICE && !queued; i++) begin
+        automatic int s = (k + i) % NSLICE;
+        if (reach[s] && (fault_rate[s][k] > 0 || kinds[k])) begin
+          inject(k, -1, 0, k == F_CLEAN_INV ? 6 : 7, s);
+          queued = 1'b1;
         end
+      end
+      // left to the random phase, whose check that every enabled kind was applied still holds
+      if (!queued)
+        $display("fabric fault kind %0d: no slice of the pool has its rate, no directed fault queued",
+                 k);
     end
   endfunction
 
