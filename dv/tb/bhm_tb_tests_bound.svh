@@ -43,9 +43,21 @@
 
     // an older write of the read's class, still snooping at the AR
     if (class_write) begin
+      automatic longint w_line = hold == 2 ? z : x;
+      automatic int snoops = u_fabric.snoop_times.exists(w_line) ? u_fabric.snoop_times[w_line].size() : 0;
+      automatic longint t_w = cycle;
       st.push_back(64'h0000_00ff_ff00_0000);
-      dev_strobed(0, mkreq(1, 3, (hold == 2 ? z : x) * 64, 0, 6, 1, ido_user), st);
+      dev_strobed(0, mkreq(1, 3, w_line * 64, 0, 6, 1, ido_user), st);
       wait_sent(0);
+      // the write line reaches the slice after its W beats, so a read of its line sent at once
+      // arrives first and is elected ahead of it. wait for the write's snoop to keep it the older
+      if (hold == 1)
+        while (!u_fabric.snoop_times.exists(w_line) || u_fabric.snoop_times[w_line].size() <= snoops) begin
+          @(posedge clk);
+          if (cycle - t_w > req_limit)
+            fail($sformatf("round %0d: no snoop of line %h for the class write within %0d cycles",
+                           round, w_line, req_limit));
+        end
     end
 
     if (hold == 0) begin
