@@ -8,6 +8,14 @@
     while (queued(p) > 0) @(posedge clk);
   endtask
 
+  task automatic wait_snoops(longint line, int count, longint t0, string what);
+    while (!u_fabric.snoop_times.exists(line) || u_fabric.snoop_times[line].size() <= count) begin
+      @(posedge clk);
+      if (cycle - t0 > req_limit)
+        fail($sformatf("%s: no snoop of line %h within %0d cycles", what, line, req_limit));
+    end
+  endtask
+
   task automatic wait_r_beats(int p, longint count, longint t0, string what);
     while (r_beats(p) < count) begin
       @(posedge clk);
@@ -41,22 +49,22 @@
     u_fabric.slow_latency = latency;
     u_fabric.agent_op(round % 8, x, OP_STORE);
 
-    // an older write of the read's class, still snooping at the AR
+    // an older write of the read's class, still snooping at the AR except with hold 1
     if (class_write) begin
       automatic longint w_line = hold == 2 ? z : x;
-      automatic int snoops = u_fabric.snoop_times.exists(w_line) ? u_fabric.snoop_times[w_line].size() : 0;
       automatic longint t_w = cycle;
       st.push_back(64'h0000_00ff_ff00_0000);
       dev_strobed(0, mkreq(1, 3, w_line * 64, 0, 6, 1, ido_user), st);
       wait_sent(0);
-      // the write line reaches the slice after its W beats, so a read of its line sent at once
-      // arrives first and is elected ahead of it. wait for the write's snoop to keep it the older
+      // the write line reaches the slice after its W beats, so reads of its line sent at once
+      // arrive first and are elected ahead of it, and reads that arrive while it holds the line
+      // take it by handover without an SR. send port 1's read once the write has completed
       if (hold == 1)
-        while (!u_fabric.snoop_times.exists(w_line) || u_fabric.snoop_times[w_line].size() <= snoops) begin
+        while (b_done(0) == b0) begin
           @(posedge clk);
           if (cycle - t_w > req_limit)
-            fail($sformatf("round %0d: no snoop of line %h for the class write within %0d cycles",
-                           round, w_line, req_limit));
+            fail($sformatf("round %0d: class write of line %h not answered within %0d cycles", round,
+                           w_line, req_limit));
         end
     end
 
@@ -65,8 +73,11 @@
       dev(0, mkreq(0, id, y * 64, 0, 6, 1));
       ahead = 2;
     end else if (hold == 1) begin
+      automatic int snoops = u_fabric.snoop_times.exists(x) ? u_fabric.snoop_times[x].size() : 0;
       dev(1, mkreq(0, 1, x * 64, 0, 6, 1));
       u_fabric.slow_line = x;
+      // the IDO read reaches the slice behind port 1's SR
+      if (class_write) wait_snoops(x, snoops, cycle, $sformatf("round %0d: read of port 1", round));
     end
     dev(0, mkreq(0, id, x * 64, 0, 6, 1, ido_user));
     wait_sent(0);
