@@ -327,9 +327,12 @@ it still completes within the completion bound with the value the reference mode
        SR is answered after 480 cycles, or its own SR is, while 320 to 704 write lines of another
        requester class stream through the port in 64-line bursts, and more than 256 of them must
        complete while the read is held. Some rounds have an older write of the read's class to the
-       read's line still snooping at the AR. In eight more rounds that older write is answered
-       after 470 to 473 cycles while 384 or 448 stream lines follow it, so the port's write table
-       fills behind it. Every read returns within the bound with the right data.
+       read's line still snooping at the AR. In the round that holds the IDO read behind port 1's
+       read after a write of its class to the line, port 1's read is sent once that write has
+       completed, because a read that meets the write at the slice takes the line by handover
+       without an SR, and the IDO read is sent once port 1's SR has been issued. In eight more
+       rounds the older write is answered after 470 to 473 cycles while 384 or 448 stream lines
+       follow it, so the port's write table fills behind it. Every read returns within the bound with the right data.
    * - top_bound_read_nonhead_owner
      - 2, 4
      - Port 1 reads a line that port 0 (STRICT) owns with a write behind its commit head, whose SI
@@ -387,7 +390,9 @@ These tests inject faults through the fabric model, which tells the reference mo
 fault must cause. The request watchdog follows the completion bound of the programmed timeout
 (the timeout plus 2,000 cycles). The random tests (``+test=fab_random`` and the occupancy test
 ``top_occ_no_leak_after_random``) queue one directed fault of every kind whose rate is set ahead of
-their random phase, on a slice where that rate is set, and fail when a kind was never applied.
+their random phase, on a slice where that rate is set and that holds a line of the agents' pool,
+and fail when a kind was never applied. Their coherent requests start on the pool's lines and the
+agents own only those, so a slice without a pool line may see no snoop and no MODIFIED answer.
 
 A fault that fails a request names the requests that could have issued its snoop. The model takes
 those outstanding requests of the snoop's kind on the line and leaves out a request that the
@@ -472,7 +477,8 @@ ports.
    * - top_fabric_poison_fatal_one_line
      - 4
      - The shortest case found of the fatal policy with poisoned CPU lines: one request per port
-       to one line, every MODIFIED answer poisoned, agents loading and storing the line.
+       to one line, every MODIFIED answer poisoned, agents loading and storing the line. Its
+       directed poison fault is queued on the slice of that line.
    * - top_poison_stale_fetch
      - 4
      - A read of port 0 behind a stalled write is fetched from a CPU line delivered with poison
