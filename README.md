@@ -91,7 +91,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   the bounded yield, the hold and handover, and the hold kept through a yield. With them
   `top_perf_write_rate`, `top_handover_*`, `top_p2_cam_back_to_back`,
   `top_c3_reads_against_owned_stream`, `top_sl1` to `top_sl5`, `top_c4_yield_no_snoop`,
-  `top_uc4_*` and `top_fabric_random_faults` (2,504 of 2,512 cycles, so with little margin) pass.
+  `top_uc4_strict`, `top_uc4_ro`, `top_uc4_ro_ido`, `top_uc4_contended` and
+  `top_fabric_random_faults` (2,504 of 2,512 cycles, so with little margin) pass.
   The random tests, `top_inbound_release`, `top_memory_errors` and the fabric fault tests listed
   below stop at the request watchdog. In every one traced no request is stuck and no wake is lost.
   The requests named wait for older writes of their strictly ordered port, and the eight agents'
@@ -104,9 +105,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   copies and neither meets the bound: ranking only reads whose ordering point has passed in group
   1 (longest request 3,369 cycles in `top_random_calm` and 4,296 in `top_random_strict`, against
   3,851 and 5,265 without it on the same RTL, before the inbound snoop queue and read poison
-  changes), and in
-  addition letting a passed read take memory data without an SR after a MISS or CLEAN answer of its
-  line (4,492 in `top_random_strict`). Neither is in the design. The lifted-bound figures of the
+  changes), and in addition letting a passed read take memory data without an SR after a MISS or
+  CLEAN answer of its line (4,492 in `top_random_strict`). Neither is in the design. The lifted-bound figures of the
   tests below are hand runs of each test's command with `+req_limit=100000` on the current RTL.
 - A read's passed ordering point was judged afresh every cycle from the port's head, so a read that
   waited while the head ran half the sequence space past it counted as ahead again, made no owner
@@ -132,8 +132,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   its own check "1 directed faults were never applied" (longest request 1,126 of 2,064 cycles). The
   case of design review row C-4 no longer arises in it, and a case where it still can (row H-2) has
   no test.
-- `top_ido_read_write_tail_wrap`: stops at "only 192 stream lines completed while the read was
-  held" with the hold kept through a yield. It passed with the earlier rules. Not examined.
 - `top_h2_inbound_around_yield`: the case of design review row H-2 on two consecutive lines of a
   strict port at a snoop timeout of 64. Each read issues one SR after the RELEASED answer and
   waits out a quarantine, and port 0's write of the second line has no response after 2,064 cycles
@@ -215,10 +213,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   cycle 146 takes the line by handover at cycle 253, is released at cycle 522, waits while four
   reads snoop it at 54-cycle steps (two of them younger and past YIELD_LIMIT), and snoops it again
   at cycle 766. The burst answers at cycle 1,068.
-- `top_fabric_poison_fatal_one_line`: stops at its own check "slice 0: 1 directed faults were
-  never applied" (cycle 4,904) after every request has completed (longest 581 cycles). The directed
-  poison fault needs a MODIFIED answer on slice 0, and the agents hold only the test's one line,
-  which maps to slice 1, so slice 0 never answers MODIFIED.
 - `top_fabric_poison_fatal`: stops at the request watchdog (cycle 2,816), as
   `top_fabric_poison_forward`. With read poison counted in the returned bytes it no longer stops
   at the model error of cycle 921, and a hand run with `+req_limit=30000` passes with 4 RPOISON
