@@ -261,7 +261,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - Layout: bhm_err passes `syn/pnr_check.py` (`make pnr-err`, 2 hours 22 minutes). `make pnr-mem`
   did not finish: its first attempt was stopped in detailed routing, in pin access, after 2 hours
   16 minutes, and its fast-corner hold margin after global routing is +0.9 ps, so the routed
-  layout may miss hold. bhm_csr, the reduced slice and the port group were not laid out. The
+  layout may miss hold. A second run took it up at detailed routing and was stopped in the first
+  optimization iteration at 40 % with 1,709 violations, at 10.1 GB (`syn/results.rst`). bhm_csr, the reduced slice and the port group were not laid out. The
   gate-level reset check (`make gls`) passes on the reduced slice's netlist of an earlier round.
 - `make formal` runs in CI beside the tests. Its last full run took 290 s at a load average of 34 to
   39 on 8 cores, and one run at a load of about 40 took 338 s and stopped the read tracker quota
