@@ -253,11 +253,14 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   group was not synthesized again after the shared decode changes. The crossbar drives the
   tracker's `i_rq_valid` from its request queue's count compare rather than from a flop, so that
   unit boundary has no register.
-- The whole block (`make synth SYNTH_HIERARCHICAL=1`, on the RTL at the start of this round) read
-  and elaborated in 11 minutes at 3.1 GB, and its synthesis step was stopped after 1 hour 26 minutes
-  in the optimization of its second coarse synthesis pass, at 9.8 GB, to free memory for the test
-  runs. Flat it did not finish in an earlier round (1 hour 31 minutes at 8.6 GB). Block timing
-  stands on the units of `syn/results.rst` and their boundary constraints.
+- The whole block (`make synth SYNTH_HIERARCHICAL=1 PD_CORES=2`, on main as of the start of this
+  round, at low priority beside the other runs) read and elaborated in 20 minutes at 3.4 GB. After
+  3 hours of its synthesis step, at a peak of 10.6 GB, it was in technology mapping and had mapped
+  6 modules (the register unit, its counters and the four ports' data units). The mapping takes
+  every instance on its own, so identical instances are not mapped once, and the run was left
+  unfinished at the end of the round. Flat it did not finish in an earlier round (1 hour 31
+  minutes at 8.6 GB). Block timing stands on the units of `syn/results.rst` and their boundary
+  constraints.
 - Layout: bhm_err passes `syn/pnr_check.py` (`make pnr-err`, 2 hours 22 minutes). `make pnr-mem`
   did not finish: its first attempt was stopped in detailed routing, in pin access, after 2 hours
   16 minutes, and its fast-corner hold margin after global routing is +0.9 ps, so the routed
