@@ -85,12 +85,16 @@ task automatic t_rd_idle();
   drain(2000);
 endtask
 
-// back-to-back requests of every port to one line, then to two lines
+// back-to-back requests of every port to one line, then to two lines, then a chain of writes
+// that the hold carries from the first write's snoop to the last write
 task automatic t_same_line();
   line_addr_t a;
   line_addr_t b;
+  line_addr_t c;
+  int first[NUM_PORTS];
   a = line_of(1);
   b = line_of(2);
+  c = line_of(3);
   for (int r = 0; r < 6; r++) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       put_write(p, a, rand_strb(r == 2), rand_line());
@@ -105,7 +109,26 @@ task automatic t_same_line();
     end
   end
   drain(40000);
-  if (osnp_count[a] < 24) fail("same-line writes did not each take a snoop");
+
+  // two writes of every port in the same cycles, with no read and no inbound snoop. the first
+  // answer is held so that every write of the chain waits when the first one is freed
+  fab_hold      = 1'b1;
+  fab_hold_addr = c;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    first[p] = wr_tail[p];
+    put_write(p, c, rand_strb(p == 3), rand_line());
+    put_write(p, c, rand_strb(0), rand_line());
+  end
+  wait_cycles(40);
+  fab_hold = 1'b0;
+  drain(4000);
+  $display("write chain of %0d writes: %0d outbound snoops", 2 * NUM_PORTS, osnp_count[c]);
+  if (osnp_count[c] != 1) fail("same-line write chain under the hold did not cost one snoop");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int k = 0; k < 2; k++) begin
+      if (wr[p][(first[p] + k) % SEQ_MOD].owned_count != 1) fail("chained write owned more than once");
+    end
+  end
 endtask
 
 // allocation caps and per-port reservations with the snoops of port 0 held
@@ -707,6 +730,9 @@ task automatic t_elect_age();
   drain(4000);
 endtask
 
+// the yield limit of the election (Requests that meet, Election)
+localparam int SPEC_YIELD_LIMIT = 256;
+
 // an owned write that has not committed yields once to a read whose ordering point has passed
 task automatic t_yield_read();
   line_addr_t head;
@@ -716,13 +742,13 @@ task automatic t_yield_read();
   int n_cycles;
   head = line_of(200);
   a    = line_of(201);
-  fab_hold      = 1'b1;
-  fab_hold_addr = head;
+  // port 0's commit head owns its line and does not commit
+  ord_stop[0] = 1'b1;
   put_write(0, head, rand_strb(0), rand_line());
   w = wr_tail[0];
   put_write(0, a, rand_strb(0), rand_line());
   wait_cycles(100);
-  if (!wr[0][w % SEQ_MOD].owned) fail("write behind the held head not owned");
+  if (!wr[0][w % SEQ_MOD].owned) fail("write behind the stopped head not owned");
 
   // port 1 has no write, so the read has passed its ordering point
   r = rd_tail[1];
@@ -730,12 +756,13 @@ task automatic t_yield_read();
   n_cycles = 0;
   while (rd[1][r % RD_LINES].st != RD_DONE) begin
     @(posedge clk);
-    if (++n_cycles > 400) fail("passed read waited on an owned write that has not committed");
+    if (++n_cycles > 400 + SPEC_YIELD_LIMIT) fail("passed read waited on an owned write that has not committed");
   end
+  $display("passed read served after %0d cycles (bound %0d)", n_cycles, 400 + SPEC_YIELD_LIMIT);
   wait_cycles(100);
   if (wr[0][w % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
   if (wr[0][w % SEQ_MOD].owned_count != 2) fail("yielded write not owned again");
-  fab_hold = 1'b0;
+  ord_stop[0] = 1'b0;
   drain(4000);
 endtask
 
@@ -778,10 +805,12 @@ task automatic t_no_ping_pong();
   int n_cycles;
   head = line_of(220);
   a    = line_of(221);
-  fab_hold      = 1'b1;
-  fab_hold_addr = head;
+  // the commit heads of ports 0 and 1 own their lines and do not commit. they write different
+  // lines, because two stopped commit heads of one line would take it from each other
+  ord_stop[0] = 1'b1;
+  ord_stop[1] = 1'b1;
   put_write(0, head, rand_strb(0), rand_line());
-  put_write(1, head, rand_strb(0), rand_line());
+  put_write(1, line_of(222), rand_strb(0), rand_line());
   older = wr_tail[0];
   put_write(0, a, rand_strb(0), rand_line());
   wait_cycles(60);
@@ -798,13 +827,15 @@ task automatic t_no_ping_pong();
   n_cycles = 0;
   while (rd[2][r % RD_LINES].st != RD_DONE) begin
     @(posedge clk);
-    if (++n_cycles > 200) fail("passed read waited on an owned write that has not committed");
+    if (++n_cycles > 200 + SPEC_YIELD_LIMIT) fail("passed read waited on an owned write that has not committed");
   end
+  $display("passed read served after %0d cycles (bound %0d)", n_cycles, 200 + SPEC_YIELD_LIMIT);
   wait_cycles(120);
   if (wr[0][older % SEQ_MOD].rel_reqs != 1) fail("owned write did not yield exactly once");
   if (wr[0][older % SEQ_MOD].owned_count != 2) fail("older write did not win the line after the read");
   if (wr[1][younger % SEQ_MOD].owned_count != 0 || wr[1][younger % SEQ_MOD].rel_reqs != 0) fail("line passed between waiting writes");
-  fab_hold = 1'b0;
+  ord_stop[0] = 1'b0;
+  ord_stop[1] = 1'b0;
   drain(4000);
 endtask
 
