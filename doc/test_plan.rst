@@ -259,10 +259,15 @@ Inbound snoops and same-line service
      - Port 0 owns 60 lines behind a head stalled for 480 cycles, and ports 1 to 3 read them for
        3,000 cycles. Every request, the last write of port 0 included, within the completion bound.
    * - top_c4_yield_quarantine_chain
-     - 4
-     - At a timeout of 64 cycles port 0's head waits for a quarantine of its line, and its next two
-       writes yield to reads whose SRs are never answered, 800 cycles apart. Every request within
-       the completion bound of 2,064 cycles.
+     - 3, 4
+     - Design review rows C-4 and H-2. At a timeout of 64 cycles port 0's head waits for a
+       quarantine of its line, and its next two writes own lines of two other slices, each with a
+       CPU line held. A passed read of another port waits for each line, the second 740 cycles
+       after the first, until the write yields, and the home node holds the refresh of the CPU line
+       while an agent load of the line reaches the slice. The answer to that load ends the hold, so
+       the read must issue SR, which is never answered. Each line must see exactly one SR and take
+       its fault, and every request must meet the completion bound of 2,064 cycles. That a read
+       given a held line takes no SR is checked by top_c4_yield_no_snoop.
    * - top_c4_yield_no_snoop
      - 2, 4
      - At a timeout of 64 cycles port 0's head waits for the quarantine of its line in slice 0,
@@ -298,6 +303,21 @@ Inbound snoops and same-line service
        without a hold and issues SR, which is answered after the timeout. Each line must see
        exactly one SR, its agent load answered RELEASED and its SR fault taken, and every request
        must meet the completion bound of 2,064 cycles and every inbound answer its allowance.
+   * - top_h3_quarantine_end
+     - 4
+     - Design review row H-3 at the ports. At a timeout of 64 cycles a read's SR gets no answer, or
+       a MODIFIED answer inside the quarantine, and a read of another port to the line waits. The
+       waiting read's SR must come no earlier than the response bound of 1,024 cycles after the
+       first SR and the return of the first read's speculative read, and no later than 16 cycles
+       after the later of the two (the quarantine end) plus 15 cycles. The 15 cycles are what the
+       idle read figure leaves from an AR handshake to its SR handshake (first R beat within 176
+       cycles, memory R 160 cycles after its AR, the speculative read no earlier than the cycle
+       after the SR), because the interface specification gives no figure from the end to the next
+       snoop. A snoop of another tested line of the slice between the end and the SR adds one cycle,
+       because the channel takes one handshake per cycle. Five cases: a missing answer, a missing
+       answer with the speculative read back 1,100 cycles after its AR, a MODIFIED 500 cycles after
+       the SR, and missing answers and MODIFIED answers 990 cycles after the SR on 16 lines of one
+       slice at once. The test prints the worst SR against the latest end.
    * - top_isnp_miss_stream
      - 3
      - Port 0 owns eight lines of slice 2 behind a head stalled for 480 cycles, every other one
@@ -784,7 +804,11 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
      - Cycles from the queue head to the snoop and memory requests of an idle read, and from memory
        R to the ready report.
    * - slice_same_line
-     - Back-to-back requests of every port to one and then two lines.
+     - Back-to-back requests of every port to one and then two lines, then two writes of every
+       port to a third line in the same cycles with the first answer held, so that every write of
+       the chain waits when the first is freed. The chain must cost exactly one outbound snoop, and
+       each of its writes must be owned once. The testbench fails a second snoop of a line while
+       one is outstanding, in this test as in every other.
    * - slice_caps_small, slice_caps_full
      - A port's tracker caps and the other ports' reserved trackers while port 0's snoops are held.
    * - slice_insnp
@@ -839,6 +863,17 @@ completion codes, and that a line has at most one outbound snoop outstanding. Th
    * - slice_perf_refetch
      - Three reads marked stale while they fetch, then random traffic with agents on six lines. The
        slice's refetch counter event must pulse once for every refetch answer at the read return.
+   * - slice_yield_read
+     - Port 0's commit head owns its line and is stopped in the ordering model, and the write
+       behind it owns a second line. A read of port 1, whose ordering point has passed, must be
+       served within YIELD_LIMIT plus 400 cycles, and the write must yield exactly once and be owned
+       again.
+   * - slice_no_ping_pong
+     - The commit heads of ports 0 and 1 own two different lines and are stopped in the ordering
+       model. Port 0's next write owns a third line and port 1's next write waits for it, with no
+       yield between them. A read of port 2 must then be served within YIELD_LIMIT plus 200 cycles,
+       the owning write must yield exactly once and win the line again, and port 1's write must
+       never own it.
    * - slice_elect_age
      - A released write rejoins its line's waiters with its age and is elected ahead of a younger
        waiting write when neither is its port's commit head.

@@ -1307,6 +1307,7 @@
       "c2_yield_refresh": t_c2_yield_refresh();
       "c3_owned_stream": t_c3_owned_stream();
       "c4_yield_quarantine": t_c4_yield_quarantine();
+      "h3_quarantine_end": t_h3_quarantine_end();
       "c6_abort_after_yield": t_c6_abort_after_yield();
       "handover_same_port": t_handover_same_port();
       "handover_two_ports": t_handover_two_ports();

@@ -325,34 +325,199 @@
     pass();
   endtask
 
+  // a line whose memory write has passed its AW handshake and waits for its W
+  function automatic bit mem_w_waiting(int s, longint x);
+    foreach (u_fabric.mw_line_q[s][i]) if (u_fabric.mw_line_q[s][i] == x) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // port 0's write owns x with a CPU line held, behind its stalled head. a passed read of another
+  // port waits for x until the write yields, and memory holds the refresh of the CPU line. an agent
+  // load of x reaches the slice while the refresh waits, so its answer ends the hold and the read
+  // issues SR, which is never answered
+  task automatic c4_case(int reader, int agent, longint x, output longint t_read,
+                         output longint t_yield, output longint t_load);
+    int s = m_slice_of(x);
+    longint t0;
+    mem_hold(s, 1'b1, x);
+    u_fabric.inject(F_MISSING, x, 0, 1);
+    dev(reader, mkreq(0, agent, x * 64, 0, 6, 1));
+    t_read = cycle;
+    t0 = cycle;
+    while (!mem_w_waiting(s, x)) begin
+      @(posedge clk);
+      if (cycle - t0 > 1000)
+        fail($sformatf("line %h: the owned write never yielded to the passed read", x));
+    end
+    t_yield = cycle;
+    repeat (10) @(posedge clk);
+    t_load = cycle;
+    fork
+      u_fabric.agent_op(agent, x, OP_LOAD);
+    join_none
+    repeat (40) @(posedge clk);
+    mem_hold(s, 1'b0, x);
+  endtask
+
   // at a timeout of 64, port 0's head waits for a quarantine of its line, and its next two writes
-  // yield to reads whose SRs are never answered, the second 800 cycles after the first
+  // meet the case of c4_case on lines of two other slices, the second read 740 cycles after the
+  // first, so that the writes wait out one read's quarantine after the other
   task automatic t_c4_yield_quarantine();
     longint x1 = slice_line(coh_line(16500), 0, 0);
-    longint x2 = slice_line(coh_line(16500), 1, 0);
-    longint x3 = slice_line(coh_line(16500), 2, 0);
+    longint x[2];
+    longint t_read[2];
+    longint t_yield[2];
+    longint t_load[2];
+    int readers[2] = '{1, 3};
+    int bad = 0;
+    x[0] = slice_line(coh_line(16500), 1, 0);
+    x[1] = slice_line(coh_line(16500), 2, 0);
     set_timeout(64);
+    for (int k = 0; k < 2; k++) u_fabric.agent_op(k, x[k], OP_STORE);
     u_fabric.inject(F_MISSING, x1, 0, 1);
     dev(2, mkreq(0, 1, x1 * 64, 0, 6, 1));
     wait_snoop(x1, snoops_of(x1), "the read's SR");
     partial_write(0, 1, x1);
-    partial_write(0, 2, x2);
-    partial_write(0, 3, x3);
+    partial_write(0, 2, x[0]);
+    partial_write(0, 3, x[1]);
     repeat (60) @(posedge clk);
-    u_fabric.inject(F_MISSING, x2, 0, 1);
-    dev(1, mkreq(0, 1, x2 * 64, 0, 6, 1));
-    repeat (740) @(posedge clk);
-    u_fabric.inject(F_MISSING, x3, 0, 1);
-    dev(3, mkreq(0, 1, x3 * 64, 0, 6, 1));
+    fork
+      c4_case(readers[0], 4, x[0], t_read[0], t_yield[0], t_load[0]);
+      begin
+        repeat (740) @(posedge clk);
+        c4_case(readers[1], 5, x[1], t_read[1], t_yield[1], t_load[1]);
+      end
+    join
     wait_quiet();
+
+    for (int k = 0; k < 2; k++) begin
+      int left = u_fabric.drop_faults(x[k]);
+      int sr_n = int'(srs_of(x[k]));
+      string taken = "taken";
+      if (left > 0) taken = "not taken";
+      $display("line %h (slice %0d): read queued at %0d, refresh of the yield at +%0d, agent load at +%0d, %0d outbound snoops of which %0d SR, SR fault %s",
+               x[k], m_slice_of(x[k]), t_read[k], t_yield[k] - t_read[k], t_load[k] - t_read[k],
+               snoops_of(x[k]), sr_n, taken);
+      if (u_fabric.snoop_times.exists(x[k]))
+        foreach (u_fabric.snoop_times[x[k]][i])
+          $display("  outbound snoop %0d at cycle %0d (%0d from the read)", i,
+                   u_fabric.snoop_times[x[k]][i], u_fabric.snoop_times[x[k]][i] - t_read[k]);
+      if (sr_n != 1 || left > 0) bad++;
+    end
     show_snoops("head's line", x1, 0);
-    show_snoops("first yield", x2, 0);
-    show_snoops("second yield", x3, 0);
     fab_check();
     bound_report();
+    if (bad > 0) fail($sformatf("%0d of 2 lines did not issue exactly one SR and take its fault", bad));
     u_fabric.agent_op(0, x1, OP_LOAD);
-    u_fabric.agent_op(1, x2, OP_LOAD);
-    u_fabric.agent_op(2, x3, OP_LOAD);
+    for (int k = 0; k < 2; k++) u_fabric.agent_op(6, x[k], OP_LOAD);
+    pass();
+  endtask
+
+  // the quarantine end: at most 16 cycles after the later of the response bound of fabric rule 5
+  // and the return of the speculative read (Snoop timeout and quarantine). the next snoop of the
+  // line may follow the end by the cycles that an idle read may take from its AR handshake to its
+  // SR handshake, which the idle read figure (first R beat within 176 cycles, memory R 160 cycles
+  // after its AR, the speculative read presented no earlier than the cycle after the SR) leaves
+  localparam int H3_END_SLACK = 16;
+  localparam int H3_ISSUE = 176 - 160 - 1;
+  localparam int H3_BOUND = 1024;
+
+  longint h3_worst = -1000000;
+  int h3_over = 0;
+  int h3_lines = 0;
+
+  // lines y each get a read whose SR is never answered, or answered MODIFIED late_at cycles after
+  // its handshake, then a second read of another port that waits for the quarantine. the second
+  // read's SR is checked against the end of the first one's quarantine
+  task automatic h3_case(string what, longint y[$], int late_at, int mem_latency);
+    longint n0[$];
+    longint t_a[$];
+    int left = 0;
+    int channel_max = 0;
+    longint case_worst = -1000000;
+    foreach (y[k]) begin
+      if (late_at > 0) u_fabric.agent_op(k % 8, y[k], OP_STORE);
+      n0.push_back(snoops_of(y[k]));
+      if (late_at > 0) u_fabric.inject(F_LATE, y[k], late_at, 1);
+      else u_fabric.inject(F_MISSING, y[k], 0, 1);
+    end
+    mem_read_latency(mem_latency);
+    foreach (y[k]) dev(k % 4, mkreq(0, k, y[k] * 64, 0, 6, 1));
+    foreach (y[k]) wait_snoop(y[k], n0[k], "the first read's SR");
+    // the speculative reads are presented by now, so the second reads get the usual latency
+    repeat (4) @(posedge clk);
+    mem_read_latency(160);
+    repeat (50) @(posedge clk);
+    foreach (y[k]) dev((k + 1) % 4, mkreq(0, 16 + k, y[k] * 64, 0, 6, 1));
+    wait_quiet();
+    wait_fabric();
+
+    foreach (y[k]) begin
+      int s = m_slice_of(y[k]);
+      longint t_first = u_fabric.snoop_times[y[k]][n0[k]];
+      longint t_ret = u_fabric.spec_return(s, y[k], t_first, cycle);
+      longint t_ref = t_first + H3_BOUND > t_ret ? t_first + H3_BOUND : t_ret;
+      longint t_next;
+      longint limit;
+      int channel = 0;
+      left += u_fabric.drop_faults(y[k]);
+      if (snoops_of(y[k]) < n0[k] + 2)
+        fail($sformatf("line %h: the waiting read issued no SR", y[k]));
+      t_next = u_fabric.snoop_times[y[k]][n0[k] + 1];
+      // the snoop channel takes one handshake per cycle, so a snoop of another line of the slice
+      // that takes the channel between the end and this snoop delays it by one cycle
+      foreach (y[j])
+        if (j != k && m_slice_of(y[j]) == s && u_fabric.snoop_times[y[j]].size() > n0[j] + 1 &&
+            u_fabric.snoop_times[y[j]][n0[j] + 1] >= t_ref &&
+            u_fabric.snoop_times[y[j]][n0[j] + 1] < t_next)
+          channel++;
+      if (channel > channel_max) channel_max = channel;
+      limit = t_ref + H3_END_SLACK + H3_ISSUE + channel;
+      if (y.size() == 1 || t_next - t_ref - H3_END_SLACK > case_worst)
+        $display("%s: line %h, first SR at %0d, speculative read back at +%0d, waiting read's SR at +%0d, %0d cycles after the latest end (allowance %0d)",
+                 what, y[k], t_first, t_ret - t_first, t_next - t_first,
+                 t_next - t_ref - H3_END_SLACK, H3_ISSUE + channel);
+      if (t_next - t_ref - H3_END_SLACK > case_worst) case_worst = t_next - t_ref - H3_END_SLACK;
+      if (t_next < t_ref) begin
+        $display("line %h: the waiting read snooped %0d cycles before the quarantine could end", y[k],
+                 t_ref - t_next);
+        h3_over++;
+      end
+      if (t_next > limit) h3_over++;
+      if (late_at > 0 && (!u_fabric.mem_w_times.exists(y[k]) || u_fabric.mem_w_times[y[k]].size() == 0 ||
+                          u_fabric.mem_w_times[y[k]][0] >= t_first + H3_BOUND))
+        fail($sformatf("line %h: no refresh of the late MODIFIED inside the quarantine", y[k]));
+      h3_lines++;
+    end
+    if (left > 0) fail($sformatf("%s: %0d faults were not taken by the first reads", what, left));
+    if (case_worst > h3_worst) h3_worst = case_worst;
+    $display("%s: %0d lines, worst waiting read's SR %0d cycles after the latest end, %0d snoops of the slice between",
+             what, y.size(), case_worst, channel_max);
+    foreach (y[k]) u_fabric.agent_op((k + 2) % 8, y[k], OP_LOAD);
+  endtask
+
+  task automatic t_h3_quarantine_end();
+    longint y[$];
+    set_timeout(64);
+    y = '{slice_line(coh_line(23000), 1, 0)};
+    h3_case("missing answer", y, 0, 160);
+    y = '{slice_line(coh_line(23000), 1, 1)};
+    h3_case("missing answer, speculative read back after the bound", y, 0, 1100);
+    y = '{slice_line(coh_line(23000), 3, 0)};
+    h3_case("MODIFIED 500 cycles after the SR", y, 500, 160);
+    y.delete();
+    for (int k = 0; k < 16; k++) y.push_back(slice_line(coh_line(23100), 2, k));
+    h3_case("missing answers on 16 lines of one slice", y, 0, 160);
+    y.delete();
+    for (int k = 0; k < 16; k++) y.push_back(slice_line(coh_line(23200), 2, k));
+    h3_case("MODIFIED on 16 lines of one slice, 990 cycles after each SR", y, 990, 160);
+    $display("%0d lines, worst waiting read's SR %0d cycles after the latest quarantine end (allowance %0d), %0d over",
+             h3_lines, h3_worst, H3_ISSUE, h3_over);
+    fab_check();
+    bound_report();
+    if (h3_over > 0)
+      fail($sformatf("%0d waiting reads snooped outside the quarantine end allowed by the specification",
+                     h3_over));
     pass();
   endtask
 
