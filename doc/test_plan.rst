@@ -313,8 +313,9 @@ Inbound snoops and same-line service
        idle read figure leaves from an AR handshake to its SR handshake (first R beat within 176
        cycles, memory R 160 cycles after its AR, the speculative read no earlier than the cycle
        after the SR), because the interface specification gives no figure from the end to the next
-       snoop. A snoop of another tested line of the slice between the end and the SR adds one cycle,
-       because the channel takes one handshake per cycle. Five cases: a missing answer, a missing
+       snoop. Every SR of another waiting read of the slice whose handshake falls after the later of
+       the two points and before this SR adds one cycle, because the channel takes one handshake
+       per cycle. Five cases: a missing answer, a missing
        answer with the speculative read back 1,100 cycles after its AR, a MODIFIED 500 cycles after
        the SR, and missing answers and MODIFIED answers 990 cycles after the SR on 16 lines of one
        slice at once. The test prints the worst SR against the latest end.

@@ -464,8 +464,8 @@
       if (snoops_of(y[k]) < n0[k] + 2)
         fail($sformatf("line %h: the waiting read issued no SR", y[k]));
       t_next = u_fabric.snoop_times[y[k]][n0[k] + 1];
-      // the snoop channel takes one handshake per cycle, so a snoop of another line of the slice
-      // that takes the channel between the end and this snoop delays it by one cycle
+      // the snoop channel takes one handshake per cycle, so a waiting read of another line of the
+      // slice that takes the channel after the later of the two points delays this one by a cycle
       foreach (y[j])
         if (j != k && m_slice_of(y[j]) == s && u_fabric.snoop_times[y[j]].size() > n0[j] + 1 &&
             u_fabric.snoop_times[y[j]][n0[j] + 1] >= t_ref &&
