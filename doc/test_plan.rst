@@ -315,10 +315,10 @@ Inbound snoops and same-line service
        after the SR), because the interface specification gives no figure from the end to the next
        snoop. Every SR of another waiting read of the slice whose handshake falls after the later of
        the two points and before this SR adds one cycle, because the channel takes one handshake
-       per cycle. Five cases: a missing answer, a missing
-       answer with the speculative read back 1,100 cycles after its AR, a MODIFIED 500 cycles after
-       the SR, and missing answers and MODIFIED answers 990 cycles after the SR on 16 lines of one
-       slice at once. The test prints the worst SR against the latest end.
+       per cycle. Five cases: a missing answer, a missing answer with the speculative read back
+       1,100 cycles after its AR, a MODIFIED 500 cycles after the SR, and missing answers and
+       MODIFIED answers 990 cycles after the SR on 16 lines of one slice at once. The test prints
+       the worst SR against the latest end.
    * - top_isnp_miss_stream
      - 3
      - Port 0 owns eight lines of slice 2 behind a head stalled for 480 cycles, every other one
@@ -1181,6 +1181,15 @@ diff against the commit before the merge, and every row is now located at its re
 are killed: M12 by ``slice_stale_own`` after ``slice_same_line`` passed, M13 by ``slice_random_1``
 at the slice testbench's cycle watchdog, and M30 by ``slice_elect_age``. M06 to M08 have not been
 run on the merged RTL.
+
+After ``slice_same_line``, ``slice_yield_read`` and ``slice_no_ping_pong`` were brought onto the
+current same-line rules, M11, M12 and M14 were run again with ``make mutants MUTANTS='M11 M12
+M14'``. Both tests of M12 passed on the unmutated copy. M11 and M14 are killed by
+``slice_same_line`` at the testbench's check that a line has one outbound snoop outstanding, and
+M12 by ``slice_stale_own`` at the memory master's assertion on speculative reads, after
+``slice_same_line`` passed. The chain check of ``slice_same_line`` fails under M41 (every write
+of the chain took its own snoop), and ``slice_yield_read`` and ``slice_no_ping_pong`` fail their
+wait bounds under M40, each applied by hand to a copy of the repository outside the table's runs.
 
 Three slice tests were written for the survivors M42, M43 and M45 and added as second tests of
 their rows, and the rows were run with ``make mutants MUTANTS='M42 M43 M45'``. M43 moves the fast
