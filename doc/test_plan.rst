@@ -1184,7 +1184,7 @@ run on the merged RTL.
 
 After ``slice_same_line``, ``slice_yield_read`` and ``slice_no_ping_pong`` were brought onto the
 current same-line rules, M11, M12 and M14 were run again with ``make mutants MUTANTS='M11 M12
-M14'``. Both tests of M12 passed on the unmutated copy. M11 and M14 are killed by
+M14'``. The unmutated copy passed ``slice_same_line`` and ``slice_stale_own``. M11 and M14 are killed by
 ``slice_same_line`` at the testbench's check that a line has one outbound snoop outstanding, and
 M12 by ``slice_stale_own`` at the memory master's assertion on speculative reads, after
 ``slice_same_line`` passed. The chain check of ``slice_same_line`` fails under M41 (every write
