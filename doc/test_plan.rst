@@ -1184,12 +1184,13 @@ run on the merged RTL.
 
 After ``slice_same_line``, ``slice_yield_read`` and ``slice_no_ping_pong`` were brought onto the
 current same-line rules, M11, M12 and M14 were run again with ``make mutants MUTANTS='M11 M12
-M14'``. The unmutated copy passed ``slice_same_line`` and ``slice_stale_own``. M11 and M14 are killed by
-``slice_same_line`` at the testbench's check that a line has one outbound snoop outstanding, and
-M12 by ``slice_stale_own`` at the memory master's assertion on speculative reads, after
-``slice_same_line`` passed. The chain check of ``slice_same_line`` fails under M41 (every write
-of the chain took its own snoop), and ``slice_yield_read`` and ``slice_no_ping_pong`` fail their
-wait bounds under M40, each applied by hand to a copy of the repository outside the table's runs.
+M14'``. The unmutated copy passed ``slice_same_line`` and ``slice_stale_own``. M11 and M14 are
+killed by ``slice_same_line`` at the testbench's check that a line has at most one outbound snoop
+outstanding, and M12 by ``slice_stale_own`` at the memory master's assertion on speculative reads,
+after ``slice_same_line`` passed. The chain check of ``slice_same_line`` fails under M41 (every
+write of the chain took its own snoop), and ``slice_yield_read`` and ``slice_no_ping_pong`` fail
+their wait bounds under M40, each applied by hand to a copy of the repository outside the table's
+runs.
 
 Three slice tests were written for the survivors M42, M43 and M45 and added as second tests of
 their rows, and the rows were run with ``make mutants MUTANTS='M42 M43 M45'``. M43 moves the fast
