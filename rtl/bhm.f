@@ -1,6 +1,7 @@
 rtl/bhm_pkg.sv
 rtl/bhm_port_pkg.sv
 rtl/bhm_trk_pkg.sv
+rtl/bhm_snp_pkg.sv
 rtl/bhm_csr.sv
 rtl/bhm_csr_cnt.sv
 rtl/bhm_dat.sv
@@ -27,6 +28,8 @@ rtl/bhm_rr_arb.sv
 rtl/bhm_slice.sv
 rtl/bhm_snp.sv
 rtl/bhm_snp_resq.sv
+rtl/bhm_snp_tmr.sv
+rtl/bhm_snp_out.sv
 rtl/bhm_top.sv
 rtl/bhm_trk_quota.sv
 rtl/bhm_trk_adm.sv

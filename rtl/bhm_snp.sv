@@ -1,5 +1,6 @@
 module bhm_snp
   import bhm_pkg::*;
+  import bhm_snp_pkg::*;
 #(
     parameter int SLICE  = 0,
     parameter int RD_TRK = NUM_RD_TRK,
@@ -44,20 +45,13 @@ module bhm_snp
   localparam int NUM_TRK = RD_TRK + WR_TRK;
   localparam int IDX_W = $clog2(NUM_TRK);
 
-  // timer scan of SCAN_W entries per cycle. a timeout is declared at most SCAN_GROUPS + 3 cycles
-  // after it expires, plus one cycle for each other timer event or quarantine end served ahead
-  // of it
+  // timer scan of SCAN_W entries per cycle. a timeout is declared at most
+  // NUM_TRK / SCAN_W + 3 cycles after it expires, plus one cycle for each other timer event or
+  // quarantine end served ahead of it
   localparam int SCAN_W = 16;
-  localparam int SCAN_GROUPS = (NUM_TRK + SCAN_W - 1) / SCAN_W;
-  localparam int GROUP_W = $clog2(SCAN_GROUPS);
-  localparam int LANE_W = $clog2(SCAN_W);
   // timeout and quarantine ends are kept as cycle counts. an end reads as passed for half the
   // count range after it, far beyond any timer lateness
   localparam int STAMP_W = 12;
-
-  // a quarantine end is matched at the response bound and applied two cycles later, one cycle
-  // after the decode of a response or data beat that arrived at the bound
-  localparam int QUAR_END = RESP_BOUND;
 
   // result queue: room for the answer of every live snoop is reserved at issue
   localparam int RES_DEPTH = 2 ** $clog2(NUM_TRK + 64);
@@ -66,12 +60,6 @@ module bhm_snp
   localparam int CREDIT_W = RES_CNT_W + 1;
   localparam int ISSUE_MARGIN = 8;
   localparam int TIMER_MARGIN = 5;
-
-  localparam int ERR_DEPTH = 4;
-  localparam int ERR_CNT_W = $clog2(ERR_DEPTH + 1);
-  localparam int PEND_W = 16;
-
-  localparam int DATA_RAM_W = STRB_W + DATA_W;
 
   typedef struct packed {
     logic busy;
@@ -82,12 +70,6 @@ module bhm_snp
     logic data;
     logic owed;
   } entry_t;
-
-  typedef struct packed {
-    trk_idx_t trk;
-    snp_res_e kind;
-    logic     err;
-  } res_t;
 
   // table writes of one cycle, replayed onto the entries read in that cycle
   typedef struct packed {
@@ -103,9 +85,10 @@ module bhm_snp
   entry_t     [   NUM_TRK-1:0]              entry_r;
   logic       [   NUM_TRK-1:0][  GEN_W-1:0] gen_r;
   snp_type_e  [   NUM_TRK-1:0]              kind_r;
-  logic       [   NUM_TRK-1:0][STAMP_W-1:0] tmo_end_r;
-  logic       [   NUM_TRK-1:0][STAMP_W-1:0] quar_end_r;
-  logic       [   STAMP_W-1:0]              now_r;
+  logic       [   NUM_TRK-1:0]              live_vec;
+  logic       [   NUM_TRK-1:0]              quar_vec;
+  logic       [   NUM_TRK-1:0]              owed_vec;
+  logic       [   STAMP_W-1:0]              now;
 
   // issue
   logic                                     req_ready_r;
@@ -130,8 +113,6 @@ module bhm_snp
   logic                                     skid_spec_nxt;
   logic                                     handshake;
   trk_idx_t                                 hs_trk;
-  logic       [   STAMP_W-1:0]              tmo_end;
-  logic       [   STAMP_W-1:0]              quar_end;
 
   // credit
   logic       [  CREDIT_W-1:0]              resv_r;
@@ -164,7 +145,6 @@ module bhm_snp
   snp_type_e                                acc_kind_r;
   trk_idx_t                                 c_in_idx;
   trk_idx_t                                 d_in_idx;
-  trk_idx_t                                 t_in_idx;
   upd_t                                     c_hit_r;
   upd_t                                     d_hit_r;
   upd_t                                     t_hit_r;
@@ -206,24 +186,12 @@ module bhm_snp
   res_t                                     d_res;
 
   // timer
-  logic       [   GROUP_W-1:0]              scan_group_r;
-  logic       [    SCAN_W-1:0]              scan_timeout;
-  logic       [    SCAN_W-1:0]              scan_quar;
-  logic       [    SCAN_W-1:0]              scan_owed;
-  logic       [    SCAN_W-1:0][  GEN_W-1:0] scan_gen;
-  logic       [    SCAN_W-1:0]              pick_timeout_r;
-  logic       [    SCAN_W-1:0]              pick_owed_r;
-  logic       [    SCAN_W-1:0][  GEN_W-1:0] pick_gen_r;
-  logic       [   GROUP_W-1:0]              pick_group_r;
-  logic       [    SCAN_W-1:0]              pick_hit;
-  logic       [    SCAN_W-1:0]              pick_sel;
-  logic       [    SCAN_W-1:0]              pick_onehot;
-  logic       [    LANE_W-1:0]              pick_lane;
-  logic                                     pick_load;
-  logic       [     GEN_W-1:0]              t2_gen_r;
-  logic                                     t2_valid_r;
-  trk_idx_t                                 t2_trk_r;
-  logic                                     t2_owed_r;
+  trk_idx_t                                 t_in_idx;
+  logic       [     GEN_W-1:0]              pick_gen;
+  logic       [     GEN_W-1:0]              t2_gen;
+  logic                                     t2_valid;
+  trk_idx_t                                 t2_trk;
+  logic                                     t2_owed;
   entry_t                                   t_base;
   logic                                     t_clash;
   logic                                     t_valid;
@@ -237,15 +205,9 @@ module bhm_snp
   res_t                                     t_res;
 
   // quarantine ends
-  logic       [   NUM_TRK-1:0]              end_due_r;
-  logic       [   NUM_TRK-1:0]              end_cand;
-  logic       [   NUM_TRK-1:0]              end_sel;
-  logic       [SCAN_GROUPS-1:0]             cand_group;
-  logic       [SCAN_GROUPS-1:0]             cand_group_first;
-  logic       [SCAN_GROUPS-1:0][SCAN_W-1:0] cand_lane_first;
-  trk_idx_t                                 cand_trk;
-  logic                                     q_valid_r;
-  trk_idx_t                                 q_trk_r;
+  logic       [   NUM_TRK-1:0]              end_hold;
+  logic                                     q_valid;
+  trk_idx_t                                 q_trk;
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t                                   q_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -254,54 +216,20 @@ module bhm_snp
   logic                                     q_retry;
   logic                                     q_late_done;
   logic                                     q_data_stray;
-  logic       [   NUM_TRK-1:0]              pend_tmo_r;
-  logic       [   NUM_TRK-1:0]              pend_late_r;
-  logic                                     c_late;
-  logic                                     d_late;
-  logic                                     out_timeout;
-  logic                                     out_late;
-  logic                                     byp_valid_r;
-  trk_idx_t                                 byp_trk_r;
 
   // result queue and output
   logic       [RES_PUSHES-1:0]              res_push;
   res_t       [RES_PUSHES-1:0]              res_in;
-  logic       [RES_PUSHES-1:0]              res_push_r;
-  res_t       [RES_PUSHES-1:0]              res_in_r;
   logic       [           2:0]              res_inflight;
-  logic                                     res_pop;
-  res_t                                     res_head;
-  logic                                     res_empty;
   logic       [ RES_CNT_W-1:0]              res_count;
-  logic                                     head_data;
-  logic                                     head_fast;
-  logic                                     p1_valid_r;
-  logic                                     res_direct;
-  res_t                                     p1_r;
-  logic                                     p1_data_r;
-  logic       [DATA_RAM_W-1:0]              data_q;
-  line_addr_t                               addr_q;
-  logic                                     rsp_valid_r;
-  snp_rsp_t                                 rsp_r;
+  logic       [   NUM_TRK-1:0]              pend_tmo;
+  logic       [   NUM_TRK-1:0]              pend_late;
+  logic                                     out_quiet;
   logic                                     issued_valid_r;
   trk_idx_t                                 issued_trk_r;
 
   // error events
-  logic                                     err_push;
-  err_evt_t                                 err_in;
-  logic                                     err_pop;
-  logic                                     err_full;
-  logic                                     err_empty;
-  logic       [ ERR_CNT_W-1:0]              err_count;
-  logic                                     err_room;
-  logic       [    PEND_W-1:0]              stray_pend_r;
-  logic       [    PEND_W-1:0]              illegal_pend_r;
-  logic                                     drain_stray;
-  logic                                     err_for_head;
-  logic                                     drain_illegal;
   logic       [           1:0]              stray_new;
-  logic       [           1:0]              stray_new_r;
-  logic                                     illegal_new_r;
 
   // status
   logic       [           2:0]              perf_snoop_r;
@@ -351,8 +279,6 @@ module bhm_snp
   assign new_osnp    = '{kind: i_req.kind, addr: i_req.addr, tag: new_tag};
   assign handshake   = out_valid_r && i_osnp_ready;
   assign hs_trk      = out_r.tag.trk;
-  assign tmo_end     = now_r + STAMP_W'(out_tmo_r);
-  assign quar_end    = now_r + STAMP_W'(QUAR_END);
 
   always_comb begin
     out_valid_nxt  = out_valid_r;
@@ -459,7 +385,6 @@ module bhm_snp
       };
   assign c_in_idx = (32'(i_cresp.tag.trk) < NUM_TRK) ? i_cresp.tag.trk : '0;
   assign d_in_idx = (32'(i_sdata.tag.trk) < NUM_TRK) ? i_sdata.tag.trk : '0;
-  assign t_in_idx = TRK_W'(int'(pick_group_r) * SCAN_W + int'(pick_lane));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -479,16 +404,16 @@ module bhm_snp
       c_rd_r      <= entry_r[IDX_W'(c_in_idx)];
       c_gen_eq_r  <= gen_r[IDX_W'(c_in_idx)] == i_cresp.tag.gen;
       c_kind_rd_r <= kind_r[IDX_W'(c_in_idx)];
-      c_hit_r     <= hits(c_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r, q_trk_r);
+      c_hit_r     <= hits(c_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk, q_trk);
     end
     if (i_sdata_valid) begin
       d_rd_r     <= entry_r[IDX_W'(d_in_idx)];
       d_gen_eq_r <= gen_r[IDX_W'(d_in_idx)] == i_sdata.tag.gen;
-      d_hit_r    <= hits(d_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r, q_trk_r);
+      d_hit_r    <= hits(d_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk, q_trk);
     end
     t_rd_r     <= entry_r[IDX_W'(t_in_idx)];
-    t_gen_eq_r <= gen_r[IDX_W'(t_in_idx)] == pick_gen_r[pick_lane];
-    t_hit_r    <= hits(t_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk_r, q_trk_r);
+    t_gen_eq_r <= gen_r[IDX_W'(t_in_idx)] == pick_gen;
+    t_hit_r    <= hits(t_in_idx, i_req.trk, hs_trk, c_idx, d_idx, t2_trk, q_trk);
   end
 
   // a generation changes only at issue, which leaves its entry not live
@@ -498,7 +423,7 @@ module bhm_snp
     t_prev   = replay(t_rd_r, t_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r);
     c_gen_ok = (upd_r.accept && c_hit_r.accept) ? (acc_gen_r == cin_r.tag.gen) : c_gen_eq_r;
     d_gen_ok = (upd_r.accept && d_hit_r.accept) ? (acc_gen_r == din_r.tag.gen) : d_gen_eq_r;
-    t_gen_ok = (upd_r.accept && t_hit_r.accept) ? (acc_gen_r == t2_gen_r) : t_gen_eq_r;
+    t_gen_ok = (upd_r.accept && t_hit_r.accept) ? (acc_gen_r == t2_gen) : t_gen_eq_r;
     c_kind   = (upd_r.accept && c_hit_r.accept) ? acc_kind_r : c_kind_rd_r;
   end
 
@@ -564,142 +489,54 @@ module bhm_snp
     end
   end
 
-  // timer scan
+  // timer scan and quarantine end pick
 
-  // scan stage: one group against its ends. an end has passed while the cycle count is less
-  // than half the count range past it
-  always_comb begin
-    logic [STAMP_W-1:0] past_tmo;
-    logic [STAMP_W-1:0] past_quar;
-    int idx;
-    for (int lane = 0; lane < SCAN_W; lane++) begin
-      idx                = int'(scan_group_r) * SCAN_W + lane;
-      past_tmo           = '0;
-      past_quar          = '0;
-      scan_timeout[lane] = 1'b0;
-      scan_quar[lane]    = 1'b0;
-      scan_owed[lane]    = 1'b0;
-      scan_gen[lane]     = '0;
-      if (idx < NUM_TRK) begin
-        past_tmo = now_r - tmo_end_r[idx];
-        past_quar = now_r - quar_end_r[idx];
-        scan_timeout[lane] = entry_r[idx].live && !entry_r[idx].quar && !past_tmo[STAMP_W-1];
-        scan_quar[lane] = entry_r[idx].quar && !past_quar[STAMP_W-1];
-        scan_owed[lane] = entry_r[idx].owed && timer_room;
-        scan_gen[lane] = gen_r[idx];
-      end
-    end
-  end
-
-  // pick stage: serves the found entries of one group one per cycle, declarations first, and
-  // takes the next group when it picks its last one. entries that wait for queue room are not
-  // found, so a full queue cannot hold the scan on one group
-  assign pick_hit    = pick_timeout_r | pick_owed_r;
-  assign pick_sel    = (pick_timeout_r != '0) ? pick_timeout_r : pick_hit;
-  assign pick_onehot = pick_sel & ~(pick_sel - 1'b1);
-  assign pick_load   = ((pick_hit & ~pick_onehot) == '0);
-
-  always_comb begin
-    pick_lane = '0;
-    for (int lane = 0; lane < SCAN_W; lane++) begin
-      if (pick_onehot[lane]) pick_lane = LANE_W'(lane);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r          <= '0;
-      scan_group_r   <= '0;
-      pick_timeout_r <= '0;
-      pick_owed_r    <= '0;
-      t2_valid_r     <= 1'b0;
-    end else begin
-      now_r      <= now_r + 1'b1;
-      t2_valid_r <= (pick_hit != '0);
-      if (pick_load) begin
-        pick_timeout_r <= scan_timeout;
-        pick_owed_r    <= scan_owed;
-        scan_group_r   <= (scan_group_r == GROUP_W'(SCAN_GROUPS - 1)) ? '0 : scan_group_r + 1'b1;
-      end else begin
-        pick_timeout_r <= pick_timeout_r & ~pick_onehot;
-        pick_owed_r    <= pick_owed_r & ~pick_onehot;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pick_load) begin
-      pick_gen_r   <= scan_gen;
-      pick_group_r <= scan_group_r;
-    end
-    t2_trk_r  <= t_in_idx;
-    t2_owed_r <= pick_owed_r[pick_lane];
-    t2_gen_r  <= pick_gen_r[pick_lane];
-  end
-
-  // quarantine ends. every end falls due at its own count, because a slice makes at most one
-  // snoop handshake a cycle, and the scan marks any end it finds passed as a fallback. a due end
-  // waits while its tracker owes its timeout result or has a TIMEOUT or LATE_MOD result on its way
-  // to the output, so it never overtakes one, and is then picked lowest tracker first. the end
-  // is applied to the table outside the timer decode, so it never waits for timer events
   always_comb begin
     for (int i = 0; i < NUM_TRK; i++) begin
-      end_cand[i] = end_due_r[i] && entry_r[i].quar && !entry_r[i].owed && !pend_tmo_r[i] &&
-                    !pend_late_r[i];
+      live_vec[i] = entry_r[i].live;
+      quar_vec[i] = entry_r[i].quar;
+      owed_vec[i] = entry_r[i].owed;
+      end_hold[i] = entry_r[i].owed || pend_tmo[i] || pend_late[i];
     end
   end
 
-  always_comb begin
-    logic [SCAN_W-1:0] lanes;
-    cand_trk = '0;
-    end_sel  = '0;
-    for (int g = 0; g < SCAN_GROUPS; g++) begin
-      lanes = '0;
-      for (int lane = 0; lane < SCAN_W; lane++) begin
-        if (g * SCAN_W + lane < NUM_TRK) lanes[lane] = end_cand[g*SCAN_W+lane];
-      end
-      cand_group[g]      = (lanes != '0);
-      cand_lane_first[g] = lanes & ~(lanes - 1'b1);
-    end
-    cand_group_first = cand_group & ~(cand_group - 1'b1);
-    for (int g = 0; g < SCAN_GROUPS; g++) begin
-      for (int lane = 0; lane < SCAN_W; lane++) begin
-        if (g * SCAN_W + lane < NUM_TRK && cand_group_first[g] && cand_lane_first[g][lane]) begin
-          end_sel[g*SCAN_W+lane] = 1'b1;
-          cand_trk |= TRK_W'(g * SCAN_W + lane);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      end_due_r <= '0;
-      q_valid_r <= 1'b0;
-    end else begin
-      for (int i = 0; i < NUM_TRK; i++) begin
-        end_due_r[i] <= entry_r[i].quar && ((end_due_r[i] && !end_sel[i]) ||
-                        (quar_end_r[i] == now_r) ||
-                        (scan_quar[i%SCAN_W] && (i / SCAN_W == int'(scan_group_r))) ||
-                        (q_retry && (32'(q_trk_r) == i)));
-      end
-      q_valid_r <= (cand_group != '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    q_trk_r <= cand_trk;
-  end
+  bhm_snp_tmr #(
+      .ENTRIES(NUM_TRK),
+      .SCAN_W (SCAN_W),
+      .STAMP_W(STAMP_W)
+  ) u_tmr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_live      (live_vec),
+      .i_quar      (quar_vec),
+      .i_owed      (owed_vec),
+      .i_end_hold  (end_hold),
+      .i_gen       (gen_r),
+      .i_timer_room(timer_room),
+      .i_handshake (handshake),
+      .i_hs_trk    (hs_trk),
+      .i_hs_timeout(out_tmo_r),
+      .o_pick_trk  (t_in_idx),
+      .o_pick_gen  (pick_gen),
+      .o_t2_valid  (t2_valid),
+      .o_t2_trk    (t2_trk),
+      .o_t2_owed   (t2_owed),
+      .o_t2_gen    (t2_gen),
+      .o_now       (now),
+      .i_q_retry   (q_retry),
+      .o_q_valid   (q_valid),
+      .o_q_trk     (q_trk)
+  );
 
   // the picked end is applied from the registered entry. a response or data beat of its tracker
   // in decode in this cycle, or a result pushed since the pick, sends it back to wait. the raw
   // tags are compared, because a tag out of range never names a picked tracker
-  assign q_entry      = entry_r[IDX_W'(q_trk_r)];
-  assign q_clash      = (cin_valid_r && cin_r.tag.trk == q_trk_r) ||
-                        (din_valid_r && din_r.tag.trk == q_trk_r);
-  assign q_done       = q_valid_r && q_entry.quar && !q_entry.owed && !q_clash &&
-                        !pend_tmo_r[IDX_W'(q_trk_r)] && !pend_late_r[IDX_W'(q_trk_r)];
-  assign q_retry      = q_valid_r && q_entry.quar && !q_done;
+  assign q_entry      = entry_r[IDX_W'(q_trk)];
+  assign q_clash      = (cin_valid_r && cin_r.tag.trk == q_trk) ||
+                        (din_valid_r && din_r.tag.trk == q_trk);
+  assign q_done       = q_valid && q_entry.quar && !q_entry.owed && !q_clash &&
+                        !pend_tmo[IDX_W'(q_trk)] && !pend_late[IDX_W'(q_trk)];
+  assign q_retry      = q_valid && q_entry.quar && !q_done;
   assign q_late_done  = q_entry.rsp && q_entry.modified && q_entry.data;
   assign q_data_stray = q_done && q_entry.data && !q_entry.rsp;
 
@@ -711,19 +548,19 @@ module bhm_snp
   // is owed and queued by a later scan, together with a late MODIFIED that completed meanwhile,
   // so a stalled error channel never delays the declaration
   assign t_base = t_prev;
-  assign t_clash = (c_take && (c_idx == t2_trk_r)) || (d_take && (d_idx == t2_trk_r));
+  assign t_clash = (c_take && (c_idx == t2_trk)) || (d_take && (d_idx == t2_trk));
 
   assign t_late_done = t_base.rsp && t_base.modified && t_base.data;
-  assign t_valid = t2_valid_r && !t_clash && t_gen_ok;
-  assign t_declare = t_valid && !t2_owed_r && t_base.live && !t_base.quar;
-  assign t_owed_push = t_valid && t2_owed_r && t_base.owed && timer_room;
+  assign t_valid = t2_valid && !t_clash && t_gen_ok;
+  assign t_declare = t_valid && !t2_owed && t_base.live && !t_base.quar;
+  assign t_owed_push = t_valid && t2_owed && t_base.owed && timer_room;
   assign t_timeout = (t_declare && timer_room) || t_owed_push;
   assign t_late_push = t_owed_push && t_late_done;
   assign t_write = t_declare || t_owed_push;
 
   always_comb begin
     t_next = t_base;
-    t_res  = '{trk: t2_trk_r, kind: SRES_TIMEOUT, err: 1'b1};
+    t_res  = '{trk: t2_trk, kind: SRES_TIMEOUT, err: 1'b1};
     if (t_declare) begin
       t_next.quar = 1'b1;
       t_next.owed = !timer_room;
@@ -747,10 +584,10 @@ module bhm_snp
           gen_r[i]   <= new_osnp.tag.gen;
         end
         if (handshake && (32'(hs_trk) == i)) entry_r[i].live <= 1'b1;
-        if (q_done && (32'(q_trk_r) == i)) entry_r[i] <= '0;
+        if (q_done && (32'(q_trk) == i)) entry_r[i] <= '0;
         if (c_take && (32'(c_idx) == i)) entry_r[i] <= c_next;
         if (d_take && (32'(d_idx) == i)) entry_r[i] <= d_next;
-        if (t_write && (32'(t2_trk_r) == i)) entry_r[i] <= t_next;
+        if (t_write && (32'(t2_trk) == i)) entry_r[i] <= t_next;
       end
     end
   end
@@ -758,41 +595,8 @@ module bhm_snp
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_TRK; i++) begin
       if (accept && (32'(i_req.trk) == i)) kind_r[i] <= i_req.kind;
-      if (handshake && (32'(hs_trk) == i)) begin
-        tmo_end_r[i]  <= tmo_end;
-        quar_end_r[i] <= quar_end;
-      end
     end
   end
-
-  // snoop line of each tracker, read for error records. the table enables are gated by reset
-  // because their registers are undefined until the first reset edge
-  bhm_ram_1r1w #(
-      .DEPTH(NUM_TRK),
-      .WIDTH(LINE_ADDR_W)
-  ) u_addr_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (accept && i_rst_n),
-      .i_wr_addr(IDX_W'(i_req.trk)),
-      .i_wr_data(i_req.addr),
-      .i_rd_en  (res_pop && res_head.err && i_rst_n),
-      .i_rd_addr(IDX_W'(res_head.trk)),
-      .o_rd_data(addr_q)
-  );
-
-  // snoop data by tracker, written when a beat is taken and read when its result leaves
-  bhm_ram_1r1w #(
-      .DEPTH(NUM_TRK),
-      .WIDTH(DATA_RAM_W)
-  ) u_data_ram (
-      .i_clk    (i_clk),
-      .i_wr_en  (d_take && i_rst_n),
-      .i_wr_addr(IDX_W'(d_idx)),
-      .i_wr_data({din_r.poison, din_r.data}),
-      .i_rd_en  (res_pop && head_data && i_rst_n),
-      .i_rd_addr(IDX_W'(res_head.trk)),
-      .o_rd_data(data_q)
-  );
 
   // result queue, lanes in the order results must reach the tracker
 
@@ -803,34 +607,7 @@ module bhm_snp
   assign res_push[2] = t_timeout;
   assign res_in[2] = t_res;
   assign res_push[3] = t_late_push;
-  assign res_in[3] = '{trk: t2_trk_r, kind: SRES_LATE_MOD, err: 1'b0};
-  assign res_inflight = 3'(res_push_r[0]) + 3'(res_push_r[1]) + 3'(res_push_r[2])
-                        + 3'(res_push_r[3]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) res_push_r <= '0;
-    else res_push_r <= res_push;
-  end
-
-  always_ff @(posedge i_clk) begin
-    res_in_r <= res_in;
-  end
-
-  bhm_snp_resq #(
-      .WIDTH ($bits(res_t)),
-      .DEPTH (RES_DEPTH),
-      .PUSHES(RES_PUSHES)
-  ) u_resq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (res_push_r),
-      .i_data (res_in_r),
-      .i_pop  (res_pop),
-      .o_data (res_head),
-      .o_empty(res_empty),
-      .o_count(res_count)
-  );
-
+  assign res_in[3] = '{trk: t2_trk, kind: SRES_LATE_MOD, err: 1'b0};
   always_comb begin
     resv_nxt = resv_r + CREDIT_W'(accept) - CREDIT_W'(release_r);
   end
@@ -849,156 +626,54 @@ module bhm_snp
     end
   end
 
-  // the issue report has its own channel and goes out in the cycle after the handshake.
-  // a result with an error record leaves the queue only when the event fifo has room for it
-  assign err_room  = (err_count <= ERR_CNT_W'(ERR_DEPTH - 2));
-  assign head_data = (res_head.kind == SRES_MODIFIED) || (res_head.kind == SRES_LATE_MOD);
-  // a quarantine end applied in this cycle takes the output register in the next one, so no
-  // result enters the ram read stage while an end is picked and none goes straight out in the
-  // cycle after
-  assign head_fast = !head_data && !res_head.err && !p1_valid_r;
-  assign res_pop   = !res_empty && (!res_head.err || err_room) && !(q_valid_r && !head_fast) &&
-                     !(byp_valid_r && head_fast);
-
-  // a result without data or error record skips the ram read stage when that stage is empty,
-  // so results still leave in queue order
-  assign res_direct = res_pop && head_fast;
-
-  // quarantine ends never enter the queue. TIMEOUT and LATE_MOD results are marked per tracker
-  // from their push until they leave the ram read stage, and an end waits for them
-  assign c_late      = c_push && (c_res.kind == SRES_LATE_MOD);
-  assign d_late      = d_push && (d_res.kind == SRES_LATE_MOD);
-  assign out_timeout = p1_valid_r && (p1_r.kind == SRES_TIMEOUT);
-  assign out_late    = p1_valid_r && (p1_r.kind == SRES_LATE_MOD);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_tmo_r  <= '0;
-      pend_late_r <= '0;
-      byp_valid_r <= 1'b0;
-    end else begin
-      for (int i = 0; i < NUM_TRK; i++) begin
-        if (t_timeout && (32'(t2_trk_r) == i)) pend_tmo_r[i] <= 1'b1;
-        else if (out_timeout && (32'(p1_r.trk) == i)) pend_tmo_r[i] <= 1'b0;
-        if ((c_late && (32'(c_idx) == i)) || (d_late && (32'(d_idx) == i)) ||
-            (t_late_push && (32'(t2_trk_r) == i)))
-          pend_late_r[i] <= 1'b1;
-        else if (out_late && (32'(p1_r.trk) == i)) pend_late_r[i] <= 1'b0;
-      end
-      byp_valid_r <= q_done;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    byp_trk_r <= q_trk_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p1_valid_r <= 1'b0;
-      rsp_valid_r <= 1'b0;
-      issued_valid_r <= 1'b0;
-    end else begin
-      p1_valid_r <= res_pop && !res_direct;
-      rsp_valid_r <= p1_valid_r || res_direct || byp_valid_r;
-      issued_valid_r <= handshake;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (res_pop) begin
-      p1_r      <= res_head;
-      p1_data_r <= head_data;
-    end
-    if (handshake) begin
-      issued_trk_r <= hs_trk;
-    end
-  end
-
-  // the output register is loaded every cycle under registered selects, so the queue head
-  // reaches it through no pop decision. it is read only while its valid is set
-  always_ff @(posedge i_clk) begin
-    if (byp_valid_r) begin
-      rsp_r.trk  <= byp_trk_r;
-      rsp_r.kind <= SRES_QUAR_DONE;
-    end else if (p1_valid_r) begin
-      rsp_r.trk  <= p1_r.trk;
-      rsp_r.kind <= p1_r.kind;
-    end else begin
-      rsp_r.trk  <= res_head.trk;
-      rsp_r.kind <= res_head.kind;
-    end
-    rsp_r.poison <= (p1_valid_r && p1_data_r) ? data_q[DATA_RAM_W-1-:STRB_W] : '0;
-    rsp_r.data   <= (p1_valid_r && p1_data_r) ? data_q[DATA_W-1:0] : '0;
-  end
-
-  assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp = rsp_r;
-  assign o_issued_valid = issued_valid_r;
-  assign o_issued_trk = issued_trk_r;
-
-  // error events
-
-  // records of the result queue go first, so strays drain only while its head has none
-  assign err_for_head = !res_empty && res_head.err;
-  assign drain_illegal = !(p1_valid_r && p1_r.err) && !err_for_head && !err_full
-                         && (illegal_pend_r != '0);
-  assign drain_stray   = !(p1_valid_r && p1_r.err) && !err_for_head && !err_full
-                         && (illegal_pend_r == '0) && (stray_pend_r != '0);
-  assign err_push = (p1_valid_r && p1_r.err) || drain_illegal || drain_stray;
   assign stray_new = 2'(c_stray) + 2'(c_data_stray) + 2'(d_stray) + 2'(q_data_stray);
 
-  always_comb begin
-    err_in = '{
-        code: ERR_STRAY,
-        fatal: 1'b0,
-        src: ESRC_SLICE,
-        unit: 2'(SLICE),
-        id: '0,
-        addr: '0
-    };
-    if (p1_valid_r && p1_r.err) begin
-      err_in.code = (p1_r.kind == SRES_TIMEOUT) ? ERR_TIMEOUT : ERR_CLEAN_INV;
-      err_in.addr = {addr_q, LINE_OFFSET_W'(0)};
-    end else if (drain_illegal) begin
-      err_in.code = ERR_ILLEGAL;
-    end
-  end
-
-  // new stray counts are registered ahead of the running sums, to keep the adders out of the
-  // decode stage
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stray_new_r    <= '0;
-      illegal_new_r  <= 1'b0;
-      stray_pend_r   <= '0;
-      illegal_pend_r <= '0;
-    end else begin
-      stray_new_r    <= stray_new;
-      illegal_new_r  <= c_illegal;
-      stray_pend_r   <= stray_pend_r + PEND_W'(stray_new_r) - PEND_W'(drain_stray);
-      illegal_pend_r <= illegal_pend_r + PEND_W'(illegal_new_r) - PEND_W'(drain_illegal);
-    end
-  end
-
-  assign err_pop = !err_empty && i_err_ready;
-
-  bhm_fifo #(
-      .WIDTH($bits(err_evt_t)),
-      .DEPTH(ERR_DEPTH)
-  ) u_err_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (err_push),
-      .i_data (err_in),
-      .o_full (err_full),
-      .i_pop  (err_pop),
-      .o_data (o_err),
-      .o_empty(err_empty),
-      .o_count(err_count)
+  bhm_snp_out #(
+      .SLICE     (SLICE),
+      .ENTRIES   (NUM_TRK),
+      .RES_DEPTH (RES_DEPTH),
+      .RES_PUSHES(RES_PUSHES)
+  ) u_out (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push        (res_push),
+      .i_res         (res_in),
+      .o_res_count   (res_count),
+      .o_res_inflight(res_inflight),
+      .o_pend_tmo    (pend_tmo),
+      .o_pend_late   (pend_late),
+      .i_addr_wr     (accept),
+      .i_addr_trk    (IDX_W'(i_req.trk)),
+      .i_addr        (i_req.addr),
+      .i_data_wr     (d_take),
+      .i_data_trk    (IDX_W'(d_idx)),
+      .i_data        (din_r.data),
+      .i_poison      (din_r.poison),
+      .i_qend_pick   (q_valid),
+      .i_qend        (q_done),
+      .i_qend_trk    (q_trk),
+      .o_rsp_valid   (o_rsp_valid),
+      .o_rsp         (o_rsp),
+      .i_stray_new   (stray_new),
+      .i_illegal_new (c_illegal),
+      .o_err_valid   (o_err_valid),
+      .i_err_ready   (i_err_ready),
+      .o_err         (o_err),
+      .o_quiet       (out_quiet)
   );
 
-  assign o_err_valid = !err_empty;
+  // the issue report has its own channel and goes out in the cycle after the handshake
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) issued_valid_r <= 1'b0;
+    else issued_valid_r <= handshake;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (handshake) issued_trk_r <= hs_trk;
+  end
+
+  assign o_issued_valid = issued_valid_r;
+  assign o_issued_trk   = issued_trk_r;
 
   // status
 
@@ -1017,11 +692,8 @@ module bhm_snp
       perf_snoop_r <= handshake ? onehot3(out_r.kind) : '0;
       perf_cresp_r <= c_take ? onehot3(cin_r.resp) : '0;
       perf_timeout_r <= t_declare;
-      idle_r <= !any_busy && !out_valid_r && !skid_valid_r && res_empty && (res_push_r == '0)
-                && !p1_valid_r && !q_valid_r && !byp_valid_r
-                && !rsp_valid_r && !issued_valid_r && err_empty && (stray_pend_r == '0) && (illegal_pend_r == '0)
-                && (stray_new_r == '0) && !illegal_new_r
-                && !cin_valid_r && !din_valid_r;
+      idle_r <= !any_busy && !out_valid_r && !skid_valid_r && out_quiet && !q_valid
+                && !issued_valid_r && !cin_valid_r && !din_valid_r;
     end
   end
 
@@ -1037,7 +709,7 @@ module bhm_snp
   logic [STAMP_W-1:0] stamp_r[NUM_TRK];
 
   always_ff @(posedge i_clk) begin
-    if (handshake) stamp_r[IDX_W'(hs_trk)] <= now_r;
+    if (handshake) stamp_r[IDX_W'(hs_trk)] <= now;
   end
 
   a_req_range :
@@ -1052,12 +724,6 @@ module bhm_snp
       o_osnp
   ))
   else $error("osnp dropped or changed before its handshake");
-  a_err_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_err_valid && !i_err_ready |=> o_err_valid && $stable(
-      o_err
-  ))
-  else $error("error event dropped or changed before its handshake");
   a_hs_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     handshake |-> entry_r[IDX_W'(hs_trk)].busy && !entry_r[IDX_W'(hs_trk)].live)
@@ -1065,26 +731,9 @@ module bhm_snp
   a_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_used <= CREDIT_W'(RES_DEPTH))
   else $error("result queue credit exceeded");
-  a_err_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_push |-> !err_full)
-  else $error("error event pushed into a full fifo");
-  a_pend_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (stray_pend_r != '1) && (illegal_pend_r != '1))
-  else $error("pending stray count saturated");
-  a_bypass_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) byp_valid_r |-> !p1_valid_r && !res_direct)
-  else $error("quarantine end met a queued result at the output register");
-  a_bypass_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    q_done |-> !(res_push_r[0] && res_in_r[0].trk == q_trk_r)
-            && !(res_push_r[1] && res_in_r[1].trk == q_trk_r)
-            && !(res_push_r[2] && res_in_r[2].trk == q_trk_r)
-            && !(res_push_r[3] && res_in_r[3].trk == q_trk_r))
-  else $error("quarantine end overtakes a result of its tracker");
   a_quar_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    q_done |-> (now_r - stamp_r[IDX_W'(q_trk_r)]) > STAMP_W'(RESP_BOUND))
+    q_done |-> (now - stamp_r[IDX_W'(q_trk)]) > STAMP_W'(RESP_BOUND))
   else $error("quarantine ended before the response bound");
   a_cin_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
