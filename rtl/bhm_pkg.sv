@@ -363,12 +363,11 @@ package bhm_pkg;
   } snp_req_t;
 
   typedef enum logic [2:0] {
-    SRES_MISS      = 3'd0,
-    SRES_CLEAN     = 3'd1,
-    SRES_MODIFIED  = 3'd2,
-    SRES_TIMEOUT   = 3'd3,
-    SRES_LATE_MOD  = 3'd4,
-    SRES_QUAR_DONE = 3'd5
+    SRES_MISS     = 3'd0,
+    SRES_CLEAN    = 3'd1,
+    SRES_MODIFIED = 3'd2,
+    SRES_TIMEOUT  = 3'd3,
+    SRES_LATE_MOD = 3'd4
   } snp_res_e;
 
   typedef struct packed {

@@ -102,6 +102,9 @@ module bhm_slice
   snp_req_t                                 snp_req;
   logic                                     snp_rsp_valid;
   snp_rsp_t                                 snp_rsp;
+  logic                                     qend_valid;
+  trk_idx_t                                 qend_trk;
+  logic                                     qend_late;
   logic                                     snp_issued_valid;
   trk_idx_t                                 snp_issued_trk;
   logic                                     osnp_spec;
@@ -183,6 +186,9 @@ module bhm_slice
       .i_snp_rsp         (snp_rsp),
       .i_snp_issued_valid(snp_issued_valid),
       .i_snp_issued_trk  (snp_issued_trk),
+      .i_qend_valid      (qend_valid),
+      .i_qend_trk        (qend_trk),
+      .i_qend_late       (qend_late),
       .o_mrd_valid       (mrd_valid),
       .i_mrd_ready       (mrd_ready),
       .o_mrd             (mrd),
@@ -318,6 +324,9 @@ module bhm_slice
       .o_rsp         (snp_rsp),
       .o_issued_valid(snp_issued_valid),
       .o_issued_trk  (snp_issued_trk),
+      .o_qend_valid  (qend_valid),
+      .o_qend_trk    (qend_trk),
+      .o_qend_late   (qend_late),
       .o_err_valid   (err_valid[1]),
       .i_err_ready   (err_ready[1]),
       .o_err         (err[1]),

@@ -30,6 +30,9 @@ module bhm_snp
     output snp_rsp_t o_rsp,
     output logic     o_issued_valid,
     output trk_idx_t o_issued_trk,
+    output logic     o_qend_valid,
+    output trk_idx_t o_qend_trk,
+    output logic     o_qend_late,
 
     // status
     output logic           o_err_valid,
@@ -205,7 +208,6 @@ module bhm_snp
   res_t                                     t_res;
 
   // quarantine ends
-  logic       [   NUM_TRK-1:0]              end_hold;
   logic                                     q_valid;
   trk_idx_t                                 q_trk;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -215,6 +217,12 @@ module bhm_snp
   logic                                     q_done;
   logic                                     q_retry;
   logic                                     q_late_done;
+  logic                                     q_late;
+  entry_t                                   q_next;
+  entry_t                                   q_upd_r;
+  logic                                     qend_valid_r;
+  trk_idx_t                                 qend_trk_r;
+  logic                                     qend_late_r;
   logic                                     q_data_stray;
 
   // result queue and output
@@ -222,7 +230,6 @@ module bhm_snp
   res_t       [RES_PUSHES-1:0]              res_in;
   logic       [           2:0]              res_inflight;
   logic       [ RES_CNT_W-1:0]              res_count;
-  logic       [   NUM_TRK-1:0]              pend_tmo;
   logic       [   NUM_TRK-1:0]              pend_late;
   logic                                     out_quiet;
   logic                                     issued_valid_r;
@@ -244,7 +251,7 @@ module bhm_snp
 
   // an entry read last cycle, with the writes of that cycle applied in table order
   function automatic entry_t replay(entry_t read, upd_t hit, upd_t wr, entry_t c_val, entry_t d_val,
-                                    entry_t t_val);
+                                    entry_t t_val, entry_t q_val);
     entry_t value;
     value = read;
     if (wr.accept && hit.accept) value = '{busy: 1'b1, default: 1'b0};
@@ -252,7 +259,7 @@ module bhm_snp
     if (wr.resp && hit.resp) value = c_val;
     if (wr.data && hit.data) value = d_val;
     if (wr.timer && hit.timer) value = t_val;
-    if (wr.qend && hit.qend) value = '0;
+    if (wr.qend && hit.qend) value = q_val;
     return value;
   endfunction
 
@@ -398,6 +405,7 @@ module bhm_snp
     c_upd_r    <= c_next;
     d_upd_r    <= d_next;
     t_upd_r    <= t_next;
+    q_upd_r    <= q_next;
     acc_gen_r  <= new_osnp.tag.gen;
     acc_kind_r <= i_req.kind;
     if (i_cresp_valid) begin
@@ -418,9 +426,9 @@ module bhm_snp
 
   // a generation changes only at issue, which leaves its entry not live
   always_comb begin
-    c_prev   = replay(c_rd_r, c_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r);
-    d_prev   = replay(d_rd_r, d_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r);
-    t_prev   = replay(t_rd_r, t_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r);
+    c_prev   = replay(c_rd_r, c_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r, q_upd_r);
+    d_prev   = replay(d_rd_r, d_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r, q_upd_r);
+    t_prev   = replay(t_rd_r, t_hit_r, upd_r, c_upd_r, d_upd_r, t_upd_r, q_upd_r);
     c_gen_ok = (upd_r.accept && c_hit_r.accept) ? (acc_gen_r == cin_r.tag.gen) : c_gen_eq_r;
     d_gen_ok = (upd_r.accept && d_hit_r.accept) ? (acc_gen_r == din_r.tag.gen) : d_gen_eq_r;
     t_gen_ok = (upd_r.accept && t_hit_r.accept) ? (acc_gen_r == t2_gen) : t_gen_eq_r;
@@ -496,7 +504,6 @@ module bhm_snp
       live_vec[i] = entry_r[i].live;
       quar_vec[i] = entry_r[i].quar;
       owed_vec[i] = entry_r[i].owed;
-      end_hold[i] = entry_r[i].owed || pend_tmo[i] || pend_late[i];
     end
   end
 
@@ -510,7 +517,6 @@ module bhm_snp
       .i_live      (live_vec),
       .i_quar      (quar_vec),
       .i_owed      (owed_vec),
-      .i_end_hold  (end_hold),
       .i_gen       (gen_r),
       .i_timer_room(timer_room),
       .i_handshake (handshake),
@@ -529,16 +535,46 @@ module bhm_snp
   );
 
   // the picked end is applied from the registered entry. a response or data beat of its tracker
-  // in decode in this cycle, or a result pushed since the pick, sends it back to wait. the raw
-  // tags are compared, because a tag out of range never names a picked tracker
+  // in decode in this cycle, or a timer event that queues its owed TIMEOUT, sends it back to wait.
+  // the raw tags are compared, because a tag out of range never names a picked tracker
   assign q_entry      = entry_r[IDX_W'(q_trk)];
   assign q_clash      = (cin_valid_r && cin_r.tag.trk == q_trk) ||
-                        (din_valid_r && din_r.tag.trk == q_trk);
-  assign q_done       = q_valid && q_entry.quar && !q_entry.owed && !q_clash &&
-                        !pend_tmo[IDX_W'(q_trk)] && !pend_late[IDX_W'(q_trk)];
+                        (din_valid_r && din_r.tag.trk == q_trk) ||
+                        (t2_valid && t2_owed && t2_trk == q_trk);
+  assign q_done       = q_valid && q_entry.quar && !q_clash;
   assign q_retry      = q_valid && q_entry.quar && !q_done;
   assign q_late_done  = q_entry.rsp && q_entry.modified && q_entry.data;
   assign q_data_stray = q_done && q_entry.data && !q_entry.rsp;
+
+  // an end may pass its tracker's TIMEOUT and LATE_MOD results. an entry that still owes its
+  // TIMEOUT keeps the owed result and any late MODIFIED for the timer, and is freed when they
+  // are queued. the end tells the tracker whether a LATE_MOD is still on its way
+  assign q_late = pend_late[IDX_W'(q_trk)] || (q_entry.owed && q_late_done);
+
+  always_comb begin
+    q_next = '0;
+    if (q_entry.owed) begin
+      q_next.busy     = 1'b1;
+      q_next.owed     = 1'b1;
+      q_next.rsp      = q_entry.rsp;
+      q_next.modified = q_entry.modified;
+      q_next.data     = q_entry.data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) qend_valid_r <= 1'b0;
+    else qend_valid_r <= q_done;
+  end
+
+  always_ff @(posedge i_clk) begin
+    qend_trk_r  <= q_trk;
+    qend_late_r <= q_late;
+  end
+
+  assign o_qend_valid = qend_valid_r;
+  assign o_qend_trk   = qend_trk_r;
+  assign o_qend_late  = qend_late_r;
 
   // timer events. a picked entry may have been answered, or freed and issued again, since its
   // group was scanned, so its generation and state are checked again here. a timer event that meets
@@ -566,6 +602,7 @@ module bhm_snp
       t_next.owed = !timer_room;
     end else if (t_owed_push) begin
       t_next.owed = 1'b0;
+      if (!t_base.quar) t_next = '0;
     end
   end
 
@@ -584,7 +621,7 @@ module bhm_snp
           gen_r[i]   <= new_osnp.tag.gen;
         end
         if (handshake && (32'(hs_trk) == i)) entry_r[i].live <= 1'b1;
-        if (q_done && (32'(q_trk) == i)) entry_r[i] <= '0;
+        if (q_done && (32'(q_trk) == i)) entry_r[i] <= q_next;
         if (c_take && (32'(c_idx) == i)) entry_r[i] <= c_next;
         if (d_take && (32'(d_idx) == i)) entry_r[i] <= d_next;
         if (t_write && (32'(t2_trk) == i)) entry_r[i] <= t_next;
@@ -640,7 +677,6 @@ module bhm_snp
       .i_res         (res_in),
       .o_res_count   (res_count),
       .o_res_inflight(res_inflight),
-      .o_pend_tmo    (pend_tmo),
       .o_pend_late   (pend_late),
       .i_addr_wr     (accept),
       .i_addr_trk    (IDX_W'(i_req.trk)),
@@ -649,9 +685,6 @@ module bhm_snp
       .i_data_trk    (IDX_W'(d_idx)),
       .i_data        (din_r.data),
       .i_poison      (din_r.poison),
-      .i_qend_pick   (q_valid),
-      .i_qend        (q_done),
-      .i_qend_trk    (q_trk),
       .o_rsp_valid   (o_rsp_valid),
       .o_rsp         (o_rsp),
       .i_stray_new   (stray_new),
@@ -692,7 +725,7 @@ module bhm_snp
       perf_snoop_r <= handshake ? onehot3(out_r.kind) : '0;
       perf_cresp_r <= c_take ? onehot3(cin_r.resp) : '0;
       perf_timeout_r <= t_declare;
-      idle_r <= !any_busy && !out_valid_r && !skid_valid_r && out_quiet && !q_valid
+      idle_r <= !any_busy && !out_valid_r && !skid_valid_r && out_quiet && !q_valid && !qend_valid_r
                 && !issued_valid_r && !cin_valid_r && !din_valid_r;
     end
   end
@@ -707,9 +740,34 @@ module bhm_snp
 
 `ifndef SYNTHESIS
   logic [STAMP_W-1:0] stamp_r[NUM_TRK];
+  logic [NUM_TRK-1:0] ended_r;
+  logic [NUM_TRK-1:0] late_due_r;
+  logic               late_out;
 
   always_ff @(posedge i_clk) begin
     if (handshake) stamp_r[IDX_W'(hs_trk)] <= now;
+  end
+
+  // ends sent and the LATE_MOD results they announced, per tracker
+  assign late_out = o_rsp_valid && (o_rsp.kind == SRES_LATE_MOD);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ended_r    <= '0;
+      late_due_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_TRK; i++) begin
+        if (accept && (32'(i_req.trk) == i)) begin
+          ended_r[i]    <= 1'b0;
+          late_due_r[i] <= 1'b0;
+        end else if (qend_valid_r && (32'(qend_trk_r) == i)) begin
+          ended_r[i]    <= 1'b1;
+          late_due_r[i] <= qend_late_r && !(late_out && (32'(o_rsp.trk) == i));
+        end else if (late_out && (32'(o_rsp.trk) == i)) begin
+          late_due_r[i] <= 1'b0;
+        end
+      end
+    end
   end
 
   a_req_range :
@@ -731,6 +789,17 @@ module bhm_snp
   a_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_used <= CREDIT_W'(RES_DEPTH))
   else $error("result queue credit exceeded");
+  a_late_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_out |-> !ended_r[IDX_W'(o_rsp.trk)] || late_due_r[IDX_W'(o_rsp.trk)])
+  else $error("LATE_MOD after a quarantine end that did not announce it");
+  a_late_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !late_due_r[IDX_W'(i_req.trk)])
+  else $error("snoop issued before the LATE_MOD its quarantine end announced");
+  a_qend_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    qend_valid_r && late_out && o_rsp.trk == qend_trk_r |-> qend_late_r)
+  else $error("quarantine end beside its own LATE_MOD without the late flag");
   a_quar_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     q_done |-> (now - stamp_r[IDX_W'(q_trk)]) > STAMP_W'(RESP_BOUND))

@@ -17,7 +17,6 @@ module bhm_snp_out
     input  res_t [RES_PUSHES-1:0]            i_res,
     output logic [ RES_CNT_W-1:0]            o_res_count,
     output logic [           2:0]            o_res_inflight,
-    output logic [   ENTRIES-1:0]            o_pend_tmo,
     output logic [   ENTRIES-1:0]            o_pend_late,
 
     // line and data tables
@@ -28,11 +27,6 @@ module bhm_snp_out
     input logic       [IDX_W-1:0] i_data_trk,
     input line_data_t i_data,
     input line_mask_t i_poison,
-
-    // quarantine ends
-    input logic     i_qend_pick,
-    input logic     i_qend,
-    input trk_idx_t i_qend_trk,
 
     // tracker
     output logic     o_rsp_valid,
@@ -70,14 +64,10 @@ module bhm_snp_out
   line_addr_t                             addr_q;
   logic                                   rsp_valid_r;
   snp_rsp_t                               rsp_r;
-  logic       [   ENTRIES-1:0]            pend_tmo_r;
   logic       [   ENTRIES-1:0]            pend_late_r;
   logic                                   c_late;
   logic                                   d_late;
-  logic                                   out_timeout;
   logic                                   out_late;
-  logic                                   byp_valid_r;
-  trk_idx_t                               byp_trk_r;
 
   // error events
   logic                                   err_push;
@@ -158,48 +148,33 @@ module bhm_snp_out
   // a result with an error record leaves the queue only when the event fifo has room for it
   assign err_room  = (err_count <= ERR_CNT_W'(ERR_DEPTH - 2));
   assign head_data = (res_head.kind == SRES_MODIFIED) || (res_head.kind == SRES_LATE_MOD);
-  // a quarantine end applied in this cycle takes the output register in the next one, so no
-  // result enters the ram read stage while an end is picked and none goes straight out in the
-  // cycle after
   assign head_fast = !head_data && !res_head.err && !p1_valid_r;
-  assign res_pop   = !res_empty && (!res_head.err || err_room) && !(i_qend_pick && !head_fast) &&
-                     !(byp_valid_r && head_fast);
+  assign res_pop   = !res_empty && (!res_head.err || err_room);
 
   // a result without data or error record skips the ram read stage when that stage is empty,
   // so results still leave in queue order
   assign res_direct = res_pop && head_fast;
 
-  // quarantine ends never enter the queue. TIMEOUT and LATE_MOD results are marked per tracker
-  // from their push until they leave the ram read stage, and an end waits for them
-  assign c_late      = i_push[0] && (i_res[0].kind == SRES_LATE_MOD);
-  assign d_late      = i_push[1] && (i_res[1].kind == SRES_LATE_MOD);
-  assign out_timeout = p1_valid_r && (p1_r.kind == SRES_TIMEOUT);
-  assign out_late    = p1_valid_r && (p1_r.kind == SRES_LATE_MOD);
+  // LATE_MOD results are marked per tracker from their push until they leave the ram read stage,
+  // so that a quarantine end passing one can announce it
+  assign c_late   = i_push[0] && (i_res[0].kind == SRES_LATE_MOD);
+  assign d_late   = i_push[1] && (i_res[1].kind == SRES_LATE_MOD);
+  assign out_late = p1_valid_r && (p1_r.kind == SRES_LATE_MOD);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_tmo_r  <= '0;
       pend_late_r <= '0;
-      byp_valid_r <= 1'b0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (i_push[2] && (32'(i_res[2].trk) == i)) pend_tmo_r[i] <= 1'b1;
-        else if (out_timeout && (32'(p1_r.trk) == i)) pend_tmo_r[i] <= 1'b0;
         if ((c_late && (32'(i_res[0].trk) == i)) || (d_late && (32'(i_res[1].trk) == i)) ||
             (i_push[3] && (32'(i_res[3].trk) == i)))
           pend_late_r[i] <= 1'b1;
         else if (out_late && (32'(p1_r.trk) == i)) pend_late_r[i] <= 1'b0;
       end
-      byp_valid_r <= i_qend;
     end
   end
 
-  assign o_pend_tmo  = pend_tmo_r;
   assign o_pend_late = pend_late_r;
-
-  always_ff @(posedge i_clk) begin
-    byp_trk_r <= i_qend_trk;
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,7 +182,7 @@ module bhm_snp_out
       rsp_valid_r <= 1'b0;
     end else begin
       p1_valid_r  <= res_pop && !res_direct;
-      rsp_valid_r <= p1_valid_r || res_direct || byp_valid_r;
+      rsp_valid_r <= p1_valid_r || res_direct;
     end
   end
 
@@ -221,10 +196,7 @@ module bhm_snp_out
   // the output register is loaded every cycle under registered selects, so the queue head
   // reaches it through no pop decision. it is read only while its valid is set
   always_ff @(posedge i_clk) begin
-    if (byp_valid_r) begin
-      rsp_r.trk  <= byp_trk_r;
-      rsp_r.kind <= SRES_QUAR_DONE;
-    end else if (p1_valid_r) begin
+    if (p1_valid_r) begin
       rsp_r.trk  <= p1_r.trk;
       rsp_r.kind <= p1_r.kind;
     end else begin
@@ -300,7 +272,7 @@ module bhm_snp_out
 
   assign o_err_valid = !err_empty;
 
-  assign o_quiet = res_empty && (res_push_r == '0) && !p1_valid_r && !byp_valid_r && !rsp_valid_r
+  assign o_quiet = res_empty && (res_push_r == '0) && !p1_valid_r && !rsp_valid_r
                    && err_empty && (stray_pend_r == '0) && (illegal_pend_r == '0)
                    && (stray_new_r == '0) && !illegal_new_r;
 
@@ -318,16 +290,6 @@ module bhm_snp_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (stray_pend_r != '1) && (illegal_pend_r != '1))
   else $error("pending stray count saturated");
-  a_bypass_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) byp_valid_r |-> !p1_valid_r && !res_direct)
-  else $error("quarantine end met a queued result at the output register");
-  a_bypass_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_qend |-> !(res_push_r[0] && res_in_r[0].trk == i_qend_trk)
-            && !(res_push_r[1] && res_in_r[1].trk == i_qend_trk)
-            && !(res_push_r[2] && res_in_r[2].trk == i_qend_trk)
-            && !(res_push_r[3] && res_in_r[3].trk == i_qend_trk))
-  else $error("quarantine end overtakes a result of its tracker");
 `endif
 
 endmodule

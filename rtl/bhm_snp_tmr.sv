@@ -13,7 +13,6 @@ module bhm_snp_tmr
     input logic [ENTRIES-1:0]            i_live,
     input logic [ENTRIES-1:0]            i_quar,
     input logic [ENTRIES-1:0]            i_owed,
-    input logic [ENTRIES-1:0]            i_end_hold,
     input logic [ENTRIES-1:0][GEN_W-1:0] i_gen,
     input logic                          i_timer_room,
 
@@ -177,13 +176,9 @@ module bhm_snp_tmr
   assign o_now      = now_r;
 
   // quarantine ends. every end falls due at its own count, because a slice makes at most one
-  // snoop handshake a cycle, and the scan marks any end it finds passed as a fallback. a due end
-  // waits while i_end_hold is set for its tracker, and is then picked lowest tracker first
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      end_cand[i] = end_due_r[i] && i_quar[i] && !i_end_hold[i];
-    end
-  end
+  // snoop handshake a cycle, and the scan marks any end it finds passed as a fallback. due ends
+  // are picked lowest tracker first
+  assign end_cand = end_due_r & i_quar;
 
   bhm_ord_first #(
       .WIDTH(ENTRIES)

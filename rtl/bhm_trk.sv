@@ -29,6 +29,9 @@ module bhm_trk
     input  snp_rsp_t i_snp_rsp,
     input  logic     i_snp_issued_valid,
     input  trk_idx_t i_snp_issued_trk,
+    input  logic     i_qend_valid,
+    input  trk_idx_t i_qend_trk,
+    input  logic     i_qend_late,
 
     // memory unit
     output logic     o_mrd_valid,
@@ -396,6 +399,9 @@ module bhm_trk
       .i_snp_rsp         (i_snp_rsp),
       .i_snp_issued_valid(i_snp_issued_valid),
       .i_snp_issued_trk  (i_snp_issued_trk),
+      .i_qend_valid      (i_qend_valid),
+      .i_qend_trk        (i_qend_trk),
+      .i_qend_late       (i_qend_late),
       .i_mrd_rsp_valid   (i_mrd_rsp_valid),
       .i_mrd_rsp         (i_mrd_rsp),
       .i_mrd_poisoned    (mrd_poisoned),

@@ -78,6 +78,9 @@ module bhm_trk_tbl
     input snp_rsp_t i_snp_rsp,
     input logic     i_snp_issued_valid,
     input trk_idx_t i_snp_issued_trk,
+    input logic     i_qend_valid,
+    input trk_idx_t i_qend_trk,
+    input logic     i_qend_late,
     input logic     i_mrd_rsp_valid,
     input mrd_rsp_t i_mrd_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -191,7 +194,8 @@ module bhm_trk_tbl
   logic [RD_TRK-1:0] mdata_r, mdata_nxt;
   logic [RD_TRK-1:0] mod_r, mod_nxt;
   logic [RD_TRK-1:0] rfr_r, rfr_nxt;
-  logic [RD_TRK-1:0] qdone_r, qdone_nxt;
+  logic [NT-1:0] qdone_r, qdone_nxt;
+  logic [NT-1:0] qlate_r, qlate_nxt;
   logic [RD_TRK-1:0] poisoned_r, poisoned_nxt;
   logic [RD_TRK-1:0] drain_rejoin_r, drain_rejoin_nxt;
   logic [RD_TRK-1:0] need_mrd_r, need_mrd_nxt;
@@ -403,6 +407,7 @@ module bhm_trk_tbl
     mod_nxt          = mod_r;
     rfr_nxt          = rfr_r;
     qdone_nxt        = qdone_r;
+    qlate_nxt        = qlate_r;
     poisoned_nxt     = poisoned_r;
     drain_rejoin_nxt = drain_rejoin_r;
     need_mrd_nxt     = need_mrd_r;
@@ -491,6 +496,13 @@ module bhm_trk_tbl
       // an inbound snoop that finds the line ends the hold of its holder
       if (i_p2_insnp && i_p2_hold[i]) hold_nxt[i] = 1'b0;
 
+      // quarantine end from the snoop unit. it can come before the TIMEOUT result, and before a
+      // LATE_MOD result that it announces, so the tracker leaves only once both have arrived
+      if (i_qend_valid && i_qend_trk == trk_idx_t'(i)) begin
+        qdone_nxt[i] = 1'b1;
+        qlate_nxt[i] = i_qend_late;
+      end
+
       if (is_rd(i)) begin
         // memory read data
         if (i_mrd_rsp_valid && i_mrd_rsp.trk == trk_idx_t'(i)) begin
@@ -565,9 +577,7 @@ module bhm_trk_tbl
             SRES_LATE_MOD: begin
               rfr_nxt[i]      = 1'b1;
               need_rrf_nxt[i] = 1'b1;
-            end
-            SRES_QUAR_DONE: begin
-              qdone_nxt[i] = 1'b1;
+              qlate_nxt[i]    = 1'b0;
             end
             default: ;
           endcase
@@ -585,8 +595,8 @@ module bhm_trk_tbl
 
         // quarantine ends; a failed read that has not been answered yet leaves the line and
         // waits for its pull
-        if (state_nxt[i] == TS_QUAR && qdone_nxt[i] && !mrd_out_nxt[i] && !rfr_nxt[i] &&
-            !handover) begin
+        if (state_nxt[i] == TS_QUAR && qdone_nxt[i] && !qlate_nxt[i] && !mrd_out_nxt[i] &&
+            !rfr_nxt[i] && !handover) begin
           handover = 1'b1;
           ho_state = rrdy_pend_nxt[i] ? TS_READY : TS_DONE;
         end
@@ -666,12 +676,18 @@ module bhm_trk_tbl
               state_nxt[i]      = TS_QUAR;
               failed_nxt[wi(i)] = 1'b1;
             end
-            SRES_QUAR_DONE: begin
-              state_nxt[i]           = TS_FAILW;
-              qdone_pulse_nxt[wi(i)] = 1'b1;
+            SRES_LATE_MOD: begin
+              qlate_nxt[i] = 1'b0;
             end
             default: ;
           endcase
+        end
+
+        // quarantine ends
+        if (state_nxt[i] == TS_QUAR && qdone_nxt[i] && !qlate_nxt[i]) begin
+          state_nxt[i]           = TS_FAILW;
+          qdone_pulse_nxt[wi(i)] = 1'b1;
+          qdone_nxt[i]           = 1'b0;
         end
 
         if (i_wfree[wi(i)]) begin
@@ -808,6 +824,7 @@ module bhm_trk_tbl
       mod_r          <= '0;
       rfr_r          <= '0;
       qdone_r        <= '0;
+      qlate_r        <= '0;
       poisoned_r     <= '0;
       drain_rejoin_r <= '0;
       need_mrd_r     <= '0;
@@ -838,6 +855,7 @@ module bhm_trk_tbl
       mod_r          <= mod_nxt;
       rfr_r          <= rfr_nxt;
       qdone_r        <= qdone_nxt;
+      qlate_r        <= qlate_nxt;
       poisoned_r     <= poisoned_nxt;
       drain_rejoin_r <= drain_rejoin_nxt;
       need_mrd_r     <= need_mrd_nxt;

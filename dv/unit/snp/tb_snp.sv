@@ -31,6 +31,9 @@ module tb_snp;
   int          issued_at[$];
   trk_idx_t    issued_q[$];
   snp_rsp_t    rsp;
+  logic        qend_valid;
+  trk_idx_t    qend_trk;
+  logic        qend_late;
   logic        err_valid;
   logic        err_ready;
   err_evt_t    err;
@@ -62,6 +65,9 @@ module tb_snp;
     .o_rsp         (rsp),
     .o_issued_valid(issued_valid),
     .o_issued_trk  (issued_trk),
+    .o_qend_valid  (qend_valid),
+    .o_qend_trk    (qend_trk),
+    .o_qend_late   (qend_late),
     .o_err_valid   (err_valid),
     .i_err_ready   (err_ready),
     .o_err         (err),
@@ -87,7 +93,6 @@ module tb_snp;
   int          reset_at;
   int          reset_len;
   bit          late_check;
-  bit          end_check;
 
   // stimulus bookkeeping
   typedef struct {
@@ -127,7 +132,8 @@ module tb_snp;
   bit          rsp_seen [NUM_TRK];
   bit          rsp_mod  [NUM_TRK];
   bit          data_seen[NUM_TRK];
-  bit          done     [NUM_TRK];
+  bit          ended    [NUM_TRK];
+  int          end_from [NUM_TRK];
   int          hs_cycle [NUM_TRK];
   int          tmo_of   [NUM_TRK];
   snp_type_e   kind_of  [NUM_TRK];
@@ -162,8 +168,8 @@ module tb_snp;
   int          got_perf_timeout;
   int          worst_late;
   int          worst_end;
-  int          worst_end_own;
-  int          last_res_cyc[NUM_TRK];
+  int          ends_before_timeout;
+  int          ends_before_late;
   int          results;
   int          pending;
   int          handshakes;
@@ -416,10 +422,44 @@ module tb_snp;
       if (timed_out[t] && cyc - hs_cycle[t] == RESP_BOUND) begin
         if (data_seen[t] && !rsp_seen[t]) exp_stray++;
         live[t] = 1'b0;
-        expect_result(t, SRES_QUAR_DONE, cyc,
-                      late_check ? cyc + MAX_LATE + pending : cyc + 1000000);
+        end_from[t] = cyc;
       end
     end
+  endfunction
+
+  // a tracker is done with its snoop after its last result and, after a timeout, its quarantine end
+  function automatic void retire(trk_idx_t t);
+    busy[t]  = 1'b0;
+    ended[t] = 1'b0;
+    pool.push_back(int'(t));
+    finished++;
+  endfunction
+
+  // quarantine end, at most END_LATE cycles after the response bound. it may pass the tracker's
+  // own TIMEOUT and LATE_MOD results, and says whether a LATE_MOD is still to come
+  function automatic void check_end();
+    trk_idx_t t;
+    bit       late_due;
+    t = qend_trk;
+    if ($test$plusargs("trace")) $display("%0d quarantine end trk %0d late %0d", cyc, t, qend_late);
+    if (32'(t) >= NUM_TRK || end_from[t] < 0)
+      fail($sformatf("quarantine end for tracker %0d, which has none due", t));
+    if (cyc - end_from[t] > worst_end) worst_end = cyc - end_from[t];
+    if (cyc - end_from[t] > END_LATE)
+      fail($sformatf("tracker %0d quarantine ended %0d cycles after the response bound", t,
+                     cyc - end_from[t]));
+    late_due = 1'b0;
+    foreach (exp_q[t][k]) begin
+      if (exp_q[t][k].kind == SRES_LATE_MOD) late_due = 1'b1;
+      if (exp_q[t][k].kind == SRES_TIMEOUT) ends_before_timeout++;
+    end
+    if (late_due) ends_before_late++;
+    if (qend_late != late_due)
+      fail($sformatf("tracker %0d quarantine end late flag %0d, expected %0d", t, qend_late,
+                     late_due));
+    end_from[t] = -1;
+    ended[t] = 1'b1;
+    if (exp_q[t].size() == 0) retire(t);
   endfunction
 
   function automatic void check_result();
@@ -437,29 +477,17 @@ module tb_snp;
         $sformatf(
         "tracker %0d result %s at %0d outside [%0d, %0d]", rsp.trk, rsp.kind.name(), cyc, e.lo, e.hi
         ));
-    if (e.kind == SRES_TIMEOUT || e.kind == SRES_QUAR_DONE) begin
+    if (e.kind == SRES_TIMEOUT) begin
       if (cyc - e.lo > worst_late) worst_late = cyc - e.lo;
     end
-    // quarantine end, from the response bound, or from the tracker's own last result when that
-    // left later
-    if (e.kind == SRES_QUAR_DONE) begin
-      int from;
-      from = (last_res_cyc[rsp.trk] > e.lo) ? last_res_cyc[rsp.trk] : e.lo;
-      if (cyc - e.lo > worst_end) worst_end = cyc - e.lo;
-      if (cyc - from > worst_end_own) worst_end_own = cyc - from;
-      if (end_check && cyc - from > END_LATE)
-        fail($sformatf("tracker %0d quarantine ended %0d cycles after the response bound (own last result at %0d)",
-                       rsp.trk, cyc - e.lo, last_res_cyc[rsp.trk]));
-    end
-    last_res_cyc[rsp.trk] = cyc;
     if ((e.kind == SRES_MODIFIED || e.kind == SRES_LATE_MOD) && (rsp.data != e.data || rsp.poison != e.poison))
       fail($sformatf("tracker %0d %s data or poison mismatch", rsp.trk, rsp.kind.name()));
     results++;
-    if (e.kind == SRES_MISS || e.kind == SRES_CLEAN || e.kind == SRES_MODIFIED || e.kind == SRES_QUAR_DONE) begin
+    if (e.kind == SRES_MISS || e.kind == SRES_CLEAN || e.kind == SRES_MODIFIED) begin
       if (exp_q[rsp.trk].size() != 0) fail("results left after the last one of a snoop");
-      busy[rsp.trk] = 1'b0;
-      pool.push_back(int'(rsp.trk));
-      finished++;
+      retire(rsp.trk);
+    end else if (ended[rsp.trk] && exp_q[rsp.trk].size() == 0) begin
+      retire(rsp.trk);
     end
   endfunction
 
@@ -514,8 +542,9 @@ module tb_snp;
     issued_q.delete();
     issued_at.delete();
     for (int t = 0; t < NUM_TRK; t++) begin
-      last_res_cyc[t] = 0;
       busy[t]      = 1'b0;
+      ended[t]     = 1'b0;
+      end_from[t]  = -1;
       live[t]      = 1'b0;
       timed_out[t] = 1'b0;
       rsp_seen[t]  = 1'b0;
@@ -572,7 +601,6 @@ module tb_snp;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 2;
     late_check = !$test$plusargs("no_late_check");
-    end_check = $test$plusargs("end_check");
 
 
     clear_model();
@@ -604,7 +632,8 @@ module tb_snp;
       if (reset_at != 0 && cyc == reset_at) rst_n <= 1'b0;
       if (reset_at != 0 && cyc > reset_at && cyc <= reset_at + reset_len + 1) begin
         if (cyc == reset_at + 1) clear_model();
-        if (cyc >= reset_at + 2 && (req_ready || osnp_valid || rsp_valid || issued_valid || err_valid))
+        if (cyc >= reset_at + 2 && (req_ready || osnp_valid || rsp_valid || qend_valid || issued_valid ||
+                                    err_valid))
           fail("output valid or ready during reset");
         if (cyc == reset_at + reset_len) rst_n <= 1'b1;
         req_valid   <= 1'b0;
@@ -663,7 +692,8 @@ module tb_snp;
       due_before = declare_due.size();
       ref_timers();
 
-      // outputs
+      // outputs. an end is checked ahead of a result of the same cycle, which it may pass
+      if (qend_valid) check_end();
       if (rsp_valid) check_result();
       if (issued_valid) check_issued();
       if (issued_at.size() != 0 && issued_at[0] < cyc) fail("issue report missing");
@@ -741,14 +771,16 @@ module tb_snp;
       if (got_perf_cresp[k] != exp_perf_cresp[k]) fail($sformatf("response count %0d wrong", k));
     end
     if (got_perf_timeout != exp_perf_timeout) fail("timeout count wrong");
-    for (int t = 0; t < NUM_TRK; t++)
-    if (exp_q[t].size() != 0) fail($sformatf("tracker %0d results missing", t));
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (exp_q[t].size() != 0) fail($sformatf("tracker %0d results missing", t));
+      if (end_from[t] >= 0) fail($sformatf("tracker %0d quarantine end missing", t));
+    end
     $display(
       "snoops %0d results %0d timeouts %0d (%0d owed, %0d with late data) strays %0d illegal %0d worst timer lateness %0d",
       issued, results, exp_perf_timeout, owed_pushes, owed_late, exp_stray, exp_illegal,
       worst_late);
-    $display("worst quarantine end %0d cycles after the response bound, %0d after the later of the bound and the tracker's own last result",
-             worst_end, worst_end_own);
+    $display("worst quarantine end %0d cycles after the response bound, %0d ends ahead of their TIMEOUT, %0d ahead of their LATE_MOD",
+             worst_end, ends_before_timeout, ends_before_late);
     $display("%0d cycles, %0d handshakes: %0d snoops per 100 cycles", cyc, handshakes,
              handshakes * 100 / cyc);
     $display("TEST PASSED");
