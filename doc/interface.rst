@@ -913,7 +913,7 @@ Outcomes
      - It waits until the quarantine ends.
    * - several ports waiting for one line
      - Served in the election order above. Which port goes first is free, and every request
-       completes within the completion bound.
+       completes within the completion bound, or under heavier load within its contention bound.
    * - write with a released device line and a later reacquire answered MODIFIED
      - The new CPU line is kept and merged or dropped as for a first acquisition.
    * - reads and writes of one port to one slice
@@ -926,6 +926,175 @@ Outcomes
    * - memory writes of one slice
      - A write that an inbound snoop waits for goes ahead of the slice's other queued writes.
        Otherwise the order of writes to different lines is free.
+
+Completion bound
+----------------
+
+Every request completes within its snoop timeout T plus 2,000 cycles (the completion bound). A
+write is timed from the later of its AW handshake and its last W handshake to BVALID, and a read
+from its AR handshake to the RVALID of its last beat. The bound holds for every request, in runs of
+any length, under the conditions of use of the block:
+
+- The root ports keep BREADY and RREADY high.
+- Faults are injected at no more than one per 100 requests. Port faults, fabric faults and memory
+  errors count alike.
+- The fabric keeps its rules and gives every outbound snoop that no fault touches its complete
+  answer within 64 cycles of the snoop handshake (the planned round trip of 40 cycles with up to 24
+  cycles of jitter).
+- The home node returns R 160 cycles after the AR handshake, returns B within 160 cycles of the
+  data handshake, and accepts writes without lasting backpressure.
+- The CPU agents load and store the device's lines no more heavily than eight agents with one
+  access each at a time, spread together with the device requests over at least 1,024 lines.
+
+Contention bound
+----------------
+
+Heavier load is outside the completion bound. Under strict ordering the writes of a port commit
+one after another, and while agents take every owned line that is not a commit head, each commit
+waits for a fresh acquisition of its line. A port can hold 256 uncommitted write lines, so its
+youngest write can wait for hundreds of such steps whatever the election does. Under any load that
+keeps the fabric rules, every request therefore completes within its contention bound L:
+
+::
+
+   L = T + 2,000 + E + (n_order + n_line) × C + R + k × F + 16 × i
+
+A testbench computes L for every request from the counts below and from the maxima of its own
+environment models.
+
+.. list-table:: Environment maxima
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Name
+     - Counts
+   * - T
+     - TIMEOUT.CYCLES as sampled for the request
+   * - S
+     - the longest time from the cycle in which a slice presents an outbound snoop to its complete
+       answer (response and, for MODIFIED, data), i_osnp_ready low included, over the snoops that no
+       fault touches
+   * - M
+     - the longest memory round trip, AR handshake to R or data handshake to B
+   * - w
+     - the longest run of cycles in which the home node keeps i_m_awready or i_m_wready low while
+       a write is presented
+   * - W
+     - 8 × (w + 1), the longest wait of a memory write for its data handshake, because at most
+       eight writes of the slice (the memory master's queues and registers) are ahead of it
+
+.. list-table:: Terms of the contention bound
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Term
+     - Value
+     - Reason
+   * - T + 2,000
+     - completion bound
+     - The request's own path: placement, its own snoop and memory access, its response, and its
+       own timeout if its snoop is faulted.
+   * - E
+     - max(0, S − 64) + max(0, M − 160) + W
+     - The request's own snoop and memory round trip beyond those of the completion bound, and
+       the wait for its own memory write.
+   * - n_order × C
+     - one step per write
+     - Each write that the request waits for commits only after the writes it waits for in turn.
+       Agents can take its line at any time before it becomes its port's commit head, so it may
+       need one acquisition after that. From then on it is in group 1 of the election and an owned
+       commit head commits at once, so it needs no second one.
+   * - n_line × C
+     - one step per request
+     - Each request elected ahead of the request, or ahead of a write that it waits for, holds
+       that line for one acquisition and leaves it after at most one memory write.
+   * - R
+     - 2 × YIELD_LIMIT + S + M + 64 for a read, 0 for a write
+     - A read ranks in group 2 until it has waited YIELD_LIMIT cycles, so younger commit heads
+       and reads can be elected ahead of it until then, and an owned write yields to it only then.
+       The wait starts again after a refetch, which costs one more fetch. A read is fetched again
+       at most once.
+   * - k × F
+     - F = 1,040, or 16 cycles after the return of the speculative memory read when that comes
+       later than 1,024 cycles after the snoop handshake
+     - A faulted snoop holds its line until its quarantine ends, no more than 16 cycles after
+       the response bound of fabric rule 5 (1,024 cycles after the snoop handshake) and the
+       return of its speculative read. The timeout is declared earlier, no later than T + 256
+       cycles after the handshake, so a write that fails this way is counted for its port's order
+       within the same time.
+   * - 16 × i
+     - 16 cycles per inbound snoop
+     - A line elects no request while an inbound snoop to it is looked up and its answer waits
+       to be sent (see Inbound snoops).
+
+The step C is the time from the cycle in which a request of the line becomes the one that the
+election picks next to the cycle in which it owns the line and, as a commit head, commits:
+
+.. list-table:: One step of a line under contention
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - Cycles
+   * - the leaving request: yield check and release round trip through the ordering logic, or
+       write-back pick of a committed write
+     - 16
+   * - data handshake of the leaving request's memory write (write-back, or refresh of a held CPU
+       line)
+     - W
+   * - the answer of an inbound snoop waiting for that handshake, sent before the line elects
+     - 18
+   * - election and outbound snoop issue
+     - 10
+   * - outbound snoop round trip
+     - S
+   * - result to owned report, and the commit round trip through the ordering logic
+     - 12
+   * - picks shared with the slice's other trackers
+     - 8
+   * - C
+     - S + W + 64
+
+The counts are taken for each line X of a burst, and the burst's L is the largest L of its lines.
+
+- n_order is the number of writes of the port that X waits for and that have not been counted at
+  its acceptance, directly or through a write that it waits for. A write under STRICT, or without
+  RO under RO or RO_IDO, waits for every older write. A write with IDO set under RO_IDO waits for
+  the older writes of its requester class. A write with RO set waits for none. A read waits for
+  the writes that order it (see Ordering, Reads). A testbench may count every such write that has
+  not had its B, which can only raise L.
+- n_line is the number of requests of the slice that can be elected ahead of X on its line, and
+  ahead of each write counted in n_order on that write's line. These are the requests of the line
+  that reach the slice before X (or before that write) and have not left the line by then, and one
+  more for the request that holds the line when X or the write enters group 1 of the election (as
+  a commit head, or as a read that has waited YIELD_LIMIT cycles). A read counts twice, because a
+  read that is fetched again rejoins its line ahead of new requests. A testbench that sees only
+  the ports counts every request of the line that is outstanding when X is accepted, and every
+  request of the line that another port accepts while X is outstanding. The second count can only
+  raise L, because a request accepted later can be elected ahead only when it reaches the slice
+  first.
+- k is the number of faulted snoops ahead: the snoops of the lines counted above, live or in
+  quarantine while X is outstanding, that time out or whose complete answer comes later than S.
+- i is the number of inbound snoops to the lines counted above while X is outstanding.
+
+When X cannot be placed at once because no tracker of its kind is left for it (its port holds 24
+write or 64 read trackers of the slice, or the slice's free trackers are kept for the other ports),
+it is placed once the trackers held ahead of it are freed. Its L is then counted from the cycle in
+which every line of its port and kind in that slice that was outstanding at its acceptance has
+completed, with n_order and n_line counted at that cycle. A burst answers after the earlier bursts
+of its AXI ID, so its L is never below the L of such a burst plus its own number of beats.
+
+Not bounded
+-----------
+
+The contention bound relies on the fabric rules and on the maxima above being finite. It does not
+hold while a root port keeps BREADY or RREADY low or withholds the W beats of an accepted burst,
+while the home node takes writes more slowly than the slice presents them (W then grows with the
+backlog, which the eight writes above do not cover), or while a fabric keeps i_osnp_ready low
+without end. A fabric that answers every snoop just under the timeout makes every snoop faulted in
+the sense of k, so L grows by up to F for every step ahead of the request, a multiple of the
+timeout, and nothing smaller holds for such a fabric. L is never below T + 2,000, and a request
+over L is a fault of the design.
 
 Errors
 ======
@@ -1011,22 +1180,7 @@ the fatal interrupt status. Every other record sets the non-fatal status. When a
 SLVERR or DECERR, its data and poison marks are not used. The record layout, the code values and the
 interrupt registers are given in the register map.
 
-Every request completes within its snoop timeout T plus 2,000 cycles (the completion bound): a
-write from the later of its AW handshake and its last W handshake to BVALID, and a read from its AR
-handshake to the RVALID of its last beat. The bound holds for every request, whatever the traffic
-and however many requests meet on one line, while the root port keeps BREADY and RREADY high, the
-fabric keeps its rules and answers outbound snoops within 40 cycles, the home node answers reads
-within 160 cycles and accepts writes without lasting backpressure, and faults are injected at no
-more than one per 100 requests. These are the planned round trips, and any jitter inside them is
-allowed.
-
-A fabric that answers outbound snoops later than 40 cycles, up to T, is outside the completion
-bound. A request then completes within the completion bound plus N × (T + 64) cycles, where N is
-the number of line acquisitions that it waits behind when it is accepted. N counts the requests of
-the slice ahead of it on its own line, and, when its port's mode orders it after older writes, each
-of those writes that has not committed together with the requests ahead of that write on its line.
-The 64 cycles cover one step of a chain: the owned report and commit, the memory data handshake,
-the election and the issue of the next snoop.
+The time within which every request completes is given in Requests that meet (Completion bound).
 
 Performance
 ===========
