@@ -1180,6 +1180,19 @@ the fatal interrupt status. Every other record sets the non-fatal status. When a
 SLVERR or DECERR, its data and poison marks are not used. The record layout, the code values and the
 interrupt registers are given in the register map.
 
+Error events wait in small queues at their sources, which stall when full, so no event is lost
+before the record queue. The record queue never holds its sources back. The error unit takes one
+event per cycle, round-robin over the four ports and the four slices, each behind a two-entry
+buffer, and an event that finds 32 records queued is counted in ERR_LOG_OVERFLOW instead. Every port
+and every slice is therefore served at least once in 8 cycles, whether or not software pops the
+queue. A slice passes the events of its tracker, snoop and memory units through one register,
+round-robin, so each of these units gives up an event at least once in 24 cycles. An event at the
+head of its unit's queue is recorded, or counted as lost, no more than 24 cycles later at a port
+and 48 cycles later in a slice, and every event ahead of it in the same queue adds 8 cycles at a
+port and 24 cycles in a slice. A snoop result that logs a record (TIMEOUT or CLEAN_INV) reaches its
+request only once the snoop unit's queue of four events has room for its record, so it waits no
+more than 48 cycles for that room, and 24 cycles more for every such result ahead of it.
+
 The time within which every request completes is given in Requests that meet (Completion bound).
 
 Performance

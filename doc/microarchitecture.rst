@@ -653,6 +653,13 @@ bhm_err takes one event per cycle, round-robin over the eight sources, each behi
 buffer. An accepted event updates the first-error registers, the record queue and the interrupt
 status in the same cycle. The record queue is a head register in front of a 31-entry store. A lost
 record counts in a 16-bit overflow count. Every accepted event also pulses the counter of its code.
+The grant advances in every cycle and an event is never refused for a full record queue, so a
+source that holds an event is granted at least once in 8 cycles. The slice's own round-robin over
+its tracker, snoop and memory units loads one output register, which the skid buffer takes at
+that rate, so each unit's event queue is popped at least once in 24 cycles. The snoop unit pops a
+result that carries a record only while its four-entry event queue has two free entries, which
+takes at most two pops (48 cycles) and one more for every such result ahead of it. The interface
+specification (Errors) gives the resulting figures.
 
 Registers
 =========
