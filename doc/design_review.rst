@@ -23,9 +23,10 @@ snoops at each point around the yield, the refresh, the read's memory read outst
 errors and poison on it, speculation on and off, IDO reads, a handover after the read and a chain of
 yields. That work read the changed sections of the interface specification (Line transactions,
 Requests that meet, Inbound snoops, Snoop timeout and quarantine) and the snoop unit of the
-microarchitecture. The protocol models (see *Protocol models*) found the cases of rows M1, M6 to M8
-and P1 to P5, and their findings M2 to M5 repeat rows R2-2, R2-3 and R2-5. A model named in the
-last column checks the fixed architecture at small size. For the rows with a model finding it also
+microarchitecture. Rows CR-1 to CR-5 come from a review of the design and its test results after
+the same-line rules were built. The protocol models (see *Protocol models*) found the cases of rows
+M1, M6 to M8 and P1 to P5, and their findings M2 to M5 repeat rows R2-2, R2-3 and R2-5. A model
+named in the last column checks the fixed architecture at small size. For the rows with a model finding it also
 produces the failing case when the fix is switched off. A row whose covering test has not been
 written yet says so and names the planned test. The fixes of rows C-3 to C-6, SL-1 to SL-5, H-1,
 M7 and M8 are rules of the interface specification that the tracker implements, and the README's
@@ -416,13 +417,71 @@ known issues give the covering tests that still fail.
        response bound. The specification allows 16.
      - requirement missed (the quarantine end, and the completion bound of the requests waiting on
        the line)
-     - Not fixed. Every quarantine ends a fixed 1,028 cycles after its snoop handshake, and a slice
-       completes at most one snoop handshake per cycle, so the ends can be taken off the scan: a
-       delay line written every cycle with the tracker and generation of that cycle's handshake (a
-       RAM wrapper of about 1,040 entries of 17 bits) and read 1,028 cycles later finds each end in
-       its own cycle. The end must also pass the result queue, waiting only for a queued result of
-       its own tracker, and the margin that is left for the tracker's election is then a few cycles.
-     - no test yet
+     - Quarantine ends no longer pass through the scan. Each tracker compares its end with a
+       free-running count every cycle, at most one end falls due per cycle because a slice makes at
+       most one snoop handshake per cycle, and the end bypasses the result queue (microarchitecture,
+       Snoop unit). An end still waits for a queued result of its own tracker, which row CR-4 fixes.
+     - snp_late_edge, snp_quar_end_mix and snp_quar_end_64, and top_h3_quarantine_end (planned)
+   * - CR-1
+     - top_inbound_release and the random tests with agents. The eight agents take every owned
+       line that is not a commit head, so each commit of a strictly ordered port needs a fresh
+       acquisition of its line (an outbound snoop round trip and a memory write). With 64
+       uncommitted write lines of a port its youngest request waits for 64 such steps, thousands of
+       cycles past T + 2,000, whatever the election does. Two changes of the election rules were
+       tried and neither met the bound.
+     - requirement applied beyond its conditions
+     - The completion bound is stated for the conditions of use case 4, in runs of any length. Under
+       heavier load every request completes within a contention bound derived from the election
+       and yield rules and the request's position (Requests that meet, Completion bound and
+       Contention bound).
+     - top_uc4_strict, top_uc4_ro, top_uc4_ro_ido and top_uc4_fatal at one fault per 100 requests
+       in make test and make regress. top_inbound_release, top_random_*, top_memory_errors,
+       top_fabric_contended_faults, top_fabric_window_answers, top_fabric_poison_* and
+       top_h2_inbound_around_yield against the contention bound (checks planned)
+   * - CR-2
+     - The use case 4 tests queue one fabric fault of every kind ahead of their random phase, which
+       raises the rate to one fault per 68 to 95 requests. Every one of 46 runs at ten times their
+       length stopped at the request watchdog, 45 of them on reads.
+     - acceptance of use case 4 unknown
+     - One fault per 100 requests, the directed faults counted in. The earlier rate stays as a
+       stress test against the contention bound. The two long runs traced (top_uc4_strict at seeds
+       1 and 2) do not depend on the run length, and seed 1 fails at ordinary length as well. In
+       both, a directed fault times out the first snoop of a line, a strictly ordered write of
+       another port waits through its quarantine as its port's commit head, and that port's reads
+       are fetched long before their ordering point. Those marked stale meanwhile were fetched
+       again only when bhm_dat pulled them, one after another in the order of each ID, each
+       holding a return slot of the port through its second fetch. A stale read is now fetched
+       again as soon as its ordering point has passed (microarchitecture, Tracker and CAM).
+     - make regress of the four use case 4 tests over 20 seeds at ten times their length, and
+       top_uc4_stress_strict, top_uc4_stress_ro and top_uc4_stress_ro_ido against the contention
+       bound (planned)
+   * - CR-3
+     - slice_same_line expects every write of a line to take its own snoop, and slice_yield_read
+       and slice_no_ping_pong bound a passed read's wait without YIELD_LIMIT. Each fails on the
+       current rules, so mutants M11, M12 and M14, whose tests they are, cannot run.
+     - lost unit coverage of the CAM and the admission
+     - The checks follow the current rules: writes of one line share a snoop by handover, and an
+       owned write yields to a passed read only after the read has waited YIELD_LIMIT cycles
+       (Requests that meet, Yield, and Hold and handover).
+     - slice_same_line, slice_yield_read and slice_no_ping_pong, and mutants M11, M12 and M14
+   * - CR-4
+     - A TIMEOUT or LATE_MOD result that is still queued in the snoop unit holds back its
+       tracker's quarantine end. Behind a LATE_MOD completed at the response bound the end reaches
+       the tracker 17 cycles after that bound, and behind a TIMEOUT whose record waits for the error
+       path it comes later still.
+     - specification missed by the design (16 cycles, Snoop timeout and quarantine)
+     - The end reaches the tracker table on its own input and passes its tracker's queued results.
+       The specification keeps its 16 cycles.
+     - snp_late_edge, snp_quar_end_mix and snp_quar_end_64 against the specification's figure, and
+       top_h3_quarantine_end
+   * - CR-5
+     - The hierarchical synthesis of bhm_top maps every instance on its own and had mapped six
+       modules after three hours, so the whole block has no timing figure.
+     - sign-off figure missing
+     - Every distinct unit is synthesized once at full size, and the whole block is timed by
+       linking those netlists under bhm_top in OpenSTA at the slow corner. Every path that crosses
+       a unit boundary starts or ends at a register.
+     - make synth
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.
