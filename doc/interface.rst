@@ -952,8 +952,9 @@ Contention bound
 Heavier load is outside the completion bound. Under strict ordering the writes of a port commit
 one after another, and while agents take every owned line that is not a commit head, each commit
 waits for a fresh acquisition of its line. A port can hold 256 uncommitted write lines, so its
-youngest write can wait for hundreds of such steps whatever the election does. Under any load that
-keeps the fabric rules, every request therefore completes within its contention bound L:
+youngest write can wait for hundreds of such steps whatever the election does. Under any load, within
+the limits given under Not bounded below, every request therefore completes within its contention
+bound L:
 
 ::
 
