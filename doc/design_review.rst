@@ -450,8 +450,10 @@ known issues give the covering tests that still fail.
        another port waits through its quarantine as its port's commit head, and that port's reads
        are fetched long before their ordering point. Those marked stale meanwhile were fetched
        again only when bhm_dat pulled them, one after another in the order of each ID, each
-       holding a return slot of the port through its second fetch. A stale read is now fetched
-       again as soon as its ordering point has passed (microarchitecture, Tracker and CAM).
+       holding a return slot of the port through its second fetch. Fetching a stale read again as
+       soon as its ordering point has passed, with its pull still answered refetch, removes the
+       serial refetches. It is not in the design yet, because eleven slice unit tests expect the
+       second fetch to start after the refetch answer, which the specification does not require.
      - make regress of the four use case 4 tests over 20 seeds at ten times their length, and
        top_uc4_stress_strict, top_uc4_stress_ro and top_uc4_stress_ro_ido against the contention
        bound (planned)

@@ -471,14 +471,8 @@ direct answer), unless the read is stale or failed. The other answers are picked
 read the read buffer, so they wait while memory data is on its way into it. Two answer credits
 follow the answer slots in bhm_own. A stale read is answered refetch even when its data is poisoned
 under the fatal policy, because that data is never returned and bhm_dat pulls the read again. A
-stale read whose data is held and whose ordering point has passed is fetched again at once, without
-waiting for its pull. A pull that arrives meanwhile waits for the second fetch, and the pull is still
-answered refetch, so bhm_dat pulls the line once more and the REFETCH counter counts it as before.
-Otherwise the reads that a stalled port has fetched ahead of their ordering point would be fetched
-again one after another as bhm_dat pulls them in the order of each ID, each holding a return slot
-of the port through its second fetch. A read that timed out leaves its line at the end
-of its quarantine whether or not its SLVERR has been pulled, because the pull may wait for a write
-that needs the line.
+read that timed out leaves its line at the end of its quarantine whether or not its SLVERR has been
+pulled, because the pull may wait for a write that needs the line.
 
 Poison counts only in the bytes that a read returns. The read return part keeps each read
 tracker's byte span from its allocation, and when memory or MODIFIED snoop data arrives it reduces
