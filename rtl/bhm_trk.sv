@@ -155,7 +155,7 @@ module bhm_trk
 
   // read return
   logic       [ RD_TRK-1:0]               rrdy_sel;
-  logic                                   rrdy_fail;
+  logic       [ RD_TRK-1:0]               rrdy_fail;
   logic       [ RD_TRK-1:0]               pull_sel;
 
   // table state

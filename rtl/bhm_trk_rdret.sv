@@ -38,7 +38,7 @@ module bhm_trk_rdret
 
     // result delivered, and the pull that took it
     output logic [RD_TRK-1:0] o_rrdy_sel,
-    output logic              o_rrdy_fail,
+    output logic [RD_TRK-1:0] o_rrdy_fail,
     output logic [RD_TRK-1:0] o_pull_sel,
 
     // read return
@@ -83,10 +83,10 @@ module bhm_trk_rdret
   // answers
   logic                      ans_pick_v;
   logic                      ans_load;
+  logic       [  RD_TRK-1:0] ans_req;
   logic       [  RD_TRK-1:0] ans_okay;
   logic       [  RD_TRK-1:0] ans_refetch;
   logic       [  RD_TRK-1:0] ans_err;
-  logic                      ans_okay_any;
   logic                      ans_refetch_any;
   logic                      ans_err_any;
   axi_resp_e                 ans_resp;
@@ -175,13 +175,16 @@ module bhm_trk_rdret
              i_mrd_rsp.resp == RESP_OKAY && direct_clean && pd_cred_r != '0;
   end
 
-  // other answers wait until no memory data is on its way into the read buffer
+  // other answers wait until no memory data is on its way into the read buffer. a poisoned
+  // read stands back while the error queue is full, so the queue test stays off the grant
+  assign ans_req = i_rrdy_pend & pull_wait_r & ~(err_full ? ans_err : '0);
+
   bhm_rr_arb #(
       .N(RD_TRK)
   ) u_ans_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (i_rrdy_pend & pull_wait_r),
+      .i_req      (ans_req),
       .i_advance  (ans_load),
       .o_grant    (ans_grant),
       .o_grant_idx(ans_pick),
@@ -195,7 +198,9 @@ module bhm_trk_rdret
       ans_err[i]     = i_poisoned[i] && i_resp[i] == RESP_OKAY && !ans_refetch[i];
       ans_okay[i]    = i_resp[i] == RESP_OKAY && !(ans_err[i] && i_poison_fatal[i]);
     end
-    ans_okay_any    = (ans_grant & ans_okay) != '0;
+  end
+
+  always_comb begin
     ans_refetch_any = (ans_grant & ans_refetch) != '0;
     ans_err_any     = (ans_grant & ans_err) != '0;
     ans_resp_bits   = '0;
@@ -206,8 +211,7 @@ module bhm_trk_rdret
     ans_resp = axi_resp_e'(ans_resp_bits);
   end
 
-  assign ans_load = ans_pick_v && !direct && pd_cred_r != '0 && !i_rbuf_busy &&
-                    !(ans_err_any && err_full);
+  assign ans_load = ans_pick_v && !direct && pd_cred_r != '0 && !i_rbuf_busy;
 
   // the table sees an answer as the result delivered and, for a ready read, its pull taken
   always_comb begin
@@ -218,7 +222,7 @@ module bhm_trk_rdret
   assign sel         = direct ? direct_onehot : ans_grant;
   assign rrdy_load   = direct || ans_load;
   assign o_rrdy_sel  = rrdy_load ? sel : '0;
-  assign o_rrdy_fail = !direct && !ans_okay_any;
+  assign o_rrdy_fail = direct ? '0 : o_rrdy_sel & ~ans_okay;
   assign o_pull_sel  = direct ? direct_onehot : ans_load ? ans_grant & i_ready & ans_okay : '0;
 
   always_ff @(posedge i_clk) begin
@@ -334,6 +338,12 @@ module bhm_trk_rdret
       ans_grant
   ) && ans_grant[ans_pick] && ans_resp == ans_resp_chk)
   else $error("answer fields selected from the wrong read");
+  a_err_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_push |-> !err_full)
+  else $error("poison record pushed into a full error queue");
+  a_fail_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rrdy_fail & ~o_rrdy_sel) == '0)
+  else $error("fail flag of a read that is not answered");
   a_refetch_okay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pd_valid && o_pd.refetch |-> o_pd.resp == RESP_OKAY && !o_pd.direct)

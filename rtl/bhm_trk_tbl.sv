@@ -68,7 +68,7 @@ module bhm_trk_tbl
 
     // read return
     input logic [RD_TRK-1:0] i_rrdy_sel,
-    input logic              i_rrdy_fail,
+    input logic [RD_TRK-1:0] i_rrdy_fail,
     input logic [RD_TRK-1:0] i_pull_sel,
 
     // snoop and memory results
@@ -222,6 +222,7 @@ module bhm_trk_tbl
   logic [NT-1:0][PORT_W-1:0] port_vec;
   logic [NT-1:0] owning_vec;
   logic [WR_TRK-1:0] owned_nxt, failed_nxt, qdone_pulse_nxt;
+  logic [NT-1:0] act_vec;
 
   // the free picks are used one-hot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -428,6 +429,7 @@ module bhm_trk_tbl
     failed_nxt       = '0;
     qdone_pulse_nxt  = '0;
     o_cam_clr        = '0;
+    act_vec          = '0;
 
     // allocation from a queue head
     if (i_s0_new) begin
@@ -435,14 +437,12 @@ module bhm_trk_tbl
         state_nxt[i_alloc_idx] = TS_ALLOC;
         port_nxt[i_alloc_idx]  = i_s0_port;
         stamp_nxt[i_alloc_idx] = i_stamp;
-        snoop_nxt[i_alloc_idx] = i_alloc.snoop;
         tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
         full_nxt[i_nf_wr]      = i_alloc.full;
       end else begin
         state_nxt[i_alloc_idx] = TS_ALLOC;
         port_nxt[i_alloc_idx]  = i_s0_port;
         stamp_nxt[i_alloc_idx] = i_stamp;
-        snoop_nxt[i_alloc_idx] = i_alloc.snoop;
         tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
         rd_idx_nxt[i_nf_rd]    = i_alloc.rd_idx;
         spec_nxt[i_nf_rd]      = i_alloc.spec;
@@ -606,7 +606,7 @@ module bhm_trk_tbl
         // ready notification sent
         if (i_rrdy_sel[i]) begin
           rrdy_pend_nxt[i] = 1'b0;
-          if (state_r[i] == TS_READY && i_rrdy_fail) begin
+          if (state_r[i] == TS_READY && i_rrdy_fail[i]) begin
             if (mrd_out_nxt[i]) begin
               state_nxt[i]        = TS_DRAIN;
               drain_rejoin_nxt[i] = 1'b0;
@@ -745,6 +745,7 @@ module bhm_trk_tbl
       end
 
       // the line's active tracker starts its fetch or snoop
+      act_vec[i] = activate;
       if (activate) begin
         tok_nxt[i]  = 1'b1;
         hold_nxt[i] = e_pass && e_w == IDX_W'(i);
@@ -781,10 +782,11 @@ module bhm_trk_tbl
       end
     end
 
-    // a new tracker starts without its line; cleared after the loop, which never activates a free
-    // tracker, to keep the allocation out of the activation path
+    // a new tracker starts without its line and takes its snoop flag. both are written after the
+    // loop, which never activates a free tracker, to keep the allocation out of the activation path
     if (i_s0_new && i_s0_new_wr) rd_seen_nxt[i_nf_wr] = 1'b0;
     if (i_s0_new) hold_nxt[i_alloc_idx] = 1'b0;
+    if (i_s0_new) snoop_nxt[i_alloc_idx] = i_alloc.snoop;
 
     // return to the pool
     for (int i = 0; i < RD_TRK; i++) begin
@@ -1015,6 +1017,10 @@ module bhm_trk_tbl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fr_grant & ~fr_req_chk) == '0 && (fw_grant & ~fw_req_chk) == '0)
   else $error("tracker returned to the pool before it is done");
+  a_alloc_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_s0_new |-> state_r[i_alloc_idx] == TS_FREE && !act_vec[i_alloc_idx])
+  else $error("tracker activated in its allocation cycle");
   a_token_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tok_r & o_is_free) == '0)
   else $error("free tracker holds its line");

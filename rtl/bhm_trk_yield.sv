@@ -44,32 +44,36 @@ module bhm_trk_yield
   logic [RD_TRK-1:0] passed_r;
   logic [WR_TRK-1:0] wr_done_r, wr_done_nxt;
   logic [RD_TRK-1:0] rd_done_r, rd_done_nxt;
+  logic [WR_TRK-1:0] wr_done;
+  logic [RD_TRK-1:0] rd_done;
+  logic owned_any_r;
   logic [$clog2(YIELD_LIMIT)-1:0] wait_cnt_r[RD_TRK];
   logic [RD_TRK-1:0] late_r;
+
+  // an ownership change clears every done bit. the change is registered and the clear applied
+  // at the register outputs, so the wide reduction of the table's next state ends at one flop
+  assign wr_done = owned_any_r ? '0 : wr_done_r;
+  assign rd_done = owned_any_r ? '0 : rd_done_r;
 
   // a waiting commit head, or a waiting read whose ordering point has passed and that has
   // waited YIELD_LIMIT cycles, searches for an owned holder once, and again after every
   // ownership change in the slice, because the holder may still have been snooping
   always_comb begin
     for (int w = 0; w < WR_TRK; w++) begin
-      o_ychk_req[RD_TRK+w] = i_wait[RD_TRK+w] && !i_tok[RD_TRK+w] && head_r[w] && !wr_done_r[w];
+      o_ychk_req[RD_TRK+w] = i_wait[RD_TRK+w] && !i_tok[RD_TRK+w] && head_r[w] && !wr_done[w];
     end
     for (int r = 0; r < RD_TRK; r++) begin
-      o_ychk_req[r] = i_wait[r] && !i_tok[r] && passed_r[r] && late_r[r] && !rd_done_r[r];
+      o_ychk_req[r] = i_wait[r] && !i_tok[r] && passed_r[r] && late_r[r] && !rd_done[r];
     end
   end
 
   always_comb begin
-    wr_done_nxt = wr_done_r & head_r;
-    rd_done_nxt = rd_done_r & passed_r & i_wait[RD_TRK-1:0];
+    wr_done_nxt = wr_done & head_r;
+    rd_done_nxt = rd_done & passed_r & i_wait[RD_TRK-1:0];
     if (i_s0_new && i_s0_new_wr) wr_done_nxt[i_nf_wr] = 1'b0;
     wr_done_nxt = wr_done_nxt & ~i_requeue;
     wr_done_nxt = wr_done_nxt | i_ychk_sel[NT-1:RD_TRK];
     rd_done_nxt = rd_done_nxt | i_ychk_sel[RD_TRK-1:0];
-    if (i_owned != '0) begin
-      wr_done_nxt = '0;
-      rd_done_nxt = '0;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -78,9 +82,11 @@ module bhm_trk_yield
       passed_r  <= '0;
       wr_done_r <= '0;
       rd_done_r <= '0;
+      owned_any_r <= 1'b0;
     end else begin
       wr_done_r <= wr_done_nxt;
       rd_done_r <= rd_done_nxt;
+      owned_any_r <= i_owned != '0;
       for (int w = 0; w < WR_TRK; w++) begin
         head_r[w] <= i_used[RD_TRK+w] && seq_r[w] == heads_r[i_port[RD_TRK+w]];
       end
@@ -128,6 +134,32 @@ module bhm_trk_yield
   assign o_late   = late_r;
 
 `ifndef SYNTHESIS
+  // done bits cleared at their inputs, as a reference for the late clear
+  logic [WR_TRK-1:0] wr_done_chk_r;
+  logic [RD_TRK-1:0] rd_done_chk_r;
+  logic [WR_TRK-1:0] wr_done_chk;
+
+  always_comb begin
+    wr_done_chk = wr_done_chk_r & head_r;
+    if (i_s0_new && i_s0_new_wr) wr_done_chk[i_nf_wr] = 1'b0;
+    wr_done_chk = (wr_done_chk & ~i_requeue) | i_ychk_sel[NT-1:RD_TRK];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_owned != '0) begin
+      wr_done_chk_r <= '0;
+      rd_done_chk_r <= '0;
+    end else begin
+      wr_done_chk_r <= wr_done_chk;
+      rd_done_chk_r <= (rd_done_chk_r & passed_r & i_wait[RD_TRK-1:0]) | i_ychk_sel[RD_TRK-1:0];
+    end
+  end
+
+  a_done_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_done == wr_done_chk_r && rd_done == rd_done_chk_r)
+  else $error("done bits differ from their clear at the inputs");
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head_check
     logic [WR_TRK-1:0] of_port;
     always_comb begin

@@ -206,6 +206,9 @@ module tb_slice;
   // RPOISON records by their fatal flag, for a test that expects each one
   int rpoison_count[2];
   bit rpoison_counted = 1'b0;
+  // stalls of the error record channel and of each port's pulls
+  bit err_hold = 1'b0;
+  bit pull_hold[NUM_PORTS];
 
   // line values: the coherent value, memory, and the cpu cache of one agent group
   line_data_t exp_d [line_addr_t];
@@ -948,7 +951,7 @@ module tb_slice;
         picked = 1'b0;
         for (int p = 0; p < NUM_PORTS && !picked; p++) begin
           for (int k = 0; k < RD_LINES && !picked; k++) begin
-            if (rd[p][k].st == RD_PLACED && wr_head[p] >= rd[p][k].point) begin
+            if (rd[p][k].st == RD_PLACED && wr_head[p] >= rd[p][k].point && !pull_hold[p]) begin
               picked          = 1'b1;
               pull_port       = p;
               pull_serial     = k;
@@ -1005,7 +1008,7 @@ module tb_slice;
         if (rq_q[p].size() > 0) rq[p] <= rq_q[p][0];
       end
 
-      if (err_valid) begin
+      if (err_valid && err_ready) begin
         if (!(err.code == ERR_CLEAN_INV && (clean_pct > 0 || clean_seen)) && !(err.code == ERR_TIMEOUT && late_seen) &&
             !(err.code == ERR_MEM_SLVERR && rerr_pct > 0) &&
             !(err.code == ERR_RPOISON && wpoison_pct > 0 && !err.fatal) &&
@@ -1020,7 +1023,7 @@ module tb_slice;
     end
   end
 
-  assign err_ready = 1'b1;
+  assign err_ready = !err_hold;
 
   // the cpu writes a line it holds modified
   task automatic cpu_store(line_addr_t a);

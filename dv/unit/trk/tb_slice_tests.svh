@@ -1449,6 +1449,96 @@ task automatic run_test();
     "perf_refetch": t_perf_refetch();
     "poison_span": t_poison_span();
     "isnp_miss_stream": t_isnp_miss_stream();
+    "poison_err_bp": t_poison_err_bp();
     default:     fail("unknown test");
   endcase
+endtask
+
+// a poisoned read whose record finds the error channel full waits for room, and a read of
+// another port pulled behind it is answered first. both return their line's value and marks
+task automatic t_poison_err_bp();
+  localparam int FILL = 5;
+  line_mask_t marks;
+  line_addr_t fill[FILL];
+  line_addr_t poisoned;
+  line_addr_t clean;
+  int fill_idx[FILL];
+  int poisoned_idx;
+  int clean_idx;
+  int n;
+
+  marks = line_mask_t'(64'h00f0_0000_0000_0001);
+  rpoison_counted = 1'b1;
+  err_hold = 1'b1;
+  pull_hold[0] = 1'b1;
+  pull_hold[1] = 1'b1;
+  for (int k = 0; k < FILL; k++) fill[k] = line_of(300 + k);
+  poisoned = line_of(300 + FILL);
+  clean = line_of(301 + FILL);
+  for (int k = 0; k <= FILL; k++) begin
+    touch(line_of(300 + k));
+    set_exp(line_of(300 + k), exp_d[line_of(300 + k)], marks);
+    mem_p[line_of(300 + k)] = marks;
+  end
+  touch(clean);
+
+  // every read fetches its line before any pull; the clean read takes its tracker before the
+  // held poisoned read
+  for (int k = 0; k < FILL; k++) begin
+    fill_idx[k] = rd_tail[0];
+    put_read(0, fill[k]);
+  end
+  n = 0;
+  while (rd[0][fill_idx[FILL-1]%RD_LINES].st == RD_ISSUED) begin
+    @(posedge clk);
+    if (++n > 500) fail("poisoned reads not placed");
+  end
+  clean_idx = rd_tail[1];
+  put_read(1, clean);
+  n = 0;
+  while (rd[1][clean_idx%RD_LINES].st == RD_ISSUED) begin
+    @(posedge clk);
+    if (++n > 500) fail("clean read not placed");
+  end
+  poisoned_idx = rd_tail[0];
+  put_read(0, poisoned);
+  n = 0;
+  while (!(rd_holds_data(0, poisoned_idx % RD_LINES) && rd_holds_data(1, clean_idx % RD_LINES))) begin
+    @(posedge clk);
+    if (++n > 1000) fail("reads did not fetch their lines");
+  end
+  for (int k = 0; k < FILL; k++) begin
+    if (!rd_holds_data(0, fill_idx[k] % RD_LINES)) fail("poisoned read did not fetch its line");
+  end
+
+  // the first records fill the error channel
+  pull_hold[0] = 1'b0;
+  n = 0;
+  while (rd[0][fill_idx[FILL-1]%RD_LINES].st != RD_DONE ||
+         rd[0][poisoned_idx%RD_LINES].st != RD_PULLING) begin
+    @(posedge clk);
+    if (++n > 500) fail("first poisoned reads not answered");
+  end
+  wait_cycles(20);
+  if (!dut.u_trk.u_rdret.err_full) fail("error record queue not full");
+  if (rd[0][poisoned_idx%RD_LINES].st == RD_DONE) fail("poisoned read answered without room for its record");
+
+  // the clean read passes the waiting poisoned read
+  pull_hold[1] = 1'b0;
+  n = 0;
+  while (rd[1][clean_idx%RD_LINES].st != RD_DONE) begin
+    @(posedge clk);
+    if (++n > 100) fail("clean read waited behind a poisoned read held by the error channel");
+  end
+  wait_cycles(50);
+  if (rd[0][poisoned_idx%RD_LINES].st == RD_DONE) fail("poisoned read answered without room for its record");
+  if (rpoison_count[0] != 0 || rpoison_count[1] != 0) fail("record taken from a stalled channel");
+
+  // room again: the held read and every record come through
+  err_hold = 1'b0;
+  drain(2000);
+  if (rpoison_count[0] != FILL + 1 || rpoison_count[1] != 0)
+    fail($sformatf("%0d RPOISON records, %0d expected", rpoison_count[0] + rpoison_count[1], FILL + 1));
+  if (rd_err_count != 0) fail("poisoned read failed under the forward policy");
+  check_memory();
 endtask
