@@ -154,4 +154,70 @@ module bhm_trk_elect
   assign o_win_valid = g_level[LEVELS-1].node_r[0].valid;
   assign o_win       = g_level[LEVELS-1].node_r[0].idx;
 
+`ifndef SYNTHESIS
+  // the request's inputs, delayed by LEVELS cycles to meet its result
+  logic [LEVELS-1:0]                           chk_valid_r;
+  logic [LEVELS-1:0][  IDX_W-1:0]              chk_holder_r;
+  logic [LEVELS-1:0][      N-1:0]              chk_line_r;
+  logic [LEVELS-1:0][      N-1:0]              chk_cand_r;
+  logic [LEVELS-1:0][      N-1:0]              chk_first_r;
+  logic [LEVELS-1:0][      N-1:0]              chk_low_r;
+  logic [LEVELS-1:0][      N-1:0][STAMP_W-1:0] chk_stamp_r;
+  logic [     N-1:0]                           chk_cand;
+  logic [     N-1:0]                           chk_first;
+  logic [     N-1:0]                           chk_low;
+  logic [     N-1:0][STAMP_W-1:0]              chk_stamp;
+  logic [     N-1:0]                           chk_ahead;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_valid_r <= '0;
+    end else begin
+      chk_valid_r <= {chk_valid_r[LEVELS-2:0], i_valid};
+    end
+    chk_holder_r <= {chk_holder_r[LEVELS-2:0], i_holder};
+    chk_line_r   <= {chk_line_r[LEVELS-2:0], i_line};
+    chk_cand_r   <= {chk_cand_r[LEVELS-2:0], i_cand};
+    chk_first_r  <= {chk_first_r[LEVELS-2:0], i_first};
+    chk_low_r    <= {chk_low_r[LEVELS-2:0], i_low};
+    chk_stamp_r  <= {chk_stamp_r[LEVELS-2:0], i_stamp};
+  end
+
+  assign chk_cand  = chk_cand_r[LEVELS-1];
+  assign chk_first = chk_first_r[LEVELS-1];
+  assign chk_low   = chk_low_r[LEVELS-1];
+  assign chk_stamp = chk_stamp_r[LEVELS-1];
+
+  // candidates that the election order puts ahead of the winner: a higher group (the passed-over
+  // class last, group 1 first), or the same group and an earlier arrival. stamps wrap, so age is
+  // the sign of their difference
+  always_comb begin
+    for (int j = 0; j < N; j++) begin
+      logic [1:0] group_j;
+      logic [1:0] group_w;
+      logic signed [STAMP_W-1:0] age;
+      group_j = {!chk_low[j], chk_first[j]};
+      group_w = {!chk_low[o_win], chk_first[o_win]};
+      age = $signed(chk_stamp[o_win] - chk_stamp[j]);
+      chk_ahead[j] = chk_cand[j] && j != int'(o_win) &&
+                     (group_j > group_w || (group_j == group_w && age > 0));
+    end
+  end
+
+  a_result_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == chk_valid_r[LEVELS-1])
+  else $error("election result not LEVELS cycles after its request");
+  a_result_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> o_holder == chk_holder_r[LEVELS-1] && o_line == chk_line_r[LEVELS-1])
+  else $error("election result carries another request's holder or line");
+  a_win_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid |-> o_win_valid == (chk_cand != '0) && (!o_win_valid || chk_cand[o_win]))
+  else $error("elected tracker is not a candidate of the line");
+  a_win_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && o_win_valid |-> chk_ahead == '0)
+  else $error("a candidate ranks ahead of the elected tracker");
+`endif
+
 endmodule

@@ -84,8 +84,8 @@ module bhm_trk_yield
       rd_done_r <= '0;
       owned_any_r <= 1'b0;
     end else begin
-      wr_done_r <= wr_done_nxt;
-      rd_done_r <= rd_done_nxt;
+      wr_done_r   <= wr_done_nxt;
+      rd_done_r   <= rd_done_nxt;
       owned_any_r <= i_owned != '0;
       for (int w = 0; w < WR_TRK; w++) begin
         head_r[w] <= i_used[RD_TRK+w] && seq_r[w] == heads_r[i_port[RD_TRK+w]];

@@ -562,6 +562,7 @@ module tb_slice;
       m_wready      <= 1'b0;
       m_arready     <= 1'b0;
       wcpl_ready    <= 1'b0;
+      err_ready     <= 1'b1;
       for (int p = 0; p < NUM_PORTS; p++) heads[p] <= '0;
     end else begin
       cyc <= cyc + 1;
@@ -945,6 +946,7 @@ module tb_slice;
         end
       end
       pdata_ready <= 1'b1;
+      err_ready   <= !err_hold;
       // pulls leave one per cycle and may wait in the slice for their data
       if (!pull_valid || pull_ready) begin
         bit picked;
@@ -1022,8 +1024,6 @@ module tb_slice;
       end
     end
   end
-
-  assign err_ready = !err_hold;
 
   // the cpu writes a line it holds modified
   task automatic cpu_store(line_addr_t a);

@@ -1455,14 +1455,15 @@ task automatic run_test();
 endtask
 
 // a poisoned read whose record finds the error channel full waits for room, and a read of
-// another port pulled behind it is answered first. both return their line's value and marks
+// another port pulled behind it is answered first. both return their line's value and marks.
+// the reads that fill the channel come from two other ports, because of the port caps
 task automatic t_poison_err_bp();
   localparam int FILL = 5;
   line_mask_t marks;
-  line_addr_t fill[FILL];
+  int fill_port[FILL];
+  int fill_idx[FILL];
   line_addr_t poisoned;
   line_addr_t clean;
-  int fill_idx[FILL];
   int poisoned_idx;
   int clean_idx;
   int n;
@@ -1470,9 +1471,7 @@ task automatic t_poison_err_bp();
   marks = line_mask_t'(64'h00f0_0000_0000_0001);
   rpoison_counted = 1'b1;
   err_hold = 1'b1;
-  pull_hold[0] = 1'b1;
-  pull_hold[1] = 1'b1;
-  for (int k = 0; k < FILL; k++) fill[k] = line_of(300 + k);
+  for (int p = 0; p < NUM_PORTS; p++) pull_hold[p] = 1'b1;
   poisoned = line_of(300 + FILL);
   clean = line_of(301 + FILL);
   for (int k = 0; k <= FILL; k++) begin
@@ -1482,42 +1481,51 @@ task automatic t_poison_err_bp();
   end
   touch(clean);
 
-  // every read fetches its line before any pull; the clean read takes its tracker before the
-  // held poisoned read
+  // every read fetches its line before any pull. the held poisoned read takes its tracker just
+  // ahead of the clean read, so a pick that waits on it would also hold the clean read back
   for (int k = 0; k < FILL; k++) begin
-    fill_idx[k] = rd_tail[0];
-    put_read(0, fill[k]);
-  end
-  n = 0;
-  while (rd[0][fill_idx[FILL-1]%RD_LINES].st == RD_ISSUED) begin
-    @(posedge clk);
-    if (++n > 500) fail("poisoned reads not placed");
-  end
-  clean_idx = rd_tail[1];
-  put_read(1, clean);
-  n = 0;
-  while (rd[1][clean_idx%RD_LINES].st == RD_ISSUED) begin
-    @(posedge clk);
-    if (++n > 500) fail("clean read not placed");
+    fill_port[k] = 2 + k % 2;
+    fill_idx[k]  = rd_tail[fill_port[k]];
+    put_read(fill_port[k], line_of(300 + k));
+    n = 0;
+    while (rd[fill_port[k]][fill_idx[k]%RD_LINES].st == RD_ISSUED) begin
+      @(posedge clk);
+      if (++n > 500) fail("poisoned read not placed");
+    end
   end
   poisoned_idx = rd_tail[0];
   put_read(0, poisoned);
+  n = 0;
+  while (rd[0][poisoned_idx%RD_LINES].st == RD_ISSUED) begin
+    @(posedge clk);
+    if (++n > 500) fail("poisoned read not placed");
+  end
+  clean_idx = rd_tail[1];
+  put_read(1, clean);
   n = 0;
   while (!(rd_holds_data(0, poisoned_idx % RD_LINES) && rd_holds_data(1, clean_idx % RD_LINES))) begin
     @(posedge clk);
     if (++n > 1000) fail("reads did not fetch their lines");
   end
   for (int k = 0; k < FILL; k++) begin
-    if (!rd_holds_data(0, fill_idx[k] % RD_LINES)) fail("poisoned read did not fetch its line");
+    if (!rd_holds_data(fill_port[k], fill_idx[k] % RD_LINES)) fail("poisoned read did not fetch its line");
   end
 
   // the first records fill the error channel
+  pull_hold[2] = 1'b0;
+  pull_hold[3] = 1'b0;
+  n = 0;
+  for (int k = 0; k < FILL; k++) begin
+    while (rd[fill_port[k]][fill_idx[k]%RD_LINES].st != RD_DONE) begin
+      @(posedge clk);
+      if (++n > 500) fail("first poisoned reads not answered");
+    end
+  end
   pull_hold[0] = 1'b0;
   n = 0;
-  while (rd[0][fill_idx[FILL-1]%RD_LINES].st != RD_DONE ||
-         rd[0][poisoned_idx%RD_LINES].st != RD_PULLING) begin
+  while (rd[0][poisoned_idx%RD_LINES].st != RD_PULLING) begin
     @(posedge clk);
-    if (++n > 500) fail("first poisoned reads not answered");
+    if (++n > 100) fail("poisoned read not pulled");
   end
   wait_cycles(20);
   if (!dut.u_trk.u_rdret.err_full) fail("error record queue not full");
