@@ -91,6 +91,14 @@ module bhm_trk_iss
   line_addr_t              rrf_addr;
   logic                    rrf_urgent;
 
+  // line of the tracker that a one-hot pick selects
+  function automatic line_addr_t key_of(logic [NT-1:0] pick, line_addr_t [NT-1:0] keys);
+    line_addr_t key;
+    key = '0;
+    for (int i = 0; i < NT; i++) key |= pick[i] ? keys[i] : '0;
+    return key;
+  endfunction
+
   bhm_rr_arb #(
       .N(NT)
   ) u_snp_arb (
@@ -156,22 +164,17 @@ module bhm_trk_iss
     mrd_fast_onehot                 = '0;
     mrd_fast_onehot[i_mrd_fast_idx] = 1'b1;
     mrd_onehot                      = i_mrd_fast ? mrd_fast_onehot : mr_grant;
-    snp_addr                        = '0;
+    snp_addr                        = key_of(snp_onehot, i_keys);
+    mrd_addr                        = key_of(NT'(mrd_onehot), i_keys);
+    rrf_addr                        = key_of(NT'(rf_grant), i_keys);
     snp_tmo                         = '0;
     snp_full                        = 1'b0;
     snp_spec                        = 1'b0;
-    mrd_addr                        = '0;
-    rrf_addr                        = '0;
     rrf_urgent                      = 1'b0;
-    for (int i = 0; i < NT; i++) begin
-      snp_addr |= snp_onehot[i] ? i_keys[i] : '0;
-      snp_tmo |= snp_onehot[i] ? i_tmo[i] : '0;
-    end
+    for (int i = 0; i < NT; i++) snp_tmo |= snp_onehot[i] ? i_tmo[i] : '0;
     for (int w = 0; w < WR_TRK; w++) snp_full |= snp_onehot[RD_TRK+w] && i_full[w];
     for (int i = 0; i < RD_TRK; i++) begin
       snp_spec |= snp_onehot[i] && i_spec[i];
-      mrd_addr |= mrd_onehot[i] ? i_keys[i] : '0;
-      rrf_addr |= rf_grant[i] ? i_keys[i] : '0;
       rrf_urgent |= rf_grant[i] && i_iwait[i];
     end
   end
