@@ -187,6 +187,7 @@ module bhm_trk_tbl
   logic [RD_TRK-1:0] pf_r, pf_nxt;
   logic [RD_TRK-1:0] watch_r, watch_nxt;
   logic [RD_TRK-1:0] stale_r, stale_nxt;
+  logic [RD_TRK-1:0] early_r, early_nxt;
   logic [RD_TRK-1:0] mrd_out_r, mrd_out_nxt;
   logic [RD_TRK-1:0] mdata_r, mdata_nxt;
   logic [RD_TRK-1:0] mod_r, mod_nxt;
@@ -398,6 +399,7 @@ module bhm_trk_tbl
     pf_nxt           = pf_r;
     watch_nxt        = watch_r;
     stale_nxt        = stale_r | i_stale_set;
+    early_nxt        = early_r;
     mrd_out_nxt      = mrd_out_r;
     mdata_nxt        = mdata_r;
     mod_nxt          = mod_r;
@@ -443,6 +445,7 @@ module bhm_trk_tbl
         spec_nxt[i_nf_rd]      = i_alloc.spec;
         pf_nxt[i_nf_rd]        = i_alloc.poison_fatal;
         stale_nxt[i_nf_rd]     = i_alloc.stale;
+        early_nxt[i_nf_rd]     = 1'b0;
         watch_nxt[i_nf_rd]     = 1'b1;
       end
     end
@@ -621,6 +624,11 @@ module bhm_trk_tbl
               state_nxt[i]       = TS_WAIT;
               rejoin_pend_nxt[i] = 1'b1;
             end
+          end else if (early_r[i]) begin
+            // fetched again ahead of its pull: the pull is answered refetch, and the pull that
+            // follows takes the second fetch
+            early_nxt[i]     = 1'b0;
+            rrdy_pend_nxt[i] = 1'b1;
           end else begin
             if (mrd_out_nxt[i]) begin
               state_nxt[i]        = TS_DRAIN;
@@ -628,6 +636,24 @@ module bhm_trk_tbl
             end else begin
               state_nxt[i] = TS_DONE;
             end
+          end
+        end
+
+        // a stale read is fetched again once its ordering point has passed, without waiting for
+        // its pull. reads held behind a stalled port then refetch side by side, where at their
+        // pulls they would refetch one after another in the order of their IDs
+        if (state_r[i] == TS_READY && state_nxt[i] == TS_READY && stale_r[i] && passed_r[i] &&
+            rrdy_pend_r[i] && resp_r[i] == RESP_OKAY && !i_rrdy_sel[i] && !i_pull_sel[i]) begin
+          watch_nxt[i]     = 1'b0;
+          stale_nxt[i]     = 1'b0;
+          early_nxt[i]     = 1'b1;
+          rrdy_pend_nxt[i] = 1'b0;
+          if (mrd_out_nxt[i]) begin
+            state_nxt[i]        = TS_DRAIN;
+            drain_rejoin_nxt[i] = 1'b1;
+          end else begin
+            state_nxt[i]       = TS_WAIT;
+            rejoin_pend_nxt[i] = 1'b1;
           end
         end
 
@@ -803,6 +829,7 @@ module bhm_trk_tbl
       mark_pend_r    <= '0;
       iwait_r        <= '0;
       stale_r        <= '0;
+      early_r        <= '0;
       mrd_out_r      <= '0;
       mdata_r        <= '0;
       mod_r          <= '0;
@@ -833,6 +860,7 @@ module bhm_trk_tbl
       mark_pend_r    <= mark_pend_nxt;
       iwait_r        <= iwait_nxt;
       stale_r        <= stale_nxt;
+      early_r        <= early_nxt;
       mrd_out_r      <= mrd_out_nxt;
       mdata_r        <= mdata_nxt;
       mod_r          <= mod_nxt;
@@ -949,7 +977,8 @@ module bhm_trk_tbl
     for (int w = 0; w < WR_TRK; w++) o_wr_free_port |= fw_grant[w] ? port_r[RD_TRK+w] : '0;
   end
   assign o_rrdy_pend = rrdy_pend_r;
-  assign o_stale = stale_r;
+  // a read fetched again ahead of its pull is still answered refetch at that pull
+  assign o_stale = stale_r | early_r;
   assign o_poisoned = poisoned_r;
   assign o_poison_fatal = pf_r;
   assign o_busy = ~o_is_free != '0;
