@@ -772,6 +772,15 @@ the line's value at its pull, memory against the model at every inbound answer a
 completion codes, and that a line has at most one outbound snoop outstanding. The small build has
 16 read and 8 write trackers, the full build 128 and 64.
 
+A read answered without a refetch must return a value that its line held between the read's
+ordering point and the answer. A refetched read must return a value that the line held between the
+start of its second fetch and the answer. The second fetch starts at the first outbound snoop or
+memory AR that carries the read's tracker after its first fetch returned data. The speculative AR
+of a first fetch answered MODIFIED is not counted, because it can reach the memory port after the
+snoop data. Where no such start is seen, the refetch answer opens the window. Because a second
+fetch is returned without a watch, a test fails when a second fetch starts before the cycle at
+which the read's ordering point passed in the testbench's ordering model.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70

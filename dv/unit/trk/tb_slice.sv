@@ -318,6 +318,7 @@ module tb_slice;
     int         t_refetch;
     int         t_pull;
     bit         fatal;
+    bit         spec;
     byte_span_t bytes;
   } rd_t;
 
@@ -331,7 +332,48 @@ module tb_slice;
   int  rd_done_count;
   int  rd_total;
   int  refetch_count;
+  int  second_count;
   int  rd_err_count;
+
+  // fetch starts and data answers of each tracker, since its last read answer
+  typedef struct {
+    int t;
+    bit memory;
+  } fetch_t;
+
+  fetch_t fetch_start[int][$];
+  fetch_t fetch_data[int][$];
+
+  // start of a refetched read's second fetch, or -1 where none is seen. The window opens at the
+  // earliest snoop or memory read after the first fetch returned data, because either can supply
+  // the value. The speculative memory read of a first fetch answered MODIFIED can still wait for
+  // its address handshake then, so it is skipped.
+  function automatic int second_fetch(int p, int s);
+    int trk;
+    int first;
+    bit spec_owed;
+    trk = int'(rd[p][s].trk);
+    if (!fetch_start.exists(trk) || fetch_start[trk].size() == 0 || !fetch_data.exists(trk)) return -1;
+
+    first = -1;
+    foreach (fetch_data[trk][k]) begin
+      if (first < 0 && fetch_data[trk][k].t > fetch_start[trk][0].t) first = k;
+    end
+    if (first < 0) return -1;
+
+    spec_owed = rd[p][s].spec && !fetch_data[trk][first].memory;
+    foreach (fetch_start[trk][k]) begin
+      if (fetch_start[trk][k].t <= fetch_data[trk][first].t && fetch_start[trk][k].memory)
+        spec_owed = 1'b0;
+    end
+    foreach (fetch_start[trk][k]) begin
+      if (fetch_start[trk][k].t > fetch_data[trk][first].t) begin
+        if (!(fetch_start[trk][k].memory && spec_owed)) return fetch_start[trk][k].t;
+        spec_owed = 1'b0;
+      end
+    end
+    return -1;
+  endfunction
 
   // the slice reports no readiness, so a placed read holds its data once its tracker is ready
   function automatic bit rd_holds_data(int p, int s);
@@ -382,6 +424,7 @@ module tb_slice;
     rd[p][s%RD_LINES].t_head = -1;
     rd[p][s%RD_LINES].t_issue = cyc;
     rd[p][s%RD_LINES].fatal = rd_fatal;
+    rd[p][s%RD_LINES].spec  = spec[0];
     rd[p][s%RD_LINES].bytes = '{lo: LINE_OFFSET_W'(lo), hi: LINE_OFFSET_W'(hi)};
     l = '0;
     l.port    = PORT_W'(p);
@@ -626,6 +669,7 @@ module tb_slice;
         a = m_araddr[ADDR_W-1:LINE_OFFSET_W];
         touch(a);
         if (first_ar_cyc < 0) first_ar_cyc = cyc;
+        fetch_start[int'(m_arid)].push_back('{t: cyc, memory: 1'b1});
         mr_q.push_back('{due: cyc + mem_rlat, id: m_arid, d: mem_d[a], p: mem_p[a],
                          r: pct(rerr_pct) ? RESP_SLVERR : RESP_OKAY});
         if (trace) $display("%0d AR line %h id %0d data %h", cyc, a, m_arid, mem_d[a][63:0]);
@@ -633,6 +677,7 @@ module tb_slice;
       if (m_rvalid && m_rready) begin
         if (first_r_cyc < 0) first_r_cyc = cyc;
         if (m_rresp != 2'(RESP_OKAY)) rerr_seen[m_rid] = 1'b1;
+        fetch_data[int'(m_rid)].push_back('{t: cyc, memory: 1'b1});
         void'(mr_q.pop_front());
       end
       if (!m_rvalid || m_rready) begin
@@ -661,6 +706,7 @@ module tb_slice;
         osnp_out[a] = 1;
         osnp_count[a] = osnp_count.exists(a) ? osnp_count[a] + 1 : 1;
         osnp_hs[a].push_back(cyc);
+        if (int'(osnp.tag.trk) < RD_TRK) fetch_start[int'(osnp.tag.trk)].push_back('{t: cyc, memory: 1'b0});
         r = '{default: '0};
         r.due      = cyc + $urandom_range(snp_lat_max, snp_lat_min);
         r.addr     = a;
@@ -692,6 +738,8 @@ module tb_slice;
       end
       if (osnp_valid && first_osnp_cyc < 0) first_osnp_cyc = cyc;
       osnp_ready  <= pct(osnp_ready_pct);
+      if (sdata_valid && int'(sdata.tag.trk) < RD_TRK)
+        fetch_data[int'(sdata.tag.trk)].push_back('{t: cyc, memory: 1'b0});
       cresp_valid <= 1'b0;
       sdata_valid <= 1'b0;
       for (int k = 0; k < fab_q.size(); k++) begin
@@ -905,40 +953,59 @@ module tb_slice;
           rd[p][s].t_refetch = cyc;
           refetch_count++;
           if (rd[p][s].refetches > 1) fail("second refetch of one read");
-        end else if (pdata.resp != RESP_OKAY) begin
-          int t0;
-          t0 = rd[p][s].refetches > 0 ? rd[p][s].t_refetch : rd[p][s].t_issue;
-          if (!((late_seen && pdata.resp == RESP_SLVERR) ||
-                (rerr_seen[rd[p][s].trk] && pdata.resp == RESP_SLVERR) ||
-                (rd[p][s].fatal && pdata.resp == RESP_SLVERR &&
-                 poisoned_between(rd[p][s].addr, t0, cyc, span_mask(rd[p][s].bytes))))) begin
-            fail("read failed");
-          end
-          if (pdata.data != '0 || pdata.poison != '0) fail("failed read answered with data");
-          rerr_seen[rd[p][s].trk] = 1'b0;
-          rd_err_count++;
-          rd[p][s].st = RD_DONE;
-          rd_done_count++;
         end else begin
-          line_addr_t a;
-          int t0;
-          a = rd[p][s].addr;
-          // a first fetch holds a value the line had between the read's ordering point and its
-          // answer; a second fetch may hold any value the line had since the refetch
-          t0 = rd[p][s].t_issue;
-          if (head_t[p].exists(rd[p][s].point) && head_t[p][rd[p][s].point] > t0)
-            t0 = head_t[p][rd[p][s].point];
-          if (rd[p][s].refetches > 0) t0 = rd[p][s].t_refetch;
-          if (rd[p][s].fatal && (pdata.poison & span_mask(rd[p][s].bytes)) != '0)
-            fail("poisoned data returned under the fatal policy");
-          if (!held_between(a, t0, cyc, pdata.data, pdata.poison)) begin
-            $display("read port %0d idx %0d line %h trk %0d refetches %0d: got %h exp %h mem %h", p, s, a,
-                     rd[p][s].trk, rd[p][s].refetches, pdata.data[63:0], exp_d[a][63:0],
-                     mem_d[a][63:0]);
-            fail("read data is not the line's value");
+          int second;
+
+          // a second fetch is returned without a watch, so it must start after the ordering point
+          second = -1;
+          if (rd[p][s].refetches > 0) begin
+            second = second_fetch(p, s);
+            if (second >= 0 && head_t[p].exists(rd[p][s].point) && second < head_t[p][rd[p][s].point]) begin
+              $display("read port %0d idx %0d trk %0d: second fetch at %0d, ordering point passed at %0d",
+                       p, s, rd[p][s].trk, second, head_t[p][rd[p][s].point]);
+              fail("second fetch started before the read's ordering point");
+            end
+            if (second >= 0) second_count++;
+            else second = rd[p][s].t_refetch;
           end
-          rd[p][s].st = RD_DONE;
-          rd_done_count++;
+          fetch_start.delete(int'(rd[p][s].trk));
+          fetch_data.delete(int'(rd[p][s].trk));
+
+          if (pdata.resp != RESP_OKAY) begin
+            int t0;
+            t0 = rd[p][s].refetches > 0 ? second : rd[p][s].t_issue;
+            if (!((late_seen && pdata.resp == RESP_SLVERR) ||
+                  (rerr_seen[rd[p][s].trk] && pdata.resp == RESP_SLVERR) ||
+                  (rd[p][s].fatal && pdata.resp == RESP_SLVERR &&
+                   poisoned_between(rd[p][s].addr, t0, cyc, span_mask(rd[p][s].bytes))))) begin
+              fail("read failed");
+            end
+            if (pdata.data != '0 || pdata.poison != '0) fail("failed read answered with data");
+            rerr_seen[rd[p][s].trk] = 1'b0;
+            rd_err_count++;
+            rd[p][s].st = RD_DONE;
+            rd_done_count++;
+          end else begin
+            line_addr_t a;
+            int t0;
+            a = rd[p][s].addr;
+            // a first fetch holds a value the line had between the read's ordering point and its
+            // answer, and a second fetch one it had since the second fetch started
+            t0 = rd[p][s].t_issue;
+            if (head_t[p].exists(rd[p][s].point) && head_t[p][rd[p][s].point] > t0)
+              t0 = head_t[p][rd[p][s].point];
+            if (rd[p][s].refetches > 0) t0 = second;
+            if (rd[p][s].fatal && (pdata.poison & span_mask(rd[p][s].bytes)) != '0)
+              fail("poisoned data returned under the fatal policy");
+            if (!held_between(a, t0, cyc, pdata.data, pdata.poison)) begin
+              $display("read port %0d idx %0d line %h trk %0d refetches %0d: got %h exp %h mem %h", p, s, a,
+                       rd[p][s].trk, rd[p][s].refetches, pdata.data[63:0], exp_d[a][63:0],
+                       mem_d[a][63:0]);
+              fail("read data is not the line's value");
+            end
+            rd[p][s].st = RD_DONE;
+            rd_done_count++;
+          end
         end
       end
       pdata_ready <= 1'b1;
@@ -1153,6 +1220,9 @@ module tb_slice;
       ord_stop[p] = 1'b0;
       for (int k = 0; k < RD_LINES; k++) rd[p][k].st = RD_DONE;
     end
+    fetch_start.delete();
+    fetch_data.delete();
+    second_count = 0;
     for (int t = 0; t < 256; t++) ins[t].busy = 1'b0;
     rst_n = 1'b0;
     repeat (8) @(posedge clk);
@@ -1160,8 +1230,8 @@ module tb_slice;
     repeat (2) @(posedge clk);
     run_test();
     check_memory();
-    $display("writes %0d reads %0d refetches %0d releases %0d/%0d inbound max %0d cycles",
-             wr_total, rd_total, refetch_count, rel_granted, rel_count, isnp_lat_max);
+    $display("writes %0d reads %0d refetches %0d (second fetch seen %0d) releases %0d/%0d inbound max %0d cycles",
+             wr_total, rd_total, refetch_count, second_count, rel_granted, rel_count, isnp_lat_max);
     $display("TEST PASSED");
     $finish;
   end
