@@ -22,6 +22,9 @@ TEST_TIMEOUT_S = 900
 REGRESS_TESTS = {"rand": 300, "rand_nopressure": 300, "uc4": 500, "fab_random": 150,
                  "mem_errors": 150}
 
+# tests for --regress that keep their own length and run on at most this many seeds
+REGRESS_SEEDS_ONLY = {"perf_write": 5}
+
 
 def read_tests():
     tests = []
@@ -137,6 +140,11 @@ def regress_tests(tests, seeds, scale):
     runs = []
     for name, build_name, plusargs in tests:
         kind = next((a[len("+test="):] for a in plusargs if a.startswith("+test=")), "")
+        if build_name == "tb" and kind in REGRESS_SEEDS_ONLY:
+            kept = [a for a in plusargs if not a.startswith(("+seed=", "+verilator+seed+"))]
+            for seed in range(1, min(seeds, REGRESS_SEEDS_ONLY[kind]) + 1):
+                runs.append((f"{name}_s{seed}", build_name, kept + [f"+seed={seed}"]))
+            continue
         if build_name != "tb" or kind not in REGRESS_TESTS:
             continue
         length = REGRESS_TESTS[kind]

@@ -73,6 +73,8 @@ module bhm_tb_mem
   // every n-th refresh write (one that carries no device write) answers with the code
   int     refresh_err_every = 0;
   longint refreshes;
+  // error answers given, by MEM_READ, MEM_WRITEBACK and MEM_REFRESH
+  longint err_count[3];
 
   mrsp_t  aw_q[$];
   mrsp_t  b_q[$];
@@ -87,6 +89,17 @@ module bhm_tb_mem
 
   function automatic bit chance(int percent);
     return percent > 0 && ($urandom % 100) < percent;
+  endfunction
+
+  // the code of the first queued error of this kind, taken off the queue, or 0
+  function automatic int take_fault(int kind);
+    foreach (mem_faults_queued[i])
+      if (mem_faults_queued[i].kind == kind) begin
+        automatic int code = mem_faults_queued[i].code;
+        mem_faults_queued.delete(i);
+        return code;
+      end
+    return 0;
   endfunction
 
   always @(posedge i_clk) begin
@@ -122,6 +135,11 @@ module bhm_tb_mem
         if (m_last_writer(m.line) < 0) begin
           refreshes++;
           if (refresh_err_every > 0 && refreshes % refresh_err_every == 0) m.resp = err_code;
+          if (m.resp == 0) m.resp = take_fault(MEM_REFRESH);
+          if (m.resp != 0) err_count[MEM_REFRESH]++;
+        end else begin
+          if (m.resp == 0) m.resp = take_fault(MEM_WRITEBACK);
+          if (m.resp != 0) err_count[MEM_WRITEBACK]++;
         end
         if (m.resp != 0) m_mem_error(m.line, m.resp, 1);
         b_q.push_back(m);
@@ -147,7 +165,11 @@ module bhm_tb_mem
         reads++;
         m.due = i_cycle + rd_latency + (rd_jitter > 0 ? $urandom % rd_jitter : 0);
         m.resp = (rd_err_every > 0 && reads % rd_err_every == 0) ? err_code : 0;
-        if (m.resp != 0) m_mem_error(m.line, m.resp, 0);
+        if (m.resp == 0) m.resp = take_fault(MEM_READ);
+        if (m.resp != 0) begin
+          err_count[MEM_READ]++;
+          m_mem_error(m.line, m.resp, 0);
+        end
         r_q.push_back(m);
       end
 

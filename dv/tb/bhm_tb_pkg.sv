@@ -73,6 +73,18 @@ package bhm_tb_pkg;
   localparam int F_POISON = 8;
   localparam int F_KINDS = 9;
 
+  // memory errors queued by a test, each taken by the first access of its kind on any slice
+  localparam int MEM_READ = 0;
+  localparam int MEM_WRITEBACK = 1;
+  localparam int MEM_REFRESH = 2;
+
+  typedef struct {
+    int kind;
+    int code;
+  } mem_fault_t;
+
+  mem_fault_t mem_faults_queued[$];
+
   // address map used by the tests
   localparam longint COH_BASE = 64'h1000_0000;
   localparam longint NS_BASE = 64'h2000_0000;

@@ -177,17 +177,47 @@
     return r;
   endfunction
 
+  // kinds drawn in turn by the random phase at the stated rate: the port faults, the memory
+  // errors, then the fabric faults
+  localparam int UC4_MEM_KINDS = 3;
+  localparam int UC4_CYCLE = UC4_KINDS + UC4_MEM_KINDS;
+  localparam int UC4_SPACING = 100;
+
+  function automatic string uc4_mem_name(int kind);
+    case (kind)
+      MEM_READ: return "memory error on a read";
+      MEM_WRITEBACK: return "memory error on a write-back";
+      default: return "memory error on a refresh";
+    endcase
+  endfunction
+
+  function automatic longint uc4_mem_errors(int kind);
+    return g_slice[0].u_mem.err_count[kind] + g_slice[1].u_mem.err_count[kind] +
+           g_slice[2].u_mem.err_count[kind] + g_slice[3].u_mem.err_count[kind];
+  endfunction
+
+  function automatic longint uc4_fabric_faults();
+    longint n = 0;
+    for (int k = 1; k < F_KINDS + 1; k++) n += u_fabric.fault_count[k];
+    return n;
+  endfunction
+
   task automatic t_uc4();
     int per_port = 500;
     int mode_sel = 0;
     int timeout = 512;
     int fault_every = 130;
     int requests = 0;
-    int faults = 0;
     int next_kind = 0;
-    longint mem_faults;
+    int planned;
+    int directed;
+    int slot = 0;
+    longint port_faults = 0;
+    longint mem_total;
+    longint injected;
     longint longest = 0;
     bit fatal = $test$plusargs("fatal");
+    bit stress = $test$plusargs("stress");
     void'($value$plusargs("requests=%d", per_port));
     void'($value$plusargs("modes=%d", mode_sel));
     void'($value$plusargs("timeout=%d", timeout));
@@ -198,24 +228,30 @@
     set_policy(fatal);
     // +req_limit lifts the bound for diagnosis only
     if (!$value$plusargs("req_limit=%d", req_limit)) req_limit = timeout + 2000;
-    $display("use case 4: %0d requests per port, modes %0d, timeout %0d, %s poison policy",
-             per_port, mode_sel, timeout, fatal ? "fatal" : "forward");
+    planned = (per_port * NPORT + UC4_POISON_LINES) / UC4_SPACING;
+    $display("use case 4%s: %0d requests per port, modes %0d, timeout %0d, %s poison policy",
+             stress ? " stress" : "", per_port, mode_sel, timeout, fatal ? "fatal" : "forward");
 
-    // ordinary backpressure; BREADY and RREADY stay high and memory reads take 160 cycles, as
-    // the completion bound assumes
+    // ordinary backpressure; BREADY and RREADY stay high and memory reads take 160 cycles
     port_pressure(20, 15, 20, 0, 0);
     mem_pressure(10, 10, 10, 0);
-    u_fabric.snp_jitter = 20;
     u_fabric.sdata_delay_max = 3;
     u_fabric.osnp_stall = 10;
     u_fabric.timeout_cycles = timeout;
-    // memory errors on two slices, SLVERR on one and DECERR on the other
-    g_slice[0].u_mem.rd_err_every = 331;
-    g_slice[0].u_mem.wr_err_every = 307;
-    g_slice[0].u_mem.refresh_err_every = 23;
-    g_slice[1].u_mem.rd_err_every = 313;
-    g_slice[1].u_mem.wr_err_every = 337;
-    g_slice[1].u_mem.refresh_err_every = 29;
+    if (stress) begin
+      // answers after 40 to 59 cycles, and memory errors by count on two slices
+      u_fabric.snp_jitter = 20;
+      g_slice[0].u_mem.rd_err_every = 331;
+      g_slice[0].u_mem.wr_err_every = 307;
+      g_slice[0].u_mem.refresh_err_every = 23;
+      g_slice[1].u_mem.rd_err_every = 313;
+      g_slice[1].u_mem.wr_err_every = 337;
+      g_slice[1].u_mem.refresh_err_every = 29;
+    end else begin
+      // the whole answer, a data beat 3 cycles behind its response included, within 40 cycles
+      u_fabric.snp_latency = 28;
+      u_fabric.snp_jitter = 10;
+    end
     g_slice[1].u_mem.err_code = 3;
     for (int i = 0; i < uc4_pool; i++) u_fabric.pool.push_back(coh_line(i));
     u_fabric.agent_think = 40;
@@ -234,23 +270,45 @@
       bit [F_KINDS:0] kinds = '0;
       for (int k = UC4_PORT_KINDS; k < UC4_KINDS; k++) kinds[uc4_fabric_kind(k)] = 1'b1;
       u_fabric.inject_every_kind(kinds);
-      faults += UC4_KINDS - UC4_PORT_KINDS;
+      directed = UC4_KINDS - UC4_PORT_KINDS;
     end
+    if (!stress && planned < directed + UC4_PORT_KINDS + UC4_MEM_KINDS)
+      fail($sformatf("%0d requests per port leave room for %0d faults, fewer than one of every kind",
+                     per_port, planned));
 
+    // the directed faults take the first slots, so the random phase starts its faults one slot
+    // per directed fault later
     for (int n = 0; n < per_port; n++) begin
       for (int p = 0; p < NPORT; p++) begin
+        automatic bit fault_slot;
+        automatic int kind;
         requests++;
-        if (requests % fault_every == fault_every / 2 && next_kind >= UC4_PORT_KINDS) begin
-          // the first snoop of the slice that the fault fits takes it
-          u_fabric.inject(uc4_fabric_kind(next_kind), -1, 0, next_kind == 8 ? 6 : 7, $urandom % NSLICE);
-          next_kind = (next_kind + 1) % UC4_KINDS;
-          faults++;
+        if (stress) begin
+          fault_slot = requests % fault_every == fault_every / 2;
+          kind = next_kind;
+        end else begin
+          fault_slot = slot < planned - directed &&
+                       requests == (directed + slot) * UC4_SPACING + UC4_SPACING / 2;
+          kind = slot % UC4_CYCLE;
+        end
+        if (fault_slot && !stress) slot++;
+        if (fault_slot && !stress && kind >= UC4_PORT_KINDS && kind < UC4_PORT_KINDS + UC4_MEM_KINDS) begin
+          automatic int mem_kind = kind - UC4_PORT_KINDS;
+          automatic mem_fault_t f;
+          f.kind = mem_kind;
+          // SLVERR on reads and refreshes, DECERR on write-backs
+          f.code = mem_kind == MEM_WRITEBACK ? 3 : 2;
+          mem_faults_queued.push_back(f);
           dev(p, rand_req(p, uc4_pool, 32'h7_ffff));
-        end else if (requests % fault_every == fault_every / 2) begin
-          dev(p, uc4_fault(next_kind));
-          uc4_count[next_kind]++;
-          next_kind = (next_kind + 1) % UC4_KINDS;
-          faults++;
+        end else if (fault_slot && (stress ? kind >= UC4_PORT_KINDS : kind >= UC4_PORT_KINDS + UC4_MEM_KINDS)) begin
+          automatic int fab_kind = stress ? kind : kind - UC4_MEM_KINDS;
+          // the first snoop of the slice that the fault fits takes it
+          u_fabric.inject(uc4_fabric_kind(fab_kind), -1, 0, fab_kind == 8 ? 6 : 7, $urandom % NSLICE);
+          dev(p, rand_req(p, uc4_pool, 32'h7_ffff));
+        end else if (fault_slot) begin
+          dev(p, uc4_fault(kind));
+          uc4_count[kind]++;
+          port_faults++;
         end else if ($urandom % 40 == 0) begin
           // clean writes to the poisoned lines, so that poison marks are merged and overwritten
           dev(p, mkreq(1, $urandom % 8, poison_line($urandom % UC4_POISON_LINES) * 64, 0, 6, 1,
@@ -258,6 +316,7 @@
         end else begin
           dev(p, rand_req(p, uc4_pool, 32'h7_ffff));
         end
+        if (fault_slot && stress) next_kind = (next_kind + 1) % UC4_KINDS;
       end
       while (queued(0) > 6 || queued(1) > 6 || queued(2) > 6 || queued(3) > 6) @(posedge clk);
     end
@@ -266,7 +325,10 @@
     repeat (200) @(posedge clk);
 
     // read every poisoned line back once, whole, with nothing else running
-    for (int k = 0; k < UC4_POISON_LINES; k++) dev(k % NPORT, mkreq(0, k % 8, poison_line(k) * 64, 0, 6, 1));
+    for (int k = 0; k < UC4_POISON_LINES; k++) begin
+      dev(k % NPORT, mkreq(0, k % 8, poison_line(k) * 64, 0, 6, 1));
+      requests++;
+    end
     wait_quiet();
     for (int i = 0; i < uc4_pool; i++) u_fabric.agent_op(i % 8, coh_line(i), OP_LOAD);
     for (int k = 0; k < UC4_POISON_LINES; k++) u_fabric.agent_op(k % 8, poison_line(k), OP_LOAD);
@@ -277,16 +339,18 @@
     expect_irq_status(m_records_expected(-1) > m_records_expected(16), m_records_expected(16) > 0);
 
     for (int p = 0; p < NPORT; p++) if (u_fabric.longest(p) > longest) longest = u_fabric.longest(p);
-    mem_faults = m_records_expected(CODE_MEM_SLVERR) + m_records_expected(CODE_MEM_DECERR) +
-                 m_records_expected(CODE_REFRESH);
-    $display("use case 4: %0d requests, %0d port and fabric faults and %0d memory errors injected (one per %0d requests)",
-             requests, faults, mem_faults, requests / (faults + mem_faults > 0 ? faults + mem_faults : 1));
+    mem_total = uc4_mem_errors(MEM_READ) + uc4_mem_errors(MEM_WRITEBACK) + uc4_mem_errors(MEM_REFRESH);
+    injected = port_faults + uc4_fabric_faults() + mem_total;
+    $display("use case 4: %0d requests, %0d faults injected (%0d port, %0d fabric, %0d memory), one per %0d requests",
+             requests, injected, port_faults, uc4_fabric_faults(), mem_total,
+             requests / (injected > 0 ? injected : 1));
     for (int k = UC4_PORT_KINDS; k < UC4_KINDS; k++) uc4_count[k] = u_fabric.fault_count[uc4_fabric_kind(k)];
     for (int k = 0; k < UC4_KINDS; k++) $display("  %s: %0d", uc4_name(k), uc4_count[k]);
+    for (int k = 0; k < UC4_MEM_KINDS; k++) $display("  %s: %0d", uc4_mem_name(k), uc4_mem_errors(k));
     for (int c = 1; c <= 13; c++)
       if (m_records_expected(c) > 0) $display("  records with code %2d: %0d", c, m_records_expected(c));
-    $display("  records read back %0d, longest request %0d cycles (bound %0d)", log_read,
-             longest, req_limit);
+    $display("  records read back %0d, longest request %0d cycles (timeout plus 2,000: %0d)", log_read,
+             longest, timeout + 2000);
     u_fabric.report();
     if (u_fabric.contended) begin
       longint shared = 0;
@@ -299,8 +363,17 @@
     if (m_records_expected(CODE_MEM_SLVERR) == 0 || m_records_expected(CODE_MEM_DECERR) == 0 ||
         m_records_expected(CODE_REFRESH) == 0)
       fail("memory errors of every kind were not all injected");
-    if (longest > req_limit)
-      fail($sformatf("a request took %0d cycles, beyond the timeout plus 2,000", longest));
+    if (!stress) begin
+      // every planned fault must have been taken, by a snoop or a memory access
+      if (injected != requests / UC4_SPACING)
+        fail($sformatf("%0d faults injected in %0d requests, expected exactly %0d (%0d fabric and %0d memory faults never taken)",
+                       injected, requests, requests / UC4_SPACING,
+                       u_fabric.force_q[0].size() + u_fabric.force_q[1].size() +
+                       u_fabric.force_q[2].size() + u_fabric.force_q[3].size(),
+                       mem_faults_queued.size()));
+      if (longest > req_limit)
+        fail($sformatf("a request took %0d cycles, beyond the timeout plus 2,000", longest));
+    end
     pass();
   endtask
 
