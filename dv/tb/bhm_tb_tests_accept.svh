@@ -235,22 +235,19 @@
     // ordinary backpressure; BREADY and RREADY stay high and memory reads take 160 cycles
     port_pressure(20, 15, 20, 0, 0);
     mem_pressure(10, 10, 10, 0);
+    // outbound snoops answered after 40 to 59 cycles, their data up to 3 cycles later
+    u_fabric.snp_jitter = 20;
     u_fabric.sdata_delay_max = 3;
     u_fabric.osnp_stall = 10;
     u_fabric.timeout_cycles = timeout;
     if (stress) begin
-      // answers after 40 to 59 cycles, and memory errors by count on two slices
-      u_fabric.snp_jitter = 20;
+      // memory errors by count on two slices, on top of the port and fabric faults
       g_slice[0].u_mem.rd_err_every = 331;
       g_slice[0].u_mem.wr_err_every = 307;
       g_slice[0].u_mem.refresh_err_every = 23;
       g_slice[1].u_mem.rd_err_every = 313;
       g_slice[1].u_mem.wr_err_every = 337;
       g_slice[1].u_mem.refresh_err_every = 29;
-    end else begin
-      // the whole answer, a data beat 3 cycles behind its response included, within 40 cycles
-      u_fabric.snp_latency = 28;
-      u_fabric.snp_jitter = 10;
     end
     g_slice[1].u_mem.err_code = 3;
     for (int i = 0; i < uc4_pool; i++) u_fabric.pool.push_back(coh_line(i));
