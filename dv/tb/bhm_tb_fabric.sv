@@ -90,6 +90,8 @@ module bhm_tb_fabric
     longint t_data;
     bit     modified;
     int     kind;
+    longint t_present;
+    bit     faulted;
   } osnp_rec_t;
 
   typedef struct {
@@ -141,6 +143,10 @@ module bhm_tb_fabric
   longint   fault_count[FAULT_KINDS];
   longint   fault_t_snoop[FAULT_KINDS];
   bit       contended = $test$plusargs("fab_contended");
+  // every applied fault: its kind, the snoop's line (-1 for a stray beat) and handshake
+  int       fault_log_kind[$];
+  longint   fault_log_line[$];
+  longint   fault_log_t[$];
   // faults that fail a request, placed where several requests could have issued the snoop
   longint   fault_shared[FAULT_KINDS];
   int       last_fault;
@@ -183,6 +189,11 @@ module bhm_tb_fabric
   // those of them sent while that snoop was still unanswered
   longint   order_checked;
   longint   order_violations;
+
+  // longest complete answer of a snoop without a fault, from the cycle its valid was presented
+  longint   snoop_max;
+  longint   osnp_since[NSLICE];
+  bit       osnp_waiting[NSLICE];
 
   // observed history for the allowance
   osnp_rec_t osnp_rec[longint];
@@ -395,6 +406,9 @@ module bhm_tb_fabric
     if (kind == F_NONE) return 1'b1;
     last_fault = kind;
     fault_count[kind]++;
+    fault_log_kind.push_back(kind);
+    fault_log_line.push_back(c.line);
+    fault_log_t.push_back(c.t_snoop);
     fault_t_snoop[kind] = c.t_snoop;
     if (fails_request(kind) && m_fab_candidates(c.kind, c.line) > 1)
       fault_shared[kind]++;
@@ -546,6 +560,12 @@ module bhm_tb_fabric
     return isnp_limit + extra;
   endfunction
 
+  function automatic void note_answer(longint rec);
+    longint done = snoop_done(osnp_rec[rec]);
+    if (done >= 0 && !osnp_rec[rec].faulted && done - osnp_rec[rec].t_present > snoop_max)
+      snoop_max = done - osnp_rec[rec].t_present;
+  endfunction
+
   // no outbound snoop of the line is open
   function automatic bit line_settled(longint line);
     if (!line_recs.exists(line) || line_recs[line].size() == 0) return 1'b0;
@@ -583,6 +603,8 @@ module bhm_tb_fabric
     r.t_data = -1;
     r.modified = 1'b0;
     r.kind = c.kind;
+    r.t_present = osnp_since[s];
+    r.faulted = 1'b0;
     c.rec = next_rec;
     osnp_rec[next_rec] = r;
     if (line_recs.exists(c.line))
@@ -729,6 +751,12 @@ module bhm_tb_fabric
             m_fab_writeback(wb_q[s][i].line, wb_q[s][i].data, wb_q[s][i].poison);
             wb_q[s].delete(i);
           end
+        if (i_osnp_valid[s]) begin
+          if (!osnp_waiting[s]) osnp_since[s] = i_cycle;
+          osnp_waiting[s] = !o_osnp_ready[s];
+        end else begin
+          osnp_waiting[s] = 1'b0;
+        end
         // outbound snoops are ordered ahead of inbound answers of the same cycle
         if (i_osnp_valid[s] && o_osnp_ready[s]) begin
           cresp_t c;
@@ -759,6 +787,7 @@ module bhm_tb_fabric
                                                   line_srs[longint'(i_osnp_addr[s])] : 0) + 1;
           snoop_times[longint'(i_osnp_addr[s])].push_back(i_cycle);
           if (apply_fault(s, c)) cq[s].push_back(c);
+          if (last_fault != F_NONE) osnp_rec[c.rec].faulted = 1'b1;
           if (wb_race_pct > 0 && last_fault == F_NONE && c.resp == 2 && c.due - c.t_snoop > 2 &&
               chance(wb_race_pct)) begin
             automatic writeback_t w;
@@ -806,6 +835,7 @@ module bhm_tb_fabric
             if (!c.dup && c.rec >= 0 && osnp_rec.exists(c.rec) && osnp_rec[c.rec].t_resp < 0) begin
               osnp_rec[c.rec].t_resp = i_cycle + 1;
               osnp_rec[c.rec].modified = c.resp == 2;
+              note_answer(c.rec);
             end
             if (c.with_data) begin
               if (c.data_due >= 0) c.due = c.data_due;
@@ -824,7 +854,10 @@ module bhm_tb_fabric
             check_bound(s, dq[s][pick], "data beat");
             if (!dq[s][pick].dup && dq[s][pick].rec >= 0 && osnp_rec.exists(dq[s][pick].rec) &&
                 osnp_rec[dq[s][pick].rec].t_data < 0)
+            begin
               osnp_rec[dq[s][pick].rec].t_data = i_cycle + 1;
+              note_answer(dq[s][pick].rec);
+            end
             o_sdata_tag[s]    <= 16'(dq[s][pick].tag);
             o_sdata_data[s]   <= dq[s][pick].data;
             o_sdata_poison[s] <= dq[s][pick].poison;

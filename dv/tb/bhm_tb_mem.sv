@@ -51,6 +51,7 @@ module bhm_tb_mem
     bit [511:0] data;
     bit [63:0]  poison;
     int         resp;
+    longint     t_req;
   } mrsp_t;
 
   int     rd_latency = 160;
@@ -75,6 +76,15 @@ module bhm_tb_mem
   longint refreshes;
   // error answers given, by MEM_READ, MEM_WRITEBACK and MEM_REFRESH
   longint err_count[3];
+  // longest round trip (AR handshake to R, data handshake to B) and longest run of a write
+  // presented with AWREADY or WREADY low
+  longint trip_max;
+  longint aw_run;
+  longint w_run;
+  longint stall_max;
+  // every error answer: the cycle of its request and its line
+  longint err_log_t[$];
+  longint err_log_line[$];
 
   mrsp_t  aw_q[$];
   mrsp_t  b_q[$];
@@ -131,6 +141,7 @@ module bhm_tb_mem
         m_mem_write(SLICE, m.line, i_wdata, longint'(i_wstrb), longint'(i_wuser));
         if (trace) $display("%0d slice %0d memory write line %h strobes %h", i_cycle, SLICE, m.line, i_wstrb);
         m.due = i_cycle + b_latency;
+        m.t_req = i_cycle;
         m.resp = (wr_err_every > 0 && writes % wr_err_every == 0) ? err_code : 0;
         if (m_last_writer(m.line) < 0) begin
           refreshes++;
@@ -141,7 +152,11 @@ module bhm_tb_mem
           if (m.resp == 0) m.resp = take_fault(MEM_WRITEBACK);
           if (m.resp != 0) err_count[MEM_WRITEBACK]++;
         end
-        if (m.resp != 0) m_mem_error(m.line, m.resp, 1);
+        if (m.resp != 0) begin
+          m_mem_error(m.line, m.resp, 1);
+          err_log_t.push_back(i_cycle);
+          err_log_line.push_back(m.line);
+        end
         b_q.push_back(m);
       end
       if (o_bvalid && i_bready) void'(b_q.pop_front());
@@ -161,6 +176,7 @@ module bhm_tb_mem
             m_fail($sformatf("slice %0d memory read with ARID %0d while one with that ARID is outstanding", SLICE, m.id));
         if (m.id > 127) m_fail($sformatf("slice %0d memory ARID %0d is not a read tracker index", SLICE, m.id));
         m_mem_read(SLICE, m.line, m.data, m.poison);
+        m.t_req = i_cycle;
         last_ar_cycle = i_cycle;
         reads++;
         m.due = i_cycle + rd_latency + (rd_jitter > 0 ? $urandom % rd_jitter : 0);
@@ -169,10 +185,16 @@ module bhm_tb_mem
         if (m.resp != 0) begin
           err_count[MEM_READ]++;
           m_mem_error(m.line, m.resp, 0);
+          err_log_t.push_back(i_cycle);
+          err_log_line.push_back(m.line);
         end
         r_q.push_back(m);
       end
 
+      aw_run = i_awvalid && !o_awready ? aw_run + 1 : 0;
+      w_run = i_wvalid && !o_wready ? w_run + 1 : 0;
+      if (aw_run > stall_max) stall_max = aw_run;
+      if (w_run > stall_max) stall_max = w_run;
       if (!i_rready && rready_seen) m_fail($sformatf("slice %0d memory RREADY low outside reset", SLICE));
       rready_seen = 1'b1;
       o_awready <= !chance(aw_stall);
@@ -181,6 +203,7 @@ module bhm_tb_mem
       if (!(o_bvalid && !i_bready)) begin
         if (!hold_b && b_q.size() > 0 && b_q[0].due <= i_cycle + 1) begin
           o_bvalid <= 1'b1;
+          if (i_cycle + 1 - b_q[0].t_req > trip_max) trip_max = i_cycle + 1 - b_q[0].t_req;
           o_bid    <= 8'(b_q[0].id);
           o_bresp  <= 2'(b_q[0].resp);
         end else begin
@@ -194,6 +217,7 @@ module bhm_tb_mem
         if (pick >= 0 && !hold_r) begin
           r_cur = pick;
           o_rvalid <= 1'b1;
+          if (i_cycle + 1 - r_q[pick].t_req > trip_max) trip_max = i_cycle + 1 - r_q[pick].t_req;
           o_rid    <= 8'(r_q[pick].id);
           o_rdata  <= r_q[pick].data;
           o_ruser  <= r_q[pick].poison;

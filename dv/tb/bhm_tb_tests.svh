@@ -2,6 +2,8 @@
 
   int ctrl_value = 1;
 
+  `include "bhm_tb_contention.svh"
+
   // with +expect_fault the test passes only when the checks report the planted fault
   bit expect_fault = $test$plusargs("expect_fault");
   bit inbound_shown;
@@ -28,6 +30,7 @@
       failed = 1'b1;
       m_final();
       show_inbound();
+      if (cb_on) cb_report();
       $display("TEST FAILED: %s (cycle %0d)", why, cycle);
       $fatal(1, "%s", why);
     end
@@ -36,8 +39,10 @@
   always @(negedge clk) begin
     if (m_errors() > 0) fail("reference model or protocol check failed, see MODEL ERROR above");
     if (cycle > max_cycles) fail($sformatf("cycle watchdog at %0d cycles", max_cycles));
-    if (cycle % 256 == 0 && rst_n && m_overdue(req_limit) > 0)
+    if (!cb_on && cycle % 256 == 0 && rst_n && m_overdue(req_limit) > 0) begin
+      cb_show_overdue(req_limit);
       fail($sformatf("request watchdog: a request has waited more than %0d cycles", req_limit));
+    end
   end
 
   // requests and figures of one port
@@ -230,6 +235,7 @@
 
   task automatic set_modes(int m0, int m1, int m2, int m3);
     reg_write(m_reg("ORD_MODE", 0), m0 | (m1 << 2) | (m2 << 4) | (m3 << 6));
+    tb_mode = '{m0, m1, m2, m3};
     m_set_mode(0, m0);
     m_set_mode(1, m1);
     m_set_mode(2, m2);
@@ -266,6 +272,10 @@
     show_inbound();
     if (u_fabric.isnp_over > 0)
       fail($sformatf("%0d inbound snoops answered after their allowance", u_fabric.isnp_over));
+    if (cb_on) begin
+      cb_report();
+      if (cb_over > 0) fail($sformatf("contention bound: %0d requests took longer than their bound", cb_over));
+    end
     $display("TEST PASSED");
     $finish;
   endtask

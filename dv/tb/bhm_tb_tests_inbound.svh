@@ -99,7 +99,8 @@
     $display("longest read of port %0d %0d cycles, of port %0d %0d cycles, from AR to first R beat",
              readers[0], rd_lat_max(readers[0]), readers[1], rd_lat_max(readers[1]));
     fab_check();
-    bound_report();
+    // with +contention the contention bound replaces the completion bound
+    if (!cb_on) bound_report();
     if (bad > 0) fail($sformatf("%0d checks of the two yielded lines failed, see above", bad));
     for (int k = 0; k < 2; k++) u_fabric.agent_op(6, x[k], OP_LOAD);
     u_fabric.agent_op(7, head, OP_LOAD);
