@@ -74,7 +74,9 @@ The top-level testbench applies these checks in every test unless the test's row
    * - request watchdog
      - No request waits longer than ``req_limit`` cycles, 2,512 by default (the largest snoop
        timeout of 512 cycles plus 2,000). A write is timed from its last W or AW handshake and a
-       read from its AR handshake to its response. Every test prints its longest request.
+       read from its AR handshake to its response. Every test prints its longest request. The
+       tests with ``+contention`` check every request against its contention bound instead (see
+       Contention bound).
    * - answer order
      - An outbound snoop of a line whose handshake falls between an inbound snoop's handshake and
        its answer was sent while the inbound snoop was open, so the answer must follow that snoop's
@@ -155,6 +157,64 @@ Errors and reset
      - A reset in the middle of random traffic with backpressure, then traffic from the first cycle
        after reset. Registers return to their reset values and every request after the reset is
        checked.
+
+Use case 4
+----------
+
+The acceptance tests of use case 4 run random traffic over 1,024 lines of the coherent window with
+eight agents loading and storing the same lines, port backpressure, memory AW, W and AR stalls on
+10 % of cycles, outbound snoops answered after 40 to 59 cycles with their data up to 3 cycles
+later, and memory reads answered after 160 cycles. BREADY and RREADY stay high. Every record is
+read back while the traffic runs and matched to the model's predictions, and every poisoned line
+is read back whole at the end.
+
+Faults are injected at exactly one per 100 requests, counting every burst of the test (the final
+read-back of the 32 poisoned lines included). One fabric fault of each kind (CLEAN on SRI or SI, a
+duplicate, a missing, a late and a stray response) is queued ahead of the random phase and taken by
+the first snoop it fits. The random phase leaves the first 100 requests per directed fault free
+and then injects one fault at the middle of every further block of 100 requests, taking the kinds
+in turn: the eight port faults (4 KB crossing, FIXED and exclusive to a coherent window, WLAST
+early and late, blocked and unmapped window, poisoned write), a memory SLVERR on a read, a memory
+DECERR on a write-back, a memory SLVERR on a refresh, and the five fabric faults. A memory error is
+taken by the next access of its kind on any slice, and a fabric fault by the next snoop of a
+chosen slice that it fits. At the end the test counts the faults injected (port faults sent,
+fabric faults applied by the fabric model, error answers given by the home node models) and fails
+unless the total is exactly the number of requests divided by 100, so a queued fault that was
+never taken fails the test. It also fails if a kind was not injected. At 500 requests per port the
+tests inject 20 faults in 2,032 requests, 5 directed and 15 in the random phase.
+
+Every request must complete within the snoop timeout plus 2,000 cycles, checked by the request
+watchdog and by the test's own check of its longest request.
+
+The stress tests run the same traffic at the rate the use case 4 tests had before: the directed
+fabric faults on top of one port or fabric fault per 130 requests, and memory errors by count (one
+read in 313 or 331 and one write in 307 or 337 on slices 0 and 1, and one refresh in 23 or 29).
+They inject about one fault per 70 requests, so they lie outside the conditions of the completion
+bound and are checked against the contention bound (see Contention bound), printing their longest
+request against the timeout plus 2,000 cycles as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_uc4_strict
+     - 4
+     - Use case 4 acceptance, every port strict, timeout 512.
+   * - top_uc4_ro
+     - 4
+     - The same with ports 0 and 1 in RO mode and port 3 in RO_IDO mode.
+   * - top_uc4_ro_ido
+     - 4
+     - The same with ports 0, 1 and 3 in RO_IDO mode and port 2 in RO mode, timeout 256.
+   * - top_uc4_fatal
+     - 4
+     - The modes of top_uc4_ro under the fatal poison policy.
+   * - top_uc4_stress_strict, top_uc4_stress_ro, top_uc4_stress_ro_ido
+     - 4
+     - The stress rate in the modes of the three acceptance tests, against the contention bound.
 
 Inbound snoops and same-line service
 ------------------------------------
@@ -496,10 +556,11 @@ ports.
        the accepted write-back.
    * - top_uc4_contended
      - 4
-     - Use case 4 in RO mode with each fabric fault that fails a request placed on the first snoop
-       of its slice that several requests of the model could have issued. Every use case 4 test
-       queues one fabric fault of every kind ahead of its random phase, as the random fabric fault
-       tests do, so that each kind is applied however few SRI and SI snoops the handover leaves.
+     - Use case 4 at the stress rate in RO mode with each fabric fault that fails a request placed
+       on the first snoop of its slice that several requests of the model could have issued,
+       checked against the contention bound. Every use case 4 test queues one fabric fault of every
+       kind ahead of its random phase, as the random fabric fault tests do, so that each kind is
+       applied however few SRI and SI snoops the handover leaves.
 
 Tracker occupancy
 -----------------
@@ -1056,6 +1117,79 @@ The check is on in every test. Each test prints its count of inbound snoops, the
 after more than 64 cycles, its longest answer with the allowance of that answer, and the count over
 the allowance, also when it fails. A test that fails the check is listed in the README's known
 issues with its figure.
+
+Contention bound
+================
+
+Tests that load the block beyond the conditions of the completion bound carry ``+contention`` in
+their row: ``top_inbound_release``, the four random traffic tests, ``top_memory_errors``,
+``top_fabric_contended_faults``, ``top_fabric_window_answers``, ``top_fabric_poison_forward``,
+``top_fabric_poison_fatal``, ``top_h2_inbound_around_yield``, ``top_uc4_contended`` and the three
+use case 4 stress tests. In them the request watchdog is replaced by a check of every request
+against its own contention bound L (interface specification, Requests that meet, Contention
+bound). The testbench times every burst as the specification does, a write from the later of its
+AW handshake and its last W handshake to the first cycle of its BVALID, and a read from its AR
+handshake to the first cycle of RVALID with RLAST. Open requests are checked every 256 cycles and
+every request again when it completes, so a deadlock stops the test at the first check after the
+oldest bound has passed. No wall-clock limit takes part.
+
+The testbench takes the terms of L from what it drives and observes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Term
+     - Taken as
+   * - T
+     - the timeout programmed when the request was accepted
+   * - S
+     - the longest complete answer so far of an outbound snoop to which the fabric model applied no
+       fault, from the first cycle of its valid to its response or, for MODIFIED, its data beat
+   * - M
+     - the longest memory round trip so far, from the AR handshake to RVALID or from the W
+       handshake to BVALID, over the four home node models
+   * - W
+     - 8 × (w + 1), with w the longest run so far in which a memory AW or W was presented with
+       its ready low
+   * - n_order
+     - the write lines of the port's older bursts that passed the checks and have no BVALID yet
+       when the request is accepted, and that the request waits for by the mode and attributes
+       sampled at acceptance, directly or through one another
+   * - n_line
+     - for each line of the request, the requests of that line open at its acceptance and those
+       that another port sends to the line while it is open, a read counted twice, plus one
+       holder. The same is counted on the lines of the n_order writes, with one holder for every
+       n_order write line
+   * - k
+     - the outbound snoops of those lines, handshaken while the request is open or up to 1,040
+       cycles before its acceptance, whose complete answer came more than S cycles after the
+       handshake or has not come, each adding F = 1,040 cycles
+   * - i
+     - the inbound snoop handshakes on those lines while the request is open
+   * - placement
+     - when, at its acceptance, the port has 24 open write lines (64 read lines) in the slice of
+       one of its lines, or the four ports together 61 (116), L is counted from the last response
+       of the port's open bursts of the same kind with a line in that slice
+   * - AXI ID
+     - the deadline is never before that of the previous burst of its ID, if that is still open at
+       acceptance, plus the burst's beats
+
+Where the specification leaves a choice, the testbench takes the one that gives the smaller bound.
+The environment maxima are those observed up to the check, not the largest values the models can
+produce. A request counts once, so an n_order write is not counted again in n_line. The terms of a
+request's own lines are taken line by line, and the largest gives the burst's L. The lines of the
+n_order writes are counted together for every line. The placement rule is applied only where the
+counts above show that a cap can have been reached. F is taken as 1,040 cycles because every
+memory read returns within M, far earlier than 1,024 cycles after its snoop. The counts that the
+specification allows a testbench to raise (every older write without its B, every open request of
+the line) are taken as allowed.
+
+Each contention test prints its longest request with its bound and the timeout plus 2,000, the
+request that came closest to its bound, and the counts of requests over their bound and over the
+timeout plus 2,000. A request over its bound fails the test and prints its terms, its lines with
+their outbound and inbound snoops, inbound answers and memory writes, and the fabric faults applied
+from 2,048 cycles before its acceptance.
 
 Mutants
 =======
