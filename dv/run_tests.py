@@ -157,6 +157,8 @@ def regress_tests(tests, seeds, scale):
         for seed in range(1, seeds + 1):
             runs.append((f"{name}_x{scale}_s{seed}", build_name,
                          kept + [f"+seed={seed}", f"+requests={length * scale}"]))
+    # seed by seed, so that a run stopped early has covered every test at the first seeds
+    runs.sort(key=lambda run: int(run[0].rsplit("_s", 1)[1]))
     return runs
 
 
