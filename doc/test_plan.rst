@@ -189,9 +189,17 @@ watchdog and by the test's own check of its longest request.
 The stress tests run the same traffic at the rate the use case 4 tests had before: the directed
 fabric faults on top of one port or fabric fault per 130 requests, and memory errors by count (one
 read in 313 or 331 and one write in 307 or 337 on slices 0 and 1, and one refresh in 23 or 29).
-They inject about one fault per 70 requests, so they lie outside the conditions of the completion
-bound and are checked against the contention bound (see Contention bound), printing their longest
-request against the timeout plus 2,000 cycles as well.
+They inject one fault per 70 to 75 requests at their seeds, so they lie outside the conditions of
+the completion bound and are checked against the contention bound (see Contention bound), printing
+their longest request against the timeout plus 2,000 cycles as well.
+
+At their own seeds in ``make test`` the four acceptance tests pass, each with exactly 20 faults in
+2,032 requests (5 directed, 8 port faults, 3 memory errors and 4 more fabric faults) and every
+record matched. Their longest requests are 2,413 cycles (``top_uc4_strict``), 1,852
+(``top_uc4_ro``), 1,958 against 2,256 (``top_uc4_ro_ido``) and 1,770 (``top_uc4_fatal``). The
+stress tests pass against the contention bound with their longest requests at 2,173, 1,722 and
+1,973 cycles, within the timeout plus 2,000 as well. At ten times their length the acceptance
+tests mostly fail (see Regression).
 
 .. list-table::
    :header-rows: 1
@@ -1191,6 +1199,137 @@ timeout plus 2,000. A request over its bound fails the test and prints its terms
 their outbound and inbound snoops, inbound answers and memory writes, and the fabric faults applied
 from 2,048 cycles before its acceptance.
 
+The contention tests ran at their normal length with::
+
+   nice -n 10 make test JOBS=1 TESTS='top_uc4_stress_strict top_uc4_stress_ro top_uc4_stress_ro_ido top_inbound_release top_random_strict top_random_ro top_random_ro_ido top_random_calm top_memory_errors top_fabric_contended_faults top_fabric_window_answers top_fabric_poison_forward top_fabric_poison_fatal top_h2_inbound_around_yield top_uc4_contended'
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 10 11 9 17 10 16
+
+   * - Test
+     - Longest request
+     - Its bound
+     - T + 2,000
+     - Closest to its bound (cycles of bound)
+     - Over T + 2,000
+     - Result
+   * - top_inbound_release
+     - 4,503
+     - 345,376
+     - 2,512
+     - 4,456 of 338,173
+     - 388
+     - pass
+   * - top_random_strict
+     - 5,185
+     - 183,848
+     - 2,512
+     - 2,804 of 68,751
+     - 737
+     - pass
+   * - top_random_ro
+     - 4,472
+     - 178,593
+     - 2,512
+     - 2,563 of 9,703
+     - 701
+     - pass
+   * - top_random_ro_ido
+     - 4,347
+     - 171,277
+     - 2,512
+     - 2,751 of 8,056
+     - 600
+     - pass
+   * - top_random_calm
+     - 4,353
+     - 105,368
+     - 2,512
+     - 2,986 of 70,968
+     - 481
+     - pass
+   * - top_memory_errors
+     - 3,686
+     - 102,120
+     - 2,512
+     - 3,389 of 72,944
+     - 242
+     - pass
+   * - top_fabric_contended_faults
+     - 5,112
+     - 93,243
+     - 2,512
+     - 5,065 of 84,496
+     - 470
+     - pass
+   * - top_fabric_window_answers
+     - 4,879
+     - 110,118
+     - 2,128
+     - 4,497 of 67,796
+     - 605
+     - pass
+   * - top_fabric_poison_forward
+     - 3,817
+     - 107,054
+     - 2,512
+     - 2,619 of 60,000
+     - 278
+     - pass
+   * - top_fabric_poison_fatal
+     - 4,213
+     - 90,160
+     - 2,512
+     - 2,899 of 61,240
+     - 391
+     - pass
+   * - top_h2_inbound_around_yield
+     - 2,258
+     - 15,192
+     - 2,064
+     - 2,258 of 15,192
+     - 1
+     - pass
+   * - top_uc4_contended
+     - 2,165
+     - 47,448
+     - 2,512
+     - none over the timeout plus 2,000
+     - 0
+     - pass
+   * - top_uc4_stress_strict
+     - 2,173
+     - 69,589
+     - 2,512
+     - none over the timeout plus 2,000
+     - 0
+     - pass
+   * - top_uc4_stress_ro
+     - 1,722
+     - 58,701
+     - 2,512
+     - none over the timeout plus 2,000
+     - 0
+     - pass
+   * - top_uc4_stress_ro_ido
+     - 1,973
+     - 52,333
+     - 2,256
+     - none over the timeout plus 2,000
+     - 0
+     - pass
+
+Every contention test passes. No request exceeded its contention bound, and no test stopped at the
+bound's watchdog. The bounds are loose at this load: those of the longest requests are 15,192 to
+345,376 cycles. L adds a step C = S + W + 64 for every older write line of the port without its B
+and for every request counted on the lines, so a request behind the backlog of a strictly ordered
+port gets a bound of many thousands of cycles. In ``top_inbound_release`` the 400-cycle answers to
+the line held back in its first phase carry no fault, so they count in S and raise C for the whole
+test. The checks therefore show that every request completes and that none is stuck, and the
+request closest to its bound used 1 % to 34 % of it. Each test's figures against the timeout plus
+2,000 are given beside them.
+
 Mutants
 =======
 
@@ -1749,303 +1888,306 @@ Regression
 ==========
 
 ``make regress`` runs every random top-level test (the rows of ``dv/tb/tests.txt`` with
-``+test=rand``, ``rand_nopressure``, ``uc4``, ``fab_random`` or ``mem_errors``, 16 rows) at ten times
-its length over seeds 1 to 20 (``SEEDS=<n>``, ``TESTS='<glob> ...'`` for a subset), which makes 320
-runs of many CPU hours. It is not part of CI. A run takes the row's plusargs with ``+seed`` set to
-its seed and ``+requests`` multiplied by ten, or ten times the test's own length where the row gives
-none (300 requests per port for ``rand``, 500 for ``uc4``, 150 for ``fab_random``). Its wall-clock
-limit is ten times that of ``make test``. Every run is printed as PASS or FAIL with its seed,
-followed by the command that repeats it, which is also the first line of its log in
-``$(BUILD)/tests``. With ``COVERAGE=1`` the runs use the coverage build folder and each keeps a
-coverage data file. The known issues are not consulted, so a known failure fails the target.
+``+test=rand``, ``rand_nopressure``, ``uc4``, ``fab_random`` or ``mem_errors``) at ten times its
+length over seeds 1 to 20 (``SEEDS=<n>``, ``TESTS='<glob> ...'`` for a subset). It is not part of
+CI. A run takes the row's plusargs with ``+seed`` set to its seed and ``+requests`` multiplied by
+ten, or ten times the test's own length where the row gives none (300 requests per port for
+``rand``, 500 for ``uc4``, 150 for ``fab_random``). ``top_perf_write_rate`` runs at its own length
+over seeds 1 to 5. The runs are taken seed by seed, every test of the subset at seed 1 first, so a
+regression stopped early has covered every test at its first seeds. The wall-clock limit of a run
+is ten times that of ``make test``. Every run is printed as PASS or FAIL with its seed, followed by
+the command that repeats it, which is also the first line of its log in ``$(BUILD)/tests``. With
+``COVERAGE=1`` the runs use the coverage build folder and each keeps a coverage data file. The
+known issues are not consulted, so a known failure fails the target.
 
 The cycle watchdog of 200,000 cycles and the request watchdog keep their values, so a run whose
-traffic outlasts 200,000 cycles fails at the cycle watchdog.
+traffic outlasts 200,000 cycles fails at the cycle watchdog. A use case 4 run at ten times its
+length takes about 40,000 cycles.
 
-The whole regression has not been run. One part of it was started on the five rows that pass at
-their normal length in ``make test``, ``top_uc4_strict``, ``top_uc4_ro``, ``top_uc4_ro_ido``,
-``top_uc4_fatal`` and ``top_fabric_random_faults``, with seeds 1 to 20 (100 runs, 5,000 requests
-per port for the use case 4 rows and 1,500 for the fabric row), as two commands run one after the
-other at the lowest priority::
+Use case 4
+----------
 
-   nice -n 19 make regress BUILD=build/regress JOBS=2 SEEDS=20 TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal'
-   nice -n 19 make regress BUILD=build/regress JOBS=2 SEEDS=20 TESTS='top_fabric_random_faults'
+The four use case 4 acceptance tests ran at exactly one fault per 100 requests (20,032 requests
+and 200 faults per run at ten times their length) with::
 
-The runner takes the runs in the order of the list and then of the seed, two at a time. The
-machine was shared, at a load average of 8 to 29 on its 8 cores, and the run was stopped after
-88 minutes. By then 46 runs had ended, the 20 of ``top_uc4_strict``, the 20 of ``top_uc4_ro`` and
-seeds 1 to 5 and 7 of ``top_uc4_ro_ido``, and every one failed:
+   nice -n 10 make regress JOBS=2 SEEDS=20 TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal'
+
+on a machine shared with other jobs. The first runner stopped without a result line after 8 runs,
+and a second one, started in its place, repeated them and was stopped after 12 runs so that the
+remaining runs could go one at a time beside the contention tests. Those were started in the same
+order with the runner's own run function and the same commands, so each log still begins with the
+command that repeats it,
+``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=M +seed=N
++requests=5000`` with ``+timeout=256`` added for ``top_uc4_ro_ido`` and ``+fatal`` for
+``top_uc4_fatal`` (M is 0 for ``top_uc4_strict`` and 2 for ``top_uc4_ro_ido``, 1 otherwise).
+By the end of this round 28 of the 80 runs had ended, 1 of them passing, and the other 52 did not run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 8 20 34 14
+   :widths: 22 7 26 31 14
 
    * - Run
      - Seed
      - Result
-     - A request over the bound (first reported)
+     - First request reported over the bound
      - Longest completed request
    * - ``top_uc4_strict``
      - 1
-     - request watchdog, cycle 19,200
-     - port 0 read, ID 5, 0x10002940, accepted at 16,642
-     - 2,517
+     - longest-request check at the end, cycle 39,448
+     - not named by the check
+     - 2,641
    * - ``top_uc4_strict``
      - 2
-     - request watchdog, cycle 21,504
-     - port 1 read, ID 4, 0x1000a940, accepted at 18,924
-     - 2,576
-   * - ``top_uc4_strict``
-     - 3
-     - request watchdog, cycle 3,584
-     - port 1 read, ID 6, 0x10000d00, accepted at 1,025
-     - 1,979
-   * - ``top_uc4_strict``
-     - 4
-     - request watchdog, cycle 5,376
-     - port 3 read, ID 3, 0x20000080, accepted at 2,853
-     - 2,114
-   * - ``top_uc4_strict``
-     - 5
      - request watchdog, cycle 4,352
-     - port 0 read, ID 7, 0x200006c0, accepted at 1,839
-     - 2,207
+     - port 2 read, ID 5, 0x20000dc0, accepted at 1,835
+     - 2,541
+   * - ``top_uc4_strict``
+     - 3
+     - request watchdog, cycle 6,912
+     - port 2 read, ID 3, 0x20000500, accepted at 4,347
+     - 2,522
+   * - ``top_uc4_strict``
+     - 4
+     - request watchdog, cycle 9,728
+     - port 0 read, ID 5, 0x1000b0c0, accepted at 7,134
+     - 2,607
+   * - ``top_uc4_strict``
+     - 5
+     - request watchdog, cycle 8,192
+     - port 3 read, ID 2, 0x1000cc00, accepted at 5,576
+     - 2,578
    * - ``top_uc4_strict``
      - 6
-     - request watchdog, cycle 26,112
-     - port 2 read, ID 4, 0x10009cc0, accepted at 23,420
-     - 2,604
+     - pass
+     - none
+     - 2,487
    * - ``top_uc4_strict``
      - 7
-     - request watchdog, cycle 20,224
-     - port 1 read, ID 7, 0x20000400, accepted at 17,584
-     - 2,498
-   * - ``top_uc4_strict``
-     - 8
-     - request watchdog, cycle 16,640
-     - port 3 read, ID 4, 0x10004c00, accepted at 14,005
-     - 2,654
-   * - ``top_uc4_strict``
-     - 9
-     - request watchdog, cycle 9,984
-     - port 2 read, ID 5, 0x1000c600, accepted at 7,432
-     - 2,511
-   * - ``top_uc4_strict``
-     - 10
-     - request watchdog, cycle 4,096
-     - port 2 read, ID 5, 0x10005500, accepted at 1,529
-     - 2,506
-   * - ``top_uc4_strict``
-     - 11
-     - request watchdog, cycle 5,632
-     - port 3 read, ID 6, 0x10000a80, accepted at 3,061
-     - 2,212
-   * - ``top_uc4_strict``
-     - 12
-     - request watchdog, cycle 6,144
-     - port 3 read, ID 2, 0x1000591c, accepted at 3,501
-     - 2,480
-   * - ``top_uc4_strict``
-     - 13
-     - request watchdog, cycle 6,400
-     - port 1 read, ID 6, 0x10008000, accepted at 3,854
-     - 2,310
-   * - ``top_uc4_strict``
-     - 14
-     - request watchdog, cycle 11,776
-     - port 0 read, ID 1, 0x1000e7c0, accepted at 9,251
-     - 2,559
-   * - ``top_uc4_strict``
-     - 15
-     - request watchdog, cycle 5,632
-     - port 0 read, ID 6, 0x10001540, accepted at 3,090
-     - 2,593
-   * - ``top_uc4_strict``
-     - 16
-     - request watchdog, cycle 9,216
-     - port 3 read, ID 7, 0x10003180, accepted at 6,658
-     - 2,514
-   * - ``top_uc4_strict``
-     - 17
-     - request watchdog, cycle 6,912
-     - port 1 read, ID 0, 0x1000b580, accepted at 4,348
-     - 2,625
-   * - ``top_uc4_strict``
-     - 18
-     - request watchdog, cycle 4,864
-     - port 1 read, ID 3, 0x100075c0, accepted at 2,316
-     - 2,523
-   * - ``top_uc4_strict``
-     - 19
-     - request watchdog, cycle 3,584
-     - port 1 read, ID 5, 0x10000940, accepted at 1,065
-     - 2,463
-   * - ``top_uc4_strict``
-     - 20
-     - request watchdog, cycle 3,584
-     - port 0 read, ID 6, 0x1000a440, accepted at 1,035
-     - 2,186
+     - request watchdog, cycle 3,072
+     - port 1 read, ID 4, 0x10006a80, accepted at 428
+     - 2,673
    * - ``top_uc4_ro``
      - 1
-     - request watchdog, cycle 17,152
-     - port 3 read, ID 7, 0x10004d6a, accepted at 14,528
-     - 2,579
+     - request watchdog, cycle 2,816
+     - port 2 read, ID 0, 0x20000000, accepted at 297
+     - 2,367
    * - ``top_uc4_ro``
      - 2
-     - request watchdog, cycle 12,544
-     - port 3 read, ID 7, 0x10006300, accepted at 9,944
-     - 2,281
+     - request watchdog, cycle 3,072
+     - port 2 read, ID 3, 0x1000d580, accepted at 515
+     - 2,559
    * - ``top_uc4_ro``
      - 3
-     - end-of-test check, one request took 2,657 cycles
-     - -
-     - 2,657
+     - request watchdog, cycle 24,576
+     - port 1 read, ID 4, 0x10002e7b, accepted at 22,048
+     - 2,449
    * - ``top_uc4_ro``
      - 4
-     - request watchdog, cycle 7,936
-     - port 2 read, ID 6, 0x10006740, accepted at 5,373
-     - 2,624
+     - request watchdog, cycle 5,120
+     - port 3 read, ID 3, 0x20000080, accepted at 2,562
+     - 2,560
    * - ``top_uc4_ro``
      - 5
-     - request watchdog, cycle 4,096
-     - port 0 read, ID 7, 0x10003e00, accepted at 1,545
-     - 2,582
+     - request watchdog, cycle 17,664
+     - port 3 read, ID 6, 0x10004c80, accepted at 14,981
+     - 2,712
    * - ``top_uc4_ro``
      - 6
-     - request watchdog, cycle 25,088
-     - port 0 read, ID 4, 0x100091c0, accepted at 22,561
-     - 2,402
+     - request watchdog, cycle 8,704
+     - port 2 read, ID 1, 0x10006440, accepted at 6,136
+     - 2,649
    * - ``top_uc4_ro``
      - 7
-     - request watchdog, cycle 6,144
-     - port 1 read, ID 2, 0x200007c0, accepted at 3,599
-     - 2,675
-   * - ``top_uc4_ro``
-     - 8
-     - request watchdog, cycle 13,312
-     - port 0 read, ID 3, 0x10007c00, accepted at 10,748
-     - 2,540
-   * - ``top_uc4_ro``
-     - 9
-     - request watchdog, cycle 10,240
-     - port 0 read, ID 3, 0x10008f00, accepted at 7,724
-     - 2,231
-   * - ``top_uc4_ro``
-     - 10
-     - request watchdog, cycle 7,680
-     - port 0 read, ID 1, 0x10006340, accepted at 5,102
-     - 2,021
-   * - ``top_uc4_ro``
-     - 11
-     - request watchdog, cycle 13,056
-     - port 0 read, ID 0, 0x100069c0, accepted at 10,517
-     - 2,388
-   * - ``top_uc4_ro``
-     - 12
-     - request watchdog, cycle 6,144
-     - port 1 read, ID 5, 0x100068dc, accepted at 3,609
-     - 2,310
-   * - ``top_uc4_ro``
-     - 13
-     - request watchdog, cycle 19,968
-     - port 1 read, ID 5, 0x1000c100, accepted at 17,405
-     - 2,571
-   * - ``top_uc4_ro``
-     - 14
-     - request watchdog, cycle 10,752
-     - port 0 read, ID 3, 0x100069c0, accepted at 8,197
-     - 2,564
-   * - ``top_uc4_ro``
-     - 15
-     - request watchdog, cycle 6,400
-     - port 1 read, ID 2, 0x10009140, accepted at 3,885
-     - 2,507
-   * - ``top_uc4_ro``
-     - 16
-     - request watchdog, cycle 6,144
-     - port 3 read, ID 7, 0x1000c640, accepted at 3,414
-     - 2,372
-   * - ``top_uc4_ro``
-     - 17
-     - request watchdog, cycle 19,200
-     - port 3 read, ID 4, 0x1000fd57, accepted at 16,677
-     - 2,575
-   * - ``top_uc4_ro``
-     - 18
-     - request watchdog, cycle 8,960
-     - port 2 read, ID 4, 0x10006bc0, accepted at 6,309
-     - 2,480
-   * - ``top_uc4_ro``
-     - 19
-     - request watchdog, cycle 14,336
-     - port 1 read, ID 7, 0x10000f00, accepted at 11,755
-     - 2,666
-   * - ``top_uc4_ro``
-     - 20
-     - request watchdog, cycle 4,864
-     - port 2 read, ID 6, 0x1000f001, accepted at 2,299
-     - 2,475
+     - request watchdog, cycle 3,072
+     - port 1 read, ID 4, 0x10005440, accepted at 465
+     - 2,481
    * - ``top_uc4_ro_ido``
      - 1
-     - request watchdog, cycle 12,800
-     - port 3 read, ID 5, 0x200000c0, accepted at 10,507
-     - 2,447
+     - request watchdog, cycle 2,816
+     - port 2 read, ID 0, 0x20000080, accepted at 479
+     - 2,258
    * - ``top_uc4_ro_ido``
      - 2
-     - request watchdog, cycle 15,360
-     - port 2 read, ID 3, 0x1000bd40, accepted at 13,073
-     - 2,285
-   * - ``top_uc4_ro_ido``
-     - 3
      - request watchdog, cycle 2,816
-     - port 1 read, ID 6, 0x10009a80, accepted at 531
-     - 2,354
-   * - ``top_uc4_ro_ido``
-     - 4
-     - request watchdog, cycle 8,192
-     - port 0 read, ID 6, 0x1000acc0, accepted at 5,921
+     - port 2 read, ID 6, 0x100053c0, accepted at 507
      - 2,332
    * - ``top_uc4_ro_ido``
+     - 3
+     - request watchdog, cycle 2,560
+     - port 2 read, ID 4, 0x10001580, accepted at 291
+     - 1,934
+   * - ``top_uc4_ro_ido``
+     - 4
+     - request watchdog, cycle 5,376
+     - port 3 read, ID 5, 0x1000c300, accepted at 3,093
+     - 2,164
+   * - ``top_uc4_ro_ido``
      - 5
-     - request watchdog, cycle 7,168
-     - port 3 read, ID 1, 0x1000d975, accepted at 4,888
-     - 2,348
+     - request watchdog, cycle 4,352
+     - port 2 read, ID 7, 0x1000d5c0, accepted at 2,094
+     - 2,392
+   * - ``top_uc4_ro_ido``
+     - 6
+     - request watchdog, cycle 9,984
+     - port 3 read, ID 2, 0x20000740, accepted at 7,611
+     - 2,310
    * - ``top_uc4_ro_ido``
      - 7
-     - request watchdog, cycle 4,352
-     - port 2 read, ID 3, 0x10000651, accepted at 2,037
-     - 2,287
+     - request watchdog, cycle 2,560
+     - port 1 read, ID 4, 0x1000bac0, accepted at 284
+     - 2,194
+   * - ``top_uc4_fatal``
+     - 1
+     - request watchdog, cycle 3,328
+     - port 2 read, ID 0, 0x20000080, accepted at 711
+     - 2,508
+   * - ``top_uc4_fatal``
+     - 2
+     - request watchdog, cycle 3,072
+     - port 2 read, ID 3, 0x1000d580, accepted at 515
+     - 2,447
+   * - ``top_uc4_fatal``
+     - 3
+     - request watchdog, cycle 25,344
+     - port 1 read, ID 0, 0x1000ea60, accepted at 22,740
+     - 2,411
+   * - ``top_uc4_fatal``
+     - 4
+     - request watchdog, cycle 5,120
+     - port 3 read, ID 3, 0x20000080, accepted at 2,518
+     - 2,413
+   * - ``top_uc4_fatal``
+     - 5
+     - request watchdog, cycle 14,848
+     - port 2 read, ID 7, 0x1000d179, accepted at 12,334
+     - 2,583
+   * - ``top_uc4_fatal``
+     - 6
+     - request watchdog, cycle 22,528
+     - port 2 read, ID 0, 0x1000d840, accepted at 19,921
+     - 2,654
+   * - ``top_uc4_fatal``
+     - 7
+     - request watchdog, cycle 8,448
+     - port 2 read, ID 1, 0x100012c0, accepted at 5,927
+     - 2,663
 
-Each run is repeated by the first line of its log, ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2
-+verilator+seed+N +test=uc4 +modes=0 +seed=N +requests=5000`` for ``top_uc4_strict`` with N its
-seed, and with ``+modes=1`` or ``+modes=2 +timeout=256`` for the other two rows. Every failure but
-one is the request watchdog at the completion bound (2,512 cycles at the timeout of 512, 2,256 for
-``top_uc4_ro_ido`` at 256), and every request it reports over the bound is a read.
-``top_uc4_ro`` at seed 3 ran to its end and failed the test's own check of the longest request. No
-run reported a model data error or an inbound answer over its allowance. At seeds 3 and 4
-``top_uc4_strict`` at its normal length (500 requests per port, ``+seed=3`` and ``+seed=4``
-without ``+requests``) passes in ``make test``'s build, with its longest request at 2,411 and 1,860 cycles, so at ten times the
-length the traffic differs from the start. The use case 4 test answers outbound snoops after 40
-to 59 cycles and injects faults and memory errors at about one per 86 requests (the figure it
-prints at its normal length), both outside the conditions under which the interface specification
-(Errors) promises the completion bound, so the watchdog is stricter than the specification for
-this traffic.
+Every failing run but one stopped at the request watchdog on a read. ``top_uc4_strict`` at seed
+1 ran to its end, passed every other check with exactly 200 faults, and failed the test's own
+check of its longest request (2,641 cycles against 2,512). Four failures were traced from the
+testbench side, with ``+trace`` on the same build and with the request trace that the testbench
+prints when the watchdog fires. All four show the same case.
 
-Not run: seeds 6 and 8 to 20 of ``top_uc4_ro_ido`` (seeds 6 and 8 were stopped while running),
-every seed of ``top_uc4_fatal`` and of ``top_fabric_random_faults``, and the eleven other rows of the regression, which fail at their normal length
-(see the README's known issues): ``top_random_strict``, ``top_random_ro``, ``top_random_ro_ido``,
-``top_random_calm``, ``top_memory_errors``, ``top_uc4_contended``,
-``top_fabric_contended_faults``, ``top_fabric_window_answers``, ``top_fabric_poison_forward``,
-``top_fabric_poison_fatal`` and ``top_fabric_poison_fatal_one_line``. No bound was raised.
+.. list-table:: Traced failures
+   :header-rows: 1
+   :widths: 16 28 56
 
-Earlier, to show the target, two seeds of one test ran on the coverage build of the subset
-above::
+   * - Run
+     - Request over the bound
+     - What it waited for
+   * - ``top_uc4_ro``, seed 1
+     - port 2 (STRICT) read, ID 0, 0x20000000 (non-snooped window, 2 lines, slice 2 and 3),
+       accepted at 297, no response at 2,816
+     - Another port's SRI of line 0x400352 (slice 0) at cycle 129 takes the directed late-answer
+       fault (answer 821 cycles after the snoop). Port 2's write of ID 0 to 0x1000d440 (4 lines,
+       one of them 0x400352), accepted at 169, waits for the quarantine of that line, issues its
+       SRI at 1,172 and writes memory at 1,231. Port 2's writes accepted from 255 to 292 complete
+       about 1,172 cycles after their AW. The six reads of port 2 with ID 0 accepted from 199 to
+       297 are ordered after the write of 169. They return one after another: at 1,635, 1,964,
+       2,064, 2,402 and 2,633, each read's lines snooped again (for example SR of lines 0x400320
+       to 0x400323 at 1,786 to 1,795, after an SI of every one of them by other ports at 865 to
+       923) only when the read before it of its ID has returned. 5 directed faults in the first
+       10 snoops, none later before the failure.
+   * - ``top_uc4_ro_ido``, seed 3 (timeout 256)
+     - port 2 (RO) read, ID 4, 0x10001580, accepted at 291, no response at 2,560
+     - An SR of line 0x4001e7 (slice 3) at cycle 126 takes the directed missing-answer fault.
+       Port 2's write of 0x100079fb (3 lines from 0x4001e7), accepted at 120, without RO, issues
+       its SRI at 1,165 after the quarantine and is answered at 1,256, and port 2's writes
+       accepted before 300 complete about 1,186 cycles after their AW. Port 2's reads of ID 4
+       accepted from 200 to 291 return at 1,515, 1,911, 2,142, 2,207 and 2,223, and the sixth is
+       still open at 2,560 (bound 2,256).
+   * - ``top_uc4_strict``, seed 2
+     - port 2 read, ID 5, 0x20000dc0, accepted at 1,835, no response at 4,352
+     - An SR of line 0x4003c1 (slice 0) at cycle 129 takes the directed late-answer fault (answer
+       at 1,120). Port 2's write of 0x1000f056 (lines 0x4003c1 and 0x4003c2), accepted at 142,
+       waits for the quarantine, issues its SI at 1,168 and is answered at 1,286, and port 2's
+       writes accepted from 144 to 207 complete about 1,145 cycles after their AW. The reads of
+       port 2 with ID 5 then return one after another:
+       accepted at 447 (returned at 2,307), 1,343 (3,142), 1,426 (3,298), 1,627 (3,301), 1,633
+       (3,377) and 1,667 (4,208, 2,541 cycles), and the read of 1,835 is open at 4,352. Reads
+       accepted after the hold ended still wait for the ones ahead of them in their ID.
+   * - ``top_uc4_ro``, seed 3
+     - port 1 (RO) read, ID 4, 0x10005300 (WRAP, 8 lines), accepted at 22,036, open after 2,540
+       cycles at 24,576
+     - An SR of line 0x40025d (slice 1) at cycle 19,877 takes a missing-answer fault of the random
+       phase. Port 1's write of 0x100096c0 (4 lines from 0x40025b), accepted at 20,018, without
+       RO, waits for the quarantine and is answered at 21,014, and port 1's later writes without
+       RO with it (990 to 996 cycles). Port 1 then has 17 reads of ID 4 open, accepted
+       from 20,164 to 22,048, which return one after another from 21,848 to 24,336 at 2 to 663
+       cycles apart. The request's own lines see 4 to 7 outbound snoops each while it waits. 13
+       faults (7 fabric faults and 6 memory errors) fall in the 2,048 cycles before its acceptance
+       and its wait, as the rate allows.
 
-   make regress COVERAGE=1 SIM_OPT=-O0 TESTS=top_fabric_poison_fatal_one_line SEEDS=2 JOBS=2
+The case, from the interface specification's point of view:
 
-Both runs (``+requests=10``, seeds 1 and 2) failed at the request watchdog at cycle 2,816, with the
-longest request at 2,644 and 2,672 cycles. Ten requests per port to one line, with every snoop
-answered MODIFIED with poisoned data under the fatal policy, take longer than the completion bound.
+- Stimulus: a write of a port whose line is in quarantine after a faulted snoop of another
+  request (a late or a missing answer, one fault), and several reads of the same port and AXI ID
+  ordered after that write, each fetched before its ordering point and invalidated while it waits
+  (agents' stores and other ports' SI and SRI of its lines).
+- Expected: every request completes within the snoop timeout plus 2,000 cycles (interface
+  specification, Requests that meet, Completion bound), because the faults come at one per 100
+  requests and the fabric, memory and agents keep the conditions of use.
+- Seen: the quarantine holds the port's ordering point for about 1,040 cycles, and afterwards the
+  reads of one ID return one at a time, each fetched again only when it is next for its ID, so the
+  n-th read of the ID waits for about n fetches after the ordering point has passed. With five or
+  more such reads the last one exceeds the bound. The specification (Line transactions, Reads,
+  step 5) fetches a read again only when it would be returned, so the completion bound of use case
+  4 does not hold for such a chain, and either the design (fetch a read again as soon as its watch
+  fires and its ordering point has passed) or the specification's bound has to change.
+
+No run reported a model data error, a record mismatch, a fault count other than requests/100 or
+an inbound answer over its allowance.
+
+Write rate
+----------
+
+``top_perf_write_rate`` ran at seeds 1 to 5 with::
+
+   nice -n 10 make regress JOBS=1 SEEDS=5 TESTS='top_perf_write_rate'
+
+Seed 1 ran under that runner, which was then stopped to free its slot, and seeds 2 to 5 ran one
+at a time with the runner's run function and the same commands. Every port must accept at least
+0.76 lines per cycle over the 20,000 measured cycles (use case 1). Every seed passes. The lowest
+figure is 0.764 (port 1, seed 5), so the margin depends on the seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 20 20
+
+   * - Seed
+     - Lines per cycle, ports 0 to 3
+     - Longest inbound answer (cycles)
+     - Result
+   * - 1
+     - 0.796, 0.798, 0.815, 0.804
+     - 60
+     - pass
+   * - 2
+     - 0.827, 0.831, 0.829, 0.848
+     - 60
+     - pass
+   * - 3
+     - 0.805, 0.815, 0.805, 0.818
+     - 59
+     - pass
+   * - 4
+     - 0.866, 0.891, 0.883, 0.873
+     - 60
+     - pass
+   * - 5
+     - 0.805, 0.764, 0.812, 0.798
+     - 60
+     - pass
 
 Formal proofs
 =============
