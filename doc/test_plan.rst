@@ -365,7 +365,8 @@ Inbound snoops and same-line service
        has waited 326 cycles, past YIELD_LIMIT, so the read is elected ahead of the released write
        without a hold and issues SR, which is answered after the timeout. Each line must see
        exactly one SR, its agent load answered RELEASED and its SR fault taken, and every request
-       must meet the completion bound of 2,064 cycles and every inbound answer its allowance.
+       must meet its contention bound and every inbound answer its allowance. The test prints its
+       longest request against the completion bound of 2,064 cycles as well.
    * - top_isnp_miss_stream
      - 3
      - Port 0 owns eight lines of slice 2 behind a head stalled for 480 cycles, every other one
@@ -1101,6 +1102,9 @@ no random test without backpressure and no design-review test raises the watchdo
 No test raises the request watchdog. The random and reset tests stall their channels cycle by
 cycle, which is not a long stretch, and the design-review tests may not raise it, so every test runs
 at the bound. A test that fails it is listed in the README's known issues with its longest request.
+The tests with ``+contention`` load the block beyond the conditions of the completion bound and
+check each request against its contention bound in place of the watchdog (see Contention bound).
+The use case 4 acceptance tests keep the watchdog at the timeout plus 2,000 cycles.
 
 Inbound answer allowance
 ========================
@@ -1914,13 +1918,14 @@ and 200 faults per run at ten times their length) with::
 
 on a machine shared with other jobs. The first runner stopped without a result line after 8 runs,
 and a second one, started in its place, repeated them and was stopped after 12 runs so that the
-remaining runs could go one at a time beside the contention tests. Those were started in the same
-order with the runner's own run function and the same commands, so each log still begins with the
+remaining runs could go one at a time beside the contention tests. Those were started with the
+runner's own run function and the same commands, one sequence in the runner's order and, once the
+contention tests had ended, a second one from seed 20 downwards, so each log still begins with the
 command that repeats it,
 ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=M +seed=N
 +requests=5000`` with ``+timeout=256`` added for ``top_uc4_ro_ido`` and ``+fatal`` for
 ``top_uc4_fatal`` (M is 0 for ``top_uc4_strict`` and 2 for ``top_uc4_ro_ido``, 1 otherwise).
-By the end of this round 28 of the 80 runs had ended, 1 of them passing, and the other 52 did not run.
+By the end of this round 31 of the 80 runs had ended, 1 of them passing, and the other 49 did not run.
 
 .. list-table::
    :header-rows: 1
@@ -1966,6 +1971,11 @@ By the end of this round 28 of the 80 runs had ended, 1 of them passing, and the
      - request watchdog, cycle 3,072
      - port 1 read, ID 4, 0x10006a80, accepted at 428
      - 2,673
+   * - ``top_uc4_strict``
+     - 8
+     - request watchdog, cycle 33,024
+     - port 1 read, ID 4, 0x20000e80, accepted at 30,408
+     - 2,677
    * - ``top_uc4_ro``
      - 1
      - request watchdog, cycle 2,816
@@ -2001,6 +2011,11 @@ By the end of this round 28 of the 80 runs had ended, 1 of them passing, and the
      - request watchdog, cycle 3,072
      - port 1 read, ID 4, 0x10005440, accepted at 465
      - 2,481
+   * - ``top_uc4_ro``
+     - 8
+     - request watchdog, cycle 12,800
+     - port 0 read, ID 7, 0x10008340, accepted at 10,256
+     - 2,581
    * - ``top_uc4_ro_ido``
      - 1
      - request watchdog, cycle 2,816
@@ -2036,6 +2051,11 @@ By the end of this round 28 of the 80 runs had ended, 1 of them passing, and the
      - request watchdog, cycle 2,560
      - port 1 read, ID 4, 0x1000bac0, accepted at 284
      - 2,194
+   * - ``top_uc4_ro_ido``
+     - 8
+     - reference model or protocol check failed, see MODEL ERROR above
+     - -
+     - 2,279
    * - ``top_uc4_fatal``
      - 1
      - request watchdog, cycle 3,328
