@@ -1078,9 +1078,12 @@ Measured targets
    * - top_inbound_release, top_dr9_head_stall
      - inbound answer within 64 cycles (use case 3)
      - 64 cycles
-   * - every top-level test
+   * - every top-level test without ``+contention``
      - completion within the snoop timeout plus 2,000 cycles (use case 4)
      - 2,512 cycles
+   * - the tests with ``+contention``
+     - completion within the contention bound (interface specification, Requests that meet)
+     - each request's own bound
    * - slice_rate
      - one new line per cycle per slice, the sizing of the slices
      - 0.95 lines per cycle
