@@ -186,8 +186,8 @@ tests inject 20 faults in 2,032 requests, 5 directed and 15 in the random phase.
 Every request must complete within the snoop timeout plus 2,000 cycles, checked by the request
 watchdog and by the test's own check of its longest request.
 
-The stress tests run the same traffic at the rate the use case 4 tests had before: the directed
-fabric faults on top of one port or fabric fault per 130 requests, and memory errors by count (one
+The stress tests run the same traffic at a higher fault rate: the directed fabric faults on top of
+one port or fabric fault per 130 requests, and memory errors by count (one
 read in 313 or 331 and one write in 307 or 337 on slices 0 and 1, and one refresh in 23 or 29).
 They inject one fault per 70 to 75 requests at their seeds, so they lie outside the conditions of
 the completion bound and are checked against the contention bound (see Contention bound), printing
