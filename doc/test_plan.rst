@@ -1928,7 +1928,7 @@ command that repeats it,
 ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=M +seed=N
 +requests=5000`` with ``+timeout=256`` added for ``top_uc4_ro_ido`` and ``+fatal`` for
 ``top_uc4_fatal`` (M is 0 for ``top_uc4_strict`` and 2 for ``top_uc4_ro_ido``, 1 otherwise).
-By the end of this round 31 of the 80 runs had ended, 1 of them passing, and the other 49 did not run.
+By the end of this round 41 of the 80 runs had ended, 1 of them passing, and the other 39 did not run.
 
 .. list-table::
    :header-rows: 1
@@ -1979,6 +1979,21 @@ By the end of this round 31 of the 80 runs had ended, 1 of them passing, and the
      - request watchdog, cycle 33,024
      - port 1 read, ID 4, 0x20000e80, accepted at 30,408
      - 2,677
+   * - ``top_uc4_strict``
+     - 9
+     - request watchdog, cycle 5,120
+     - port 2 read, ID 5, 0x1000a0c0, accepted at 2,591
+     - 2,602
+   * - ``top_uc4_strict``
+     - 19
+     - request watchdog, cycle 12,032
+     - port 2 read, ID 1, 0x20000bc0, accepted at 9,492
+     - 2,229
+   * - ``top_uc4_strict``
+     - 20
+     - request watchdog, cycle 22,272
+     - port 2 read, ID 3, 0x1000761c, accepted at 19,674
+     - 2,700
    * - ``top_uc4_ro``
      - 1
      - request watchdog, cycle 2,816
@@ -2019,6 +2034,16 @@ By the end of this round 31 of the 80 runs had ended, 1 of them passing, and the
      - request watchdog, cycle 12,800
      - port 0 read, ID 7, 0x10008340, accepted at 10,256
      - 2,581
+   * - ``top_uc4_ro``
+     - 19
+     - request watchdog, cycle 5,632
+     - port 0 read, ID 3, 0x10000239, accepted at 3,006
+     - 2,469
+   * - ``top_uc4_ro``
+     - 20
+     - request watchdog, cycle 4,864
+     - port 3 read, ID 3, 0x100006c0, accepted at 2,351
+     - 2,435
    * - ``top_uc4_ro_ido``
      - 1
      - request watchdog, cycle 2,816
@@ -2056,9 +2081,19 @@ By the end of this round 31 of the 80 runs had ended, 1 of them passing, and the
      - 2,194
    * - ``top_uc4_ro_ido``
      - 8
-     - reference model or protocol check failed, see MODEL ERROR above
-     - -
+     - model error, cycle 6,268
+     - agent 6 observed line 0x4001fe without port 1 write #1307, which had to be visible since cycle 6243 because a later write of its port landed
      - 2,279
+   * - ``top_uc4_ro_ido``
+     - 19
+     - request watchdog, cycle 5,888
+     - port 0 read, ID 2, 0x1000da3f, accepted at 3,466
+     - 2,330
+   * - ``top_uc4_ro_ido``
+     - 20
+     - request watchdog, cycle 2,560
+     - port 3 read, ID 4, 0x10003b40, accepted at 296
+     - 2,284
    * - ``top_uc4_fatal``
      - 1
      - request watchdog, cycle 3,328
@@ -2094,8 +2129,23 @@ By the end of this round 31 of the 80 runs had ended, 1 of them passing, and the
      - request watchdog, cycle 8,448
      - port 2 read, ID 1, 0x100012c0, accepted at 5,927
      - 2,663
+   * - ``top_uc4_fatal``
+     - 8
+     - request watchdog, cycle 27,648
+     - port 2 read, ID 7, 0x100069bf, accepted at 25,128
+     - 2,618
+   * - ``top_uc4_fatal``
+     - 19
+     - request watchdog, cycle 4,352
+     - port 0 read, ID 3, 0x200000c0, accepted at 1,829
+     - 1,997
+   * - ``top_uc4_fatal``
+     - 20
+     - request watchdog, cycle 3,072
+     - port 3 read, ID 3, 0x100021b5, accepted at 514
+     - 2,417
 
-Every failing run but one stopped at the request watchdog on a read. ``top_uc4_strict`` at seed
+Every failing run but two stopped at the request watchdog on a read. ``top_uc4_strict`` at seed
 1 ran to its end, passed every other check with exactly 200 faults, and failed the test's own
 check of its longest request (2,641 cycles against 2,512). Four failures were traced from the
 testbench side, with ``+trace`` on the same build and with the request trace that the testbench
@@ -2168,8 +2218,31 @@ The case, from the interface specification's point of view:
   4 does not hold for such a chain, and either the design (fetch a read again as soon as its watch
   fires and its ordering point has passed) or the specification's bound has to change.
 
-No run reported a model data error, a record mismatch, a fault count other than requests/100 or
-an inbound answer over its allowance.
+``top_uc4_ro_ido`` at seed 8 stopped at a reference model error at cycle 6,267, an ordering
+violation, traced with ``+trace`` on the same build:
+
+- Stimulus: port 1 (RO_IDO) writes 0x10007ed3 with ID 13 (16 beats of 16 bytes, lines 0x4001fb to
+  0x4001ff, RO and IDO clear, requester class 7), accepted at cycle 5,697. Its line 0x4001fe (slice
+  1) is the port's write line 1,307, and its SRI at 5,727 is answered MISS at 5,771. Port 1 then
+  writes 0x10002800 with ID 2 (lines 0x4000a0 to 0x4000a3, RO and IDO clear, class 0) at 5,707,
+  and 0x200003c0 with ID 2 (non-snooped window, lines 0x80000f to 0x800012, IDO set, class 0) at
+  5,821. Agent 6 loads line 0x4001fe, and the fabric sends an inbound READ at 6,256.
+- Expected: the write of 5,707 is ordered after the write of 5,697 (it has neither RO nor IDO),
+  and the non-snooped write of 5,821 after the write of 5,707 (same class), so neither may reach
+  memory before the write of 5,697 has committed. An inbound snoop to a committed write's line is
+  answered RELEASED only after that write's memory data handshake (interface specification,
+  Inbound snoops), so the agent must see the write of 5,697.
+- Seen: lines 0x4000a2 and 0x4000a3 of the write of 5,707 are written to memory at 6,174 and
+  6,175, and the non-snooped lines of the write of 5,821 at 6,148 to 6,187. The inbound READ of
+  line 0x4001fe is answered RELEASED at 6,266, 10 cycles after its handshake, with no memory write
+  of that line since cycle 4,047 and none of the burst of 5,697 by cycle 6,268. The model reports
+  that agent 6 observed the line without port 1's write line 1,307, which had to be visible since
+  cycle 6,243 because a later write of its port had landed. The nearest fabric faults were applied
+  at 4,672 to 5,172, on other lines. Whether the slice granted the release of a committed write or
+  port 1 committed younger writes past an uncommitted one cannot be told from the ports.
+
+No other run reported a model data error, and none a record mismatch, a fault count other than
+requests/100 or an inbound answer over its allowance.
 
 Write rate
 ----------
