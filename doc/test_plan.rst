@@ -1928,7 +1928,7 @@ command that repeats it,
 ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=M +seed=N
 +requests=5000`` with ``+timeout=256`` added for ``top_uc4_ro_ido`` and ``+fatal`` for
 ``top_uc4_fatal`` (M is 0 for ``top_uc4_strict`` and 2 for ``top_uc4_ro_ido``, 1 otherwise).
-By the end of this round 41 of the 80 runs had ended, 1 of them passing, and the other 39 did not run.
+By the end of this round 44 of the 80 runs had ended, 2 of them passing, and the other 36 did not run.
 
 .. list-table::
    :header-rows: 1
@@ -2035,6 +2035,11 @@ By the end of this round 41 of the 80 runs had ended, 1 of them passing, and the
      - port 0 read, ID 7, 0x10008340, accepted at 10,256
      - 2,581
    * - ``top_uc4_ro``
+     - 9
+     - pass
+     - none
+     - 2,510
+   * - ``top_uc4_ro``
      - 19
      - request watchdog, cycle 5,632
      - port 0 read, ID 3, 0x10000239, accepted at 3,006
@@ -2085,6 +2090,11 @@ By the end of this round 41 of the 80 runs had ended, 1 of them passing, and the
      - agent 6 observed line 0x4001fe without port 1 write #1307, which had to be visible since cycle 6243 because a later write of its port landed
      - 2,279
    * - ``top_uc4_ro_ido``
+     - 18
+     - request watchdog, cycle 2,560
+     - port 2 read, ID 4, 0x10002c40, accepted at 286
+     - 2,207
+   * - ``top_uc4_ro_ido``
      - 19
      - request watchdog, cycle 5,888
      - port 0 read, ID 2, 0x1000da3f, accepted at 3,466
@@ -2134,6 +2144,11 @@ By the end of this round 41 of the 80 runs had ended, 1 of them passing, and the
      - request watchdog, cycle 27,648
      - port 2 read, ID 7, 0x100069bf, accepted at 25,128
      - 2,618
+   * - ``top_uc4_fatal``
+     - 18
+     - request watchdog, cycle 9,216
+     - port 3 read, ID 3, 0x1000c398, accepted at 6,695
+     - 2,582
    * - ``top_uc4_fatal``
      - 19
      - request watchdog, cycle 4,352
@@ -2239,7 +2254,9 @@ violation, traced with ``+trace`` on the same build:
   that agent 6 observed the line without port 1's write line 1,307, which had to be visible since
   cycle 6,243 because a later write of its port had landed. The nearest fabric faults were applied
   at 4,672 to 5,172, on other lines. Whether the slice granted the release of a committed write or
-  port 1 committed younger writes past an uncommitted one cannot be told from the ports.
+  port 1 committed younger writes past an uncommitted one cannot be told from the ports. At its
+normal length (``+seed=8`` without ``+requests``) the test passes, with its longest request at
+2,140 cycles.
 
 No other run reported a model data error, and none a record mismatch, a fault count other than
 requests/100 or an inbound answer over its allowance.
