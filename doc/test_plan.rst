@@ -2184,8 +2184,9 @@ prints when the watchdog fires. All four show the same case.
        297 are ordered after the write of 169. They return one after another: at 1,635, 1,964,
        2,064, 2,402 and 2,633, each read's lines snooped again (for example SR of lines 0x400320
        to 0x400323 at 1,786 to 1,795, after an SI of every one of them by other ports at 865 to
-       923) only when the read before it of its ID has returned. 5 directed faults in the first
-       10 snoops, none later before the failure.
+       923) only when the read before it of its ID has returned. The 5 directed faults are the
+       only fabric faults before the failure, and 3 memory errors of the random phase come at
+       2,345 to 2,691.
    * - ``top_uc4_ro_ido``, seed 3 (timeout 256)
      - port 2 (RO) read, ID 4, 0x10001580, accepted at 291, no response at 2,560
      - An SR of line 0x4001e7 (slice 3) at cycle 126 takes the directed missing-answer fault.
@@ -2254,12 +2255,13 @@ violation, traced with ``+trace`` on the same build:
   that agent 6 observed the line without port 1's write line 1,307, which had to be visible since
   cycle 6,243 because a later write of its port had landed. The nearest fabric faults were applied
   at 4,672 to 5,172, on other lines. Whether the slice granted the release of a committed write or
-  port 1 committed younger writes past an uncommitted one cannot be told from the ports. At its
-normal length (``+seed=8`` without ``+requests``) the test passes, with its longest request at
-2,140 cycles.
+    port 1 committed younger writes past an uncommitted one cannot be told from the ports. At its
+  normal length (``+seed=8`` without ``+requests``) the test passes, with its longest request at
+  2,140 cycles.
 
-No other run reported a model data error, and none a record mismatch, a fault count other than
-requests/100 or an inbound answer over its allowance.
+No other run reported a model error other than the request watchdog's, and no run an inbound
+answer over its allowance, up to its stop. The record and fault count checks at the end ran only
+in the runs that reached it (the passing runs and ``top_uc4_strict`` at seed 1), and held there.
 
 Write rate
 ----------
