@@ -1928,7 +1928,9 @@ command that repeats it,
 ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=M +seed=N
 +requests=5000`` with ``+timeout=256`` added for ``top_uc4_ro_ido`` and ``+fatal`` for
 ``top_uc4_fatal`` (M is 0 for ``top_uc4_strict`` and 2 for ``top_uc4_ro_ido``, 1 otherwise).
-By the end of this round 44 of the 80 runs had ended, 2 of them passing, and the other 36 did not run.
+All 80 runs ended, and 4 of them passed (``top_uc4_strict`` at seed 6, ``top_uc4_ro`` at seed 9,
+``top_uc4_ro_ido`` at seed 13 and ``top_uc4_fatal`` at seed 10). Where the two sequences met, two
+runs were started a second time, and those second starts were stopped, so their first logs stand.
 
 .. list-table::
    :header-rows: 1
@@ -1985,6 +1987,51 @@ By the end of this round 44 of the 80 runs had ended, 2 of them passing, and the
      - port 2 read, ID 5, 0x1000a0c0, accepted at 2,591
      - 2,602
    * - ``top_uc4_strict``
+     - 10
+     - request watchdog, cycle 5,888
+     - port 1 read, ID 1, 0x1000447b, accepted at 3,352
+     - 2,570
+   * - ``top_uc4_strict``
+     - 11
+     - request watchdog, cycle 7,936
+     - port 1 read, ID 1, 0x20000500, accepted at 5,405
+     - 2,523
+   * - ``top_uc4_strict``
+     - 12
+     - request watchdog, cycle 6,912
+     - port 2 read, ID 0, 0x10002000, accepted at 4,318
+     - 2,495
+   * - ``top_uc4_strict``
+     - 13
+     - request watchdog, cycle 8,448
+     - port 3 read, ID 3, 0x1000cc40, accepted at 5,813
+     - 2,502
+   * - ``top_uc4_strict``
+     - 14
+     - request watchdog, cycle 29,184
+     - port 1 read, ID 7, 0x1000d9c0, accepted at 26,613
+     - 2,621
+   * - ``top_uc4_strict``
+     - 15
+     - request watchdog, cycle 5,888
+     - port 0 read, ID 3, 0x20000380, accepted at 3,323
+     - 2,455
+   * - ``top_uc4_strict``
+     - 16
+     - longest-request check at the end, cycle 39,963
+     - not named by the check
+     - 2,575
+   * - ``top_uc4_strict``
+     - 17
+     - request watchdog, cycle 14,080
+     - port 3 read, ID 2, 0x10001bc0, accepted at 11,503
+     - 2,299
+   * - ``top_uc4_strict``
+     - 18
+     - request watchdog, cycle 6,400
+     - port 2 read, ID 6, 0x100062c0, accepted at 3,880
+     - 2,522
+   * - ``top_uc4_strict``
      - 19
      - request watchdog, cycle 12,032
      - port 2 read, ID 1, 0x20000bc0, accepted at 9,492
@@ -2040,6 +2087,51 @@ By the end of this round 44 of the 80 runs had ended, 2 of them passing, and the
      - none
      - 2,510
    * - ``top_uc4_ro``
+     - 10
+     - request watchdog, cycle 12,800
+     - port 3 read, ID 3, 0x1000bb80, accepted at 10,176
+     - 2,355
+   * - ``top_uc4_ro``
+     - 11
+     - request watchdog, cycle 13,056
+     - port 2 read, ID 2, 0x1000dd00, accepted at 10,493
+     - 2,638
+   * - ``top_uc4_ro``
+     - 12
+     - request watchdog, cycle 7,168
+     - port 3 read, ID 4, 0x1000c880, accepted at 4,595
+     - 2,200
+   * - ``top_uc4_ro``
+     - 13
+     - request watchdog, cycle 13,824
+     - port 0 read, ID 4, 0x10009940, accepted at 11,141
+     - 2,543
+   * - ``top_uc4_ro``
+     - 14
+     - request watchdog, cycle 16,128
+     - port 1 read, ID 0, 0x10003240, accepted at 13,608
+     - 2,641
+   * - ``top_uc4_ro``
+     - 15
+     - request watchdog, cycle 4,352
+     - port 2 read, ID 2, 0x20000200, accepted at 1,784
+     - 2,296
+   * - ``top_uc4_ro``
+     - 16
+     - request watchdog, cycle 15,104
+     - port 2 read, ID 1, 0x20000a80, accepted at 12,573
+     - 2,196
+   * - ``top_uc4_ro``
+     - 17
+     - longest-request check at the end, cycle 38,373
+     - not named by the check
+     - 2,581
+   * - ``top_uc4_ro``
+     - 18
+     - request watchdog, cycle 6,912
+     - port 1 read, ID 4, 0x30008f00, accepted at 4,372
+     - 2,585
+   * - ``top_uc4_ro``
      - 19
      - request watchdog, cycle 5,632
      - port 0 read, ID 3, 0x10000239, accepted at 3,006
@@ -2089,6 +2181,51 @@ By the end of this round 44 of the 80 runs had ended, 2 of them passing, and the
      - model error, cycle 6,268
      - agent 6 observed line 0x4001fe without port 1 write #1307, which had to be visible since cycle 6243 because a later write of its port landed
      - 2,279
+   * - ``top_uc4_ro_ido``
+     - 9
+     - request watchdog, cycle 5,120
+     - port 0 read, ID 1, 0x100062ed, accepted at 2,859
+     - 2,311
+   * - ``top_uc4_ro_ido``
+     - 10
+     - request watchdog, cycle 5,888
+     - port 0 read, ID 4, 0x1000c440, accepted at 3,581
+     - 2,335
+   * - ``top_uc4_ro_ido``
+     - 11
+     - request watchdog, cycle 6,400
+     - port 2 read, ID 2, 0x1000a400, accepted at 4,040
+     - 2,282
+   * - ``top_uc4_ro_ido``
+     - 12
+     - request watchdog, cycle 6,656
+     - port 1 read, ID 1, 0x10008540, accepted at 4,359
+     - 2,365
+   * - ``top_uc4_ro_ido``
+     - 13
+     - pass
+     - none
+     - 2,239
+   * - ``top_uc4_ro_ido``
+     - 14
+     - request watchdog, cycle 11,264
+     - port 2 read, ID 6, 0x20000000, accepted at 8,918
+     - 2,300
+   * - ``top_uc4_ro_ido``
+     - 15
+     - request watchdog, cycle 12,544
+     - port 0 read, ID 2, 0x10004938, accepted at 10,283
+     - 2,336
+   * - ``top_uc4_ro_ido``
+     - 16
+     - request watchdog, cycle 5,120
+     - port 1 read, ID 7, 0x20000e00, accepted at 2,798
+     - 2,275
+   * - ``top_uc4_ro_ido``
+     - 17
+     - request watchdog, cycle 5,632
+     - port 2 read, ID 0, 0x1000c980, accepted at 3,298
+     - 1,956
    * - ``top_uc4_ro_ido``
      - 18
      - request watchdog, cycle 2,560
@@ -2145,6 +2282,51 @@ By the end of this round 44 of the 80 runs had ended, 2 of them passing, and the
      - port 2 read, ID 7, 0x100069bf, accepted at 25,128
      - 2,618
    * - ``top_uc4_fatal``
+     - 9
+     - request watchdog, cycle 15,616
+     - port 0 read, ID 3, 0x20000ac0, accepted at 13,052
+     - 2,416
+   * - ``top_uc4_fatal``
+     - 10
+     - pass
+     - none
+     - 2,488
+   * - ``top_uc4_fatal``
+     - 11
+     - request watchdog, cycle 14,848
+     - port 2 read, ID 6, 0x20000d40, accepted at 12,212
+     - 2,699
+   * - ``top_uc4_fatal``
+     - 12
+     - request watchdog, cycle 4,608
+     - port 1 read, ID 6, 0x200001c0, accepted at 1,946
+     - 1,940
+   * - ``top_uc4_fatal``
+     - 13
+     - request watchdog, cycle 6,400
+     - port 3 read, ID 3, 0x200006c0, accepted at 3,851
+     - 2,524
+   * - ``top_uc4_fatal``
+     - 14
+     - request watchdog, cycle 3,072
+     - port 0 read, ID 5, 0x20000480, accepted at 419
+     - 2,157
+   * - ``top_uc4_fatal``
+     - 15
+     - request watchdog, cycle 10,752
+     - port 0 read, ID 3, 0x10000ee2, accepted at 8,162
+     - 2,611
+   * - ``top_uc4_fatal``
+     - 16
+     - request watchdog, cycle 10,496
+     - port 1 read, ID 4, 0x10000240, accepted at 7,983
+     - 2,112
+   * - ``top_uc4_fatal``
+     - 17
+     - request watchdog, cycle 7,424
+     - port 2 read, ID 5, 0x1000cd80, accepted at 4,810
+     - 2,461
+   * - ``top_uc4_fatal``
      - 18
      - request watchdog, cycle 9,216
      - port 3 read, ID 3, 0x1000c398, accepted at 6,695
@@ -2160,9 +2342,10 @@ By the end of this round 44 of the 80 runs had ended, 2 of them passing, and the
      - port 3 read, ID 3, 0x100021b5, accepted at 514
      - 2,417
 
-Every failing run but two stopped at the request watchdog on a read. ``top_uc4_strict`` at seed
-1 ran to its end, passed every other check with exactly 200 faults, and failed the test's own
-check of its longest request (2,641 cycles against 2,512). Four failures were traced from the
+Of the 76 failing runs, 72 stopped at the request watchdog on a read. Three ran to their end,
+passed every other check with exactly 200 faults, and failed only the test's own check of its
+longest request: ``top_uc4_strict`` at seeds 1 and 16 (2,641 and 2,575 cycles against 2,512) and
+``top_uc4_ro`` at seed 17 (2,581 cycles). One stopped at a model error (below). Four failures were traced from the
 testbench side, with ``+trace`` on the same build and with the request trace that the testbench
 prints when the watchdog fires. All four show the same case.
 
@@ -2261,7 +2444,8 @@ violation, traced with ``+trace`` on the same build:
 
 No other run reported a model error other than the request watchdog's, and no run an inbound
 answer over its allowance, up to its stop. The record and fault count checks at the end ran only
-in the runs that reached it (the passing runs and ``top_uc4_strict`` at seed 1), and held there.
+in the runs that reached it (the passing runs and the three that failed only their longest
+request), and held there.
 
 Write rate
 ----------
