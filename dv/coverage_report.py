@@ -94,6 +94,7 @@ def main():
     # rtl lines
     spans = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
+    branch_missed = collections.Counter()
     for keys, count in points:
         name = keys.get("f", "")
         if not name.startswith("rtl/") or keys.get("t") not in ("line", "branch"):
@@ -106,6 +107,9 @@ def main():
         if keys["t"] == "branch" and lines:
             branches[name][0] += count > 0
             branches[name][1] += 1
+            if count == 0:
+                where = keys.get("l") or min(lines)
+                branch_missed[(name, int(where), keys.get("o", ""))] += 1
     if not spans:
         sys.exit("no line coverage of rtl/ in the data")
 
@@ -148,6 +152,12 @@ def main():
     out.append("")
     out.append(f"rtl lines not reached: {len(unhit)}")
     out += [f"  {u}" for u in unhit]
+
+    # one row per branch arm, with the number of instances that did not take it
+    out.append("")
+    out.append(f"rtl branch points not reached: {sum(branch_missed.values())}")
+    for (name, where, comment), number in sorted(branch_missed.items()):
+        out.append(f"  {name}:{where} {comment} ({number})")
 
     report = cov_dir / "report.txt"
     report.write_text("\n".join(out) + "\n")
