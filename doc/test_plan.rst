@@ -1250,41 +1250,47 @@ ownership handover from write to write without a snoop has no bin of its own.
 Results
 -------
 
-The whole test list ran with coverage on the current RTL with this command::
+The whole test list ran with coverage on the current RTL, the five directed tests of the cover
+bins included, with this command at low priority::
 
-   make coverage JOBS=3
+   nice -n 15 make coverage JOBS=2
 
-The run started with 190 tests, and ``slice_perf_refetch``, which was added while it ran, was run
-into the same folder afterwards with ``make coverage TESTS=slice_perf_refetch JOBS=3``. Of the 191
-tests, 175 passed and wrote a data file. The 16 tests that fail and are listed in the README's
-known issues stop at ``$fatal`` and wrote none (``top_c3_reads_against_owned_stream``,
-``top_fabric_contended_faults``, ``top_fabric_poison_fatal``, ``top_fabric_poison_forward``,
-``top_fabric_random_faults``, ``top_fabric_window_answers``, ``top_handover_same_port``,
-``top_handover_two_ports``, ``top_inbound_release``, ``top_memory_errors``,
-``top_p2_cam_back_to_back``, ``top_perf_write_rate``, ``top_random_calm``, ``top_random_ro``,
-``top_random_ro_ido`` and ``top_random_strict``), so what they reach is not counted. Every one of
-them failed in the way its known issue describes. The figures below are those of the 175 data files.
+Of the 220 tests, 202 passed and wrote a data file, and the figures below are those of the 202
+files. The 18 tests that failed stop at ``$fatal`` and wrote none, so what they reach is not
+counted:
+
+* 16 fail as the README's known issues describe them: ``slice_no_ping_pong``, ``slice_same_line``,
+  ``slice_yield_read``, ``snp_quar_end_64``, ``top_c4_yield_quarantine_chain``,
+  ``top_fabric_contended_faults``, ``top_fabric_poison_fatal``, ``top_fabric_poison_forward``,
+  ``top_fabric_window_answers``, ``top_h2_inbound_around_yield``, ``top_inbound_release``,
+  ``top_memory_errors``, ``top_random_calm``, ``top_random_ro``, ``top_random_ro_ido`` and
+  ``top_random_strict``.
+* 2 fail in the coverage build only, and are not known issues: ``top_fabric_random_faults`` stops
+  at the request watchdog at cycle 3,072 (bound 2,512), and ``top_fabric_poison_fatal_one_line``
+  stops at its own check "slice 1: 1 directed faults were never applied" at cycle 4,899. Neither
+  was run again in ``make test``'s build here. The target therefore fails on its test status,
+  while the report itself meets every figure.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Measured with ``make coverage JOBS=3``
+   * - Measured with ``make coverage JOBS=2``
      - Result
      - Target
      - Status
    * - RTL lines, assertion code excluded
-     - 3,467 of 3,480 (99.6%)
+     - 3,559 of 3,572 (99.6%)
      - 90%
      - met
    * - RTL branch points, assertion code excluded
-     - 5,722 of 5,956 (96.1%)
+     - 5,798 of 6,036 (96.1%)
      - 90%
      - met
    * - cover points of ``dv/tb/bhm_tb_cover.sv``
-     - 142 of 150 bins
+     - 150 of 150 bins
      - every bin
-     - missed
+     - met
 
 Branch points are counted once for every place where a testbench instantiates the module, with
 the copies of a generate loop counted as one, and lines once for the module. Per file:
@@ -1309,9 +1315,9 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 6 of 8
      - 75.0
    * - ``bhm_dat.sv``
-     - 278 of 278
+     - 288 of 288
      - 100.0
-     - 520 of 520
+     - 430 of 430
      - 100.0
    * - ``bhm_err.sv``
      - 44 of 44
@@ -1321,8 +1327,8 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_fifo.sv``
      - 14 of 14
      - 100.0
-     - 527 of 540
-     - 97.6
+     - 528 of 540
+     - 97.8
    * - ``bhm_mem.sv``
      - 115 of 115
      - 100.0
@@ -1334,25 +1340,30 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 66 of 84
      - 78.6
    * - ``bhm_ord.sv``
-     - 201 of 201
+     - 189 of 189
      - 100.0
-     - 215 of 220
-     - 97.7
+     - 183 of 190
+     - 96.3
    * - ``bhm_ord_first.sv``
      - 11 of 11
      - 100.0
      - 6 of 6
      - 100.0
    * - ``bhm_ord_pick.sv``
-     - 27 of 27
+     - 26 of 26
      - 100.0
      - 30 of 30
      - 100.0
-   * - ``bhm_own.sv``
-     - 287 of 287
+   * - ``bhm_ord_select.sv``
+     - 5 of 5
      - 100.0
-     - 613 of 624
-     - 98.2
+     - none
+     - -
+   * - ``bhm_own.sv``
+     - 286 of 286
+     - 100.0
+     - 618 of 624
+     - 99.0
    * - ``bhm_own_buf.sv``
      - 157 of 164
      - 95.7
@@ -1364,7 +1375,7 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 12 of 12
      - 100.0
    * - ``bhm_own_isnp.sv``
-     - 94 of 94
+     - 98 of 98
      - 100.0
      - 82 of 84
      - 97.6
@@ -1374,9 +1385,9 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 50 of 50
      - 100.0
    * - ``bhm_port_ar.sv``
-     - 187 of 189
-     - 98.9
-     - 280 of 280
+     - 190 of 192
+     - 99.0
+     - 300 of 300
      - 100.0
    * - ``bhm_port_aw.sv``
      - 90 of 90
@@ -1396,8 +1407,8 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_port_w.sv``
      - 90 of 90
      - 100.0
-     - 140 of 150
-     - 93.3
+     - 141 of 150
+     - 94.0
    * - ``bhm_ram_1r1w.sv``
      - 6 of 6
      - 100.0
@@ -1411,13 +1422,13 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_slice.sv``
      - 24 of 24
      - 100.0
-     - 42 of 48
-     - 87.5
+     - 43 of 48
+     - 89.6
    * - ``bhm_snp.sv``
-     - 307 of 307
+     - 355 of 355
      - 100.0
-     - 810 of 854
-     - 94.8
+     - 928 of 980
+     - 94.7
    * - ``bhm_snp_resq.sv``
      - 22 of 22
      - 100.0
@@ -1439,39 +1450,39 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 24 of 24
      - 100.0
    * - ``bhm_trk_elect.sv``
-     - 39 of 39
+     - 48 of 48
      - 100.0
-     - 42 of 54
-     - 77.8
+     - 45 of 60
+     - 75.0
    * - ``bhm_trk_iss.sv``
      - 57 of 57
      - 100.0
-     - 91 of 96
-     - 94.8
+     - 92 of 96
+     - 95.8
    * - ``bhm_trk_quota.sv``
      - 51 of 51
      - 100.0
      - 40 of 40
      - 100.0
    * - ``bhm_trk_rdret.sv``
-     - 77 of 77
+     - 79 of 79
+     - 100.0
+     - 156 of 156
+     - 100.0
+   * - ``bhm_trk_srch.sv``
+     - 113 of 113
      - 100.0
      - 144 of 144
      - 100.0
-   * - ``bhm_trk_srch.sv``
-     - 109 of 109
-     - 100.0
-     - 138 of 138
-     - 100.0
    * - ``bhm_trk_tbl.sv``
-     - 435 of 438
+     - 450 of 453
      - 99.3
-     - 336 of 366
-     - 91.8
+     - 354 of 384
+     - 92.2
    * - ``bhm_trk_yield.sv``
-     - 32 of 32
+     - 44 of 44
      - 100.0
-     - 30 of 30
+     - 42 of 42
      - 100.0
    * - ``bhm_win.sv``
      - 17 of 17
@@ -1479,7 +1490,7 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 8 of 8
      - 100.0
    * - ``bhm_xbar.sv``
-     - 86 of 86
+     - 80 of 80
      - 100.0
      - 39 of 40
      - 97.5
@@ -1489,77 +1500,109 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 43 of 48
      - 89.6
 
-The 13 RTL lines not reached are these. Their code was read to name what they do, and no test
-was written for them.
+The 13 RTL lines not reached are in the same five places as in the previous whole-list run, whose
+reading of the code gave the descriptions below. Their line numbers have moved with later changes,
+and the descriptions were not checked against the current code, because the RTL bodies are not
+read for verification. No test was written for them.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Lines
-     - What they do
+     - What they do (from the previous run)
    * - ``bhm_csr.sv`` 390
      - the empty default arm of the register write decode
-   * - ``bhm_own_buf.sv`` 265, 266
+   * - ``bhm_own_buf.sv`` 267, 268
      - a pull answer in the skid register that stays there for another cycle, because the output
        register is still occupied
-   * - ``bhm_own_buf.sv`` 387 to 389, 393, 394
+   * - ``bhm_own_buf.sv`` 391 to 393, 397, 398
      - the skid register of the memory write output, filled when a new write arrives while the
        output is stalled and drained from there
-   * - ``bhm_port_ar.sv`` 464, 465
+   * - ``bhm_port_ar.sv`` 472, 473
      - the read ordering point taken from the skid register, when the queue, the direct path and
        the first stage are all empty
-   * - ``bhm_trk_tbl.sv`` 476 to 478
+   * - ``bhm_trk_tbl.sv`` 506 to 508
      - a read waiting for its memory data that still holds its line's token when the data
        arrives, and hands the line to its waiters then
 
-That run missed 8 cover bins. Each now has a directed test, and the tests were run in the
-coverage build with this command::
-
-   make coverage JOBS=3 TESTS='top_inbound_failed_write top_inbound_failed_writeback top_inbound_nonsnooped_write top_inbound_quarantine_read top_ro_si_clean'
-
-All five pass there, and also in ``make test`` built without C++ optimization (``make test
-SIM_OPT=-O0``). Their data files hit every one of the 8 bins. The times each bin was sampled, per
-test:
+The 238 branch points not reached are listed one by one, with their arm and the number of
+instances that missed it, at the end of ``$(BUILD)/cov/coverage/report.txt``. By file, with the
+line of each branch:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 36 24
+   :widths: 25 10 65
 
-   * - Bin
-     - Test
-     - Samples
-   * - ``cg_inbound``: holder ``write_failed``
-     - ``top_inbound_failed_write``, ``top_inbound_failed_writeback``,
-       ``top_inbound_quarantine_read``
-     - 61, 4, 3
-   * - ``cg_inbound``: ``write_failed`` crossed with READ
-     - the same
-     - 30, 2, 3
-   * - ``cg_inbound``: ``write_failed`` crossed with INVALIDATE
-     - ``top_inbound_failed_write``, ``top_inbound_failed_writeback``
-     - 31, 2
-   * - ``cg_inbound``: holder ``write_nosnoop``
-     - ``top_inbound_nonsnooped_write``
-     - 6
-   * - ``cg_inbound``: ``write_nosnoop`` crossed with READ
-     - ``top_inbound_nonsnooped_write``
+   * - File
+     - Points
+     - Lines
+   * - ``bhm_csr.sv``
+     - 1
+     - 303
+   * - ``bhm_csr_cnt.sv``
      - 2
-   * - ``cg_inbound``: ``write_nosnoop`` crossed with INVALIDATE
-     - ``top_inbound_nonsnooped_write``
-     - 4
-   * - ``cg_inbound``: ``quarantine`` crossed with READ
-     - ``top_inbound_failed_write``, ``top_inbound_quarantine_read``
-     - 6, 6
-   * - ``cg_request``: SI answered CLEAN in the RO mode
-     - ``top_ro_si_clean``
+     - 128
+   * - ``bhm_fifo.sv``
+     - 12
+     - 24, 28, 39, 40
+   * - ``bhm_mem.sv``
+     - 24
+     - 281, 467, 507, 539, 616, 618, 621
+   * - ``bhm_mem_ramq.sv``
+     - 18
+     - 98, 99
+   * - ``bhm_ord.sv``
+     - 7
+     - 183, 249
+   * - ``bhm_own.sv``
      - 6
+     - 481, 576, 607, 619, 715
+   * - ``bhm_own_buf.sv``
+     - 22
+     - 260, 264, 358, 391, 397, 408, 410, 414
+   * - ``bhm_own_isnp.sv``
+     - 2
+     - 164, 233
+   * - ``bhm_port_b.sv``
+     - 3
+     - 156
+   * - ``bhm_port_w.sv``
+     - 9
+     - 200, 201, 240
+   * - ``bhm_ram_1r1w.sv``
+     - 5
+     - 28, 34
+   * - ``bhm_rr_arb.sv``
+     - 15
+     - 92
+   * - ``bhm_slice.sv``
+     - 5
+     - 417
+   * - ``bhm_snp.sv``
+     - 52
+     - 327, 367, 382, 460, 461, 507, 524, 530, 532, 544, 556, 558, 583, 619, 659, 730, 750, 753, 882, 886, 961, 963
+   * - ``bhm_trk_elect.sv``
+     - 15
+     - 50, 51, 52, 53, 54
+   * - ``bhm_trk_iss.sv``
+     - 4
+     - 144, 158, 190
+   * - ``bhm_trk_tbl.sv``
+     - 30
+     - 156, 471, 506, 514, 532, 539, 542, 578, 588, 591, 599, 600, 609, 617, 649
+   * - ``bhm_xbar.sv``
+     - 1
+     - 435
+   * - ``bhm_xbar_route.sv``
+     - 5
+     - 129
 
-The five data files alone give 79 of 150 bins, 3,333 of 3,526 RTL lines (94.5%) and 2,788 of
-3,310 branch points (84.2%), and the target fails on that subset for the bins and branches that
-it leaves out. The whole list has not been run again with the new tests, so no merged figure of
-the whole list with them has been measured, and the figures in the tables above remain those of
-the earlier run.
+The reason each branch arm is not taken was not analysed, because that needs the RTL bodies, and
+no test is named for them. They leave the branch figure above its target.
+
+The 8 bins that the previous whole-list run missed are hit by five directed tests added for them.
+Each test, and what it checks:
 
 .. list-table::
    :header-rows: 1
@@ -1610,6 +1653,12 @@ cycles against the bound of 2,512. The watchdog failure of the subset run (cycle
 the RTL of that time, before the write path, crossbar and tracker changes since, and in a build
 made with ``SIM_OPT=-O0``. Neither that RTL nor an ``-O0`` build was run again, so the cause of that
 failure is not known.
+
+In the whole-list run above ``top_uc4_strict`` passed again in the coverage build, with its longest
+request at 2,071 cycles and its longest inbound answer at 62 cycles (allowance 88), so the
+coverage build's traffic also differs between RTL versions. ``top_fabric_random_faults`` and
+``top_fabric_poison_fatal_one_line`` fail in that build (see above), and whether the same
+difference causes it was not examined.
 
 Regression
 ==========
