@@ -403,6 +403,15 @@ slice to arrive in port order, through the port's read or write queue. The model
 ports at the slice nor the commit head of a port, so it does not order candidates of different
 ports.
 
+The model counts the CPU lines that SRI and SI answers deliver with MODIFIED data. Each one must
+reach memory in the next full-line write of its line, as the refresh of a released, yielded,
+aborted or failed write or inside the commit of its holder, and a count left at the end of a test
+is an error. A full-line write that equals the line's value while a CPU line is held can be either
+of the two, when a pending device write carries the same bytes. The model then takes the device
+write as landed but counts it for its port's order only at its B. If the device write's bytes
+reach memory again before that B, the first write is taken as the refresh and the second as the
+landing.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 6 60
@@ -1961,6 +1970,336 @@ above::
 Both runs (``+requests=10``, seeds 1 and 2) failed at the request watchdog at cycle 2,816, with the
 longest request at 2,644 and 2,672 cycles. Ten requests per port to one line, with every snoop
 answered MODIFIED with poisoned data under the fatal policy, take longer than the completion bound.
+
+Random traffic and fabric fault rows
+------------------------------------
+
+The twelve rows outside the use case 4 tests (``top_random_strict``, ``top_random_ro``,
+``top_random_ro_ido``, ``top_random_calm``, ``top_memory_errors``, the six ``fab_random`` rows
+``top_fabric_contended_faults``, ``top_fabric_window_answers``, ``top_fabric_poison_forward``,
+``top_fabric_poison_fatal``, ``top_fabric_poison_fatal_one_line`` and ``top_fabric_random_faults``,
+and ``top_uc4_contended``) were run on one build of the current RTL and testbench, beside ``make
+coverage``, with these commands::
+
+   nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_random_strict top_random_ro top_random_ro_ido top_random_calm top_memory_errors top_fabric_contended_faults top_fabric_window_answers top_fabric_poison_forward top_fabric_poison_fatal top_fabric_poison_fatal_one_line'
+   nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_fabric_random_faults top_uc4_contended'
+
+The second command was started once ``make coverage`` had ended, so that two runs went at a time from then on. Both used the reference model as it was before the tracking of held CPU lines (test plan, Fabric faults), because the build was made before that change. When the tables were taken, 225 runs had ended and every one failed, 224 of them at the request watchdog and none on a model data check, an assertion or an inbound answer. Runs of a row missing from its table had not ended, and their seeds are named below the tables.
+
+Each table gives every run of a row that ended: its seed, its result, the longest request that
+completed (as the reference model prints it at the end of the run, in cycles) and the first check
+that failed, with the first request that the watchdog names. The command above each table, with N
+the seed, repeats a run, and it is also the first line of the run's log in ``$(BUILD)/tests``.
+No bound was raised and no check was switched off.
+
+``top_random_strict``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=rand +modes=0 +seed=N +requests=2500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,611     request watchdog at 2,816: port 2 write, ID 2, 0x10000080, accepted at 284
+2     fail    2,596     request watchdog at 2,816: port 2 read, ID 7, 0x10000940, accepted at 272
+3     fail    2,622     request watchdog at 2,816: port 2 read, ID 4, 0x1000030c, accepted at 299
+4     fail    2,623     request watchdog at 2,816: port 0 write, ID 0, 0x10000340, accepted at 300
+5     fail    2,601     request watchdog at 2,816: port 0 read, ID 68, 0x10000100, accepted at 283
+6     fail    2,618     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 285
+7     fail    2,594     request watchdog at 2,816: port 3 read, ID 3, 0x10000b40, accepted at 303
+8     fail    2,587     request watchdog at 2,816: port 3 read, ID 113, 0x1000088e, accepted at 303
+9     fail    2,606     request watchdog at 2,816: port 0 read, ID 178, 0x100004a4, accepted at 303
+10    fail    2,588     request watchdog at 2,816: port 0 read, ID 4, 0x10000500, accepted at 302
+11    fail    2,570     request watchdog at 2,816: port 3 read, ID 6, 0x10000280, accepted at 284
+12    fail    2,506     request watchdog at 2,816: port 0 read, ID 4, 0x10000580, accepted at 302
+13    fail    2,620     request watchdog at 2,816: port 3 read, ID 8, 0x10000300, accepted at 295
+14    fail    2,604     request watchdog at 2,816: port 0 read, ID 5, 0x10000700, accepted at 303
+15    fail    2,583     request watchdog at 2,816: port 2 read, ID 4, 0x10000300, accepted at 261
+16    fail    2,632     request watchdog at 2,816: port 2 read, ID 3, 0x200002c0, accepted at 288
+17    fail    2,597     request watchdog at 2,816: port 3 read, ID 1, 0x10000655, accepted at 271
+18    fail    2,632     request watchdog at 2,816: port 2 read, ID 1, 0x100009e7, accepted at 297
+19    fail    2,578     request watchdog at 2,816: port 0 read, ID 137, 0x20000780, accepted at 296
+20    fail    2,562     request watchdog at 2,816: port 2 read, ID 186, 0x1000076c, accepted at 270
+====  ======  ========  ==========================================================
+
+``top_random_ro``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=rand +modes=1 +seed=N +requests=2500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,611     request watchdog at 2,816: port 1 read, ID 3, 0x10000540, accepted at 303
+2     fail    2,611     request watchdog at 2,816: port 1 read, ID 63, 0x10000180, accepted at 267
+3     fail    2,610     request watchdog at 2,816: port 2 read, ID 7, 0x10000bc0, accepted at 299
+4     fail    2,611     request watchdog at 2,816: port 1 read, ID 4, 0x100001c0, accepted at 302
+5     fail    2,572     request watchdog at 2,816: port 0 read, ID 243, 0x10000800, accepted at 302
+6     fail    2,607     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 286
+7     fail    2,600     request watchdog at 2,816: port 3 read, ID 2, 0x10000440, accepted at 303
+8     fail    2,594     request watchdog at 2,816: port 3 read, ID 113, 0x1000088e, accepted at 303
+9     fail    2,618     request watchdog at 2,816: port 0 read, ID 3, 0x10000680, accepted at 299
+10    fail    2,628     request watchdog at 2,816: port 0 read, ID 4, 0x10000500, accepted at 296
+11    fail    2,564     request watchdog at 2,816: port 2 read, ID 2, 0x10000580, accepted at 303
+12    fail    2,577     request watchdog at 2,816: port 1 read, ID 176, 0x100000c0, accepted at 294
+13    fail    2,582     request watchdog at 2,816: port 2 read, ID 7, 0x10000240, accepted at 295
+14    fail    2,624     request watchdog at 2,816: port 2 read, ID 0, 0x10000bb7, accepted at 287
+15    fail    2,589     request watchdog at 2,816: port 1 read, ID 7, 0x100004c0, accepted at 303
+16    fail    2,629     request watchdog at 2,816: port 2 read, ID 3, 0x200002c0, accepted at 289
+17    fail    2,595     request watchdog at 2,816: port 2 write, ID 3, 0x20000700, accepted at 277
+18    fail    2,611     request watchdog at 2,816: port 2 read, ID 0, 0x10000297, accepted at 287
+19    fail    2,589     request watchdog at 2,816: port 2 read, ID 7, 0x10000680, accepted at 302
+20    fail    2,603     request watchdog at 2,816: port 2 read, ID 186, 0x1000076c, accepted at 275
+====  ======  ========  ==========================================================
+
+``top_random_ro_ido``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=rand +modes=2 +seed=N +requests=2500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,594     request watchdog at 2,816: port 0 read, ID 0, 0x10000880, accepted at 300
+2     fail    2,601     request watchdog at 2,816: port 0 write, ID 24, 0x20000400, accepted at 269
+3     fail    2,512     request watchdog at 2,816: port 2 read, ID 4, 0x1000030c, accepted at 301
+4     fail    2,619     request watchdog at 2,816: port 0 read, ID 3, 0x10000400, accepted at 302
+5     fail    2,555     request watchdog at 2,816: port 0 read, ID 243, 0x10000800, accepted at 302
+6     fail    2,604     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 286
+7     fail    2,587     request watchdog at 2,816: port 0 read, ID 2, 0x20000c40, accepted at 303
+8     fail    2,533     request watchdog at 2,816: port 3 read, ID 113, 0x1000088e, accepted at 303
+9     fail    2,543     request watchdog at 2,816: port 3 read, ID 7, 0x20000b80, accepted at 302
+10    fail    2,611     request watchdog at 2,816: port 0 read, ID 4, 0x10000500, accepted at 303
+11    fail    2,510     request watchdog at 2,816: port 2 read, ID 4, 0x10000080, accepted at 303
+12    fail    2,607     request watchdog at 2,816: port 1 read, ID 176, 0x100000c0, accepted at 294
+13    fail    2,576     request watchdog at 2,816: port 1 read, ID 1, 0x100008c0, accepted at 295
+14    fail    2,593     request watchdog at 2,816: port 1 read, ID 5, 0x20000000, accepted at 289
+15    fail    2,571     request watchdog at 2,816: port 1 read, ID 237, 0x10000100, accepted at 303
+16    fail    2,566     request watchdog at 2,816: port 2 read, ID 3, 0x200002c0, accepted at 291
+17    fail    2,590     request watchdog at 2,816: port 2 read, ID 5, 0x10000b00, accepted at 281
+18    fail    2,577     request watchdog at 2,816: port 0 read, ID 2, 0x100002c0, accepted at 278
+19    fail    2,523     request watchdog at 2,816: port 2 write, ID 2, 0x10000640, accepted at 302
+20    fail    2,548     request watchdog at 2,816: port 2 read, ID 186, 0x1000076c, accepted at 274
+====  ======  ========  ==========================================================
+
+``top_random_calm``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=rand_nopressure +modes=0 +seed=N +requests=2500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,625     request watchdog at 2,816: port 2 read, ID 145, 0x100001c0, accepted at 299
+2     fail    2,575     request watchdog at 2,816: port 1 read, ID 63, 0x10000180, accepted at 256
+3     fail    2,567     request watchdog at 2,816: port 1 read, ID 4, 0x100008c0, accepted at 286
+4     fail    2,584     request watchdog at 2,816: port 0 read, ID 3, 0x10000400, accepted at 285
+5     fail    2,601     request watchdog at 2,816: port 1 read, ID 7, 0x10000580, accepted at 291
+6     fail    2,577     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 283
+7     fail    2,572     request watchdog at 2,816: port 1 read, ID 109, 0x20000140, accepted at 302
+8     fail    2,566     request watchdog at 2,816: port 0 read, ID 1, 0x10000600, accepted at 288
+9     fail    2,551     request watchdog at 2,816: port 0 read, ID 178, 0x100004a4, accepted at 260
+10    fail    2,578     request watchdog at 2,816: port 0 write, ID 4, 0x100001ab, accepted at 288
+11    fail    2,554     request watchdog at 2,816: port 0 read, ID 228, 0x100009a8, accepted at 299
+12    fail    2,551     request watchdog at 2,816: port 1 read, ID 5, 0x20000880, accepted at 280
+13    fail    2,559     request watchdog at 2,816: port 1 read, ID 1, 0x100008c0, accepted at 290
+14    fail    2,587     request watchdog at 2,816: port 0 read, ID 3, 0x10000780, accepted at 303
+15    fail    2,574     request watchdog at 2,816: port 0 read, ID 7, 0x10000084, accepted at 276
+16    fail    2,578     request watchdog at 2,816: port 3 read, ID 243, 0x100004c0, accepted at 276
+17    fail    2,567     request watchdog at 2,816: port 1 read, ID 5, 0x1000052c, accepted at 300
+18    fail    2,568     request watchdog at 2,816: port 2 read, ID 2, 0x100003b0, accepted at 292
+19    fail    2,575     request watchdog at 2,816: port 0 read, ID 0, 0x100001c0, accepted at 282
+20    fail    2,586     request watchdog at 2,816: port 2 read, ID 2, 0x10000bf4, accepted at 253
+====  ======  ========  ==========================================================
+
+``top_memory_errors``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=mem_errors +modes=0 +seed=N +requests=1500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,609     request watchdog at 2,816: port 2 read, ID 145, 0x100001c0, accepted at 299
+2     fail    2,544     request watchdog at 2,816: port 1 read, ID 63, 0x10000180, accepted at 256
+3     fail    2,539     request watchdog at 2,816: port 1 read, ID 4, 0x100008c0, accepted at 286
+4     fail    2,561     request watchdog at 2,816: port 0 read, ID 3, 0x10000400, accepted at 285
+5     fail    2,549     request watchdog at 2,816: port 1 read, ID 7, 0x10000580, accepted at 291
+6     fail    2,535     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 283
+7     fail    2,561     request watchdog at 2,816: port 1 read, ID 109, 0x20000140, accepted at 302
+8     fail    2,584     request watchdog at 2,816: port 0 read, ID 1, 0x10000600, accepted at 288
+9     fail    2,551     request watchdog at 2,816: port 0 read, ID 178, 0x100004a4, accepted at 260
+10    fail    2,557     request watchdog at 2,816: port 0 write, ID 4, 0x100001ab, accepted at 288
+11    fail    2,587     request watchdog at 2,816: port 0 read, ID 228, 0x100009a8, accepted at 299
+12    fail    2,561     request watchdog at 2,816: port 1 read, ID 5, 0x20000880, accepted at 280
+13    fail    2,591     request watchdog at 2,816: port 2 read, ID 2, 0x10000900, accepted at 283
+14    fail    2,561     request watchdog at 2,816: port 0 read, ID 3, 0x10000780, accepted at 303
+15    fail    2,555     request watchdog at 2,816: port 0 read, ID 7, 0x10000084, accepted at 276
+16    fail    2,585     request watchdog at 2,816: port 3 read, ID 243, 0x100004c0, accepted at 276
+17    fail    2,582     request watchdog at 2,816: port 1 read, ID 5, 0x1000052c, accepted at 300
+18    fail    2,573     request watchdog at 2,816: port 2 read, ID 2, 0x100003b0, accepted at 292
+19    fail    2,578     request watchdog at 2,816: port 0 read, ID 0, 0x100001c0, accepted at 282
+20    fail    2,555     request watchdog at 2,816: port 1 read, ID 3, 0x10000000, accepted at 259
+====  ======  ========  ==========================================================
+
+``top_fabric_contended_faults``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=48 +fab_contended +fab_clean_inv=1 +fab_missing=1 +fab_late=1 +fab_no_data=1 +seed=N +requests=2000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,660     request watchdog at 2,816: port 0 read, ID 1, 0x10000180, accepted at 249
+2     fail    2,621     request watchdog at 2,816: port 2 read, ID 2, 0x10000800, accepted at 302
+3     fail    2,556     request watchdog at 2,816: port 0 write, ID 7, 0x10000340, accepted at 299
+4     fail    2,576     request watchdog at 2,816: port 0 read, ID 5, 0x100006c0, accepted at 303
+5     fail    2,587     request watchdog at 2,816: port 3 read, ID 7, 0x10000700, accepted at 284
+6     fail    2,635     request watchdog at 2,816: port 0 read, ID 1, 0x10000000, accepted at 303
+7     fail    2,592     request watchdog at 2,816: port 0 write, ID 6, 0x10000500, accepted at 298
+8     fail    2,551     request watchdog at 2,816: port 1 read, ID 3, 0x100002f6, accepted at 298
+9     fail    2,520     request watchdog at 2,816: port 2 read, ID 6, 0x10000100, accepted at 303
+10    fail    2,613     request watchdog at 2,816: port 2 read, ID 28, 0x10000534, accepted at 285
+11    fail    2,617     request watchdog at 2,816: port 1 read, ID 228, 0x100009a8, accepted at 287
+12    fail    2,565     request watchdog at 2,816: port 0 read, ID 8, 0x10000b40, accepted at 303
+13    fail    2,639     request watchdog at 2,816: port 1 read, ID 116, 0x100004c0, accepted at 303
+14    fail    2,600     request watchdog at 2,816: port 3 read, ID 7, 0x10000840, accepted at 288
+15    fail    2,577     request watchdog at 2,816: port 1 read, ID 3, 0x10000b00, accepted at 269
+16    fail    2,577     request watchdog at 2,816: port 3 read, ID 7, 0x100000f1, accepted at 289
+17    fail    2,642     request watchdog at 2,816: port 0 read, ID 6, 0x10000100, accepted at 286
+18    fail    2,645     request watchdog at 2,816: port 3 read, ID 0, 0x10000712, accepted at 303
+19    fail    2,641     request watchdog at 2,816: port 2 read, ID 7, 0x10000680, accepted at 303
+20    fail    2,655     request watchdog at 2,816: port 2 write, ID 4, 0x10000662, accepted at 275
+====  ======  ========  ==========================================================
+
+``top_fabric_window_answers``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=48 +fab_contended +timeout=128 +fab_window=3 +seed=N +requests=2000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,184     request watchdog at 2,304: port 0 read, ID 3, 0x10000437, accepted at 172
+2     fail    2,137     request watchdog at 2,304: port 1 read, ID 3, 0x10000229, accepted at 172
+3     fail    2,153     request watchdog at 2,304: port 2 read, ID 139, 0x10000700, accepted at 168
+4     fail    2,133     request watchdog at 2,304: port 3 read, ID 24, 0x100008c0, accepted at 175
+5     fail    2,138     request watchdog at 2,304: port 2 read, ID 5, 0x1000098d, accepted at 175
+6     fail    2,106     request watchdog at 2,304: port 0 read, ID 5, 0x10000a80, accepted at 175
+7     fail    2,080     request watchdog at 2,304: port 1 read, ID 0, 0x100001c0, accepted at 164
+8     fail    2,302     request watchdog at 2,560: port 0 read, ID 7, 0x10000a00, accepted at 404
+9     fail    2,019     request watchdog at 2,304: port 2 read, ID 7, 0x100007c0, accepted at 172
+10    fail    2,157     request watchdog at 2,304: port 2 read, ID 4, 0x100007b8, accepted at 175
+11    fail    2,114     request watchdog at 2,304: port 2 read, ID 0, 0x1000036b, accepted at 170
+12    fail    2,037     request watchdog at 2,304: port 2 read, ID 0, 0x100002c0, accepted at 171
+13    fail    2,131     request watchdog at 2,304: port 1 read, ID 3, 0x10000500, accepted at 174
+14    fail    2,266     request watchdog at 2,560: port 3 read, ID 0, 0x10000740, accepted at 423
+15    fail    2,060     request watchdog at 2,304: port 1 read, ID 1, 0x10000ace, accepted at 173
+16    fail    2,102     request watchdog at 2,304: port 3 read, ID 3, 0x20000840, accepted at 175
+17    fail    2,069     request watchdog at 2,304: port 2 read, ID 146, 0x10000520, accepted at 168
+18    fail    2,113     request watchdog at 2,304: port 2 read, ID 36, 0x100006b2, accepted at 174
+19    fail    2,107     request watchdog at 2,304: port 0 read, ID 96, 0x100003c0, accepted at 175
+20    fail    2,084     request watchdog at 2,304: port 0 read, ID 0, 0x10000040, accepted at 144
+====  ======  ========  ==========================================================
+
+``top_fabric_poison_forward``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=48 +fab_poison=10 +seed=N +requests=2000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,576     request watchdog at 2,816: port 0 read, ID 2, 0x100002d1, accepted at 302
+2     fail    2,561     request watchdog at 2,816: port 0 read, ID 10, 0x1000084d, accepted at 301
+3     fail    2,573     request watchdog at 2,816: port 0 read, ID 4, 0x10000180, accepted at 290
+4     fail    2,570     request watchdog at 2,816: port 2 read, ID 3, 0x10000440, accepted at 300
+5     fail    2,593     request watchdog at 2,816: port 0 read, ID 1, 0x20000500, accepted at 296
+6     fail    2,532     request watchdog at 2,816: port 2 read, ID 3, 0x10000380, accepted at 303
+7     fail    2,567     request watchdog at 2,816: port 0 read, ID 32, 0x100008cb, accepted at 293
+8     fail    2,587     request watchdog at 2,816: port 0 read, ID 84, 0x100003f2, accepted at 303
+9     fail    2,596     request watchdog at 2,816: port 3 read, ID 105, 0x20000340, accepted at 302
+10    fail    2,561     request watchdog at 2,816: port 2 read, ID 28, 0x10000534, accepted at 285
+11    fail    2,563     request watchdog at 2,816: port 1 read, ID 228, 0x100009a8, accepted at 287
+12    fail    2,527     request watchdog at 2,816: port 0 read, ID 8, 0x10000b40, accepted at 303
+13    fail    2,613     request watchdog at 2,816: port 3 read, ID 2, 0x10000900, accepted at 291
+14    fail    2,560     request watchdog at 2,816: port 1 write, ID 163, 0x100004e3, accepted at 290
+15    fail    2,551     request watchdog at 2,816: port 0 read, ID 237, 0x10000100, accepted at 283
+16    fail    2,574     request watchdog at 2,816: port 3 read, ID 1, 0x10000980, accepted at 288
+17    fail    2,638     request watchdog at 2,816: port 0 read, ID 1, 0x10000655, accepted at 273
+18    fail    2,500     request watchdog at 2,816: port 2 read, ID 3, 0x100009c0, accepted at 303
+19    fail    2,576     request watchdog at 2,816: port 2 read, ID 7, 0x10000680, accepted at 303
+20    fail    2,574     request watchdog at 2,816: port 1 read, ID 2, 0x10000500, accepted at 278
+====  ======  ========  ==========================================================
+
+``top_fabric_poison_fatal``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=48 +fab_poison=10 +fatal +seed=N +requests=2000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,553     request watchdog at 2,816: port 0 read, ID 1, 0x10000180, accepted at 253
+2     fail    2,538     request watchdog at 2,816: port 2 read, ID 4, 0x10000140, accepted at 279
+3     fail    2,570     request watchdog at 2,816: port 0 read, ID 4, 0x10000180, accepted at 294
+4     fail    2,560     request watchdog at 2,816: port 2 read, ID 3, 0x10000440, accepted at 301
+5     fail    2,611     request watchdog at 2,816: port 3 read, ID 7, 0x10000700, accepted at 265
+6     fail    2,516     request watchdog at 2,816: port 2 read, ID 3, 0x10000ac0, accepted at 300
+7     fail    2,563     request watchdog at 2,816: port 2 read, ID 1, 0x10000800, accepted at 302
+8     fail    2,550     request watchdog at 2,816: port 1 read, ID 189, 0x10000640, accepted at 302
+9     fail    2,547     request watchdog at 2,816: port 0 read, ID 73, 0x100003c0, accepted at 301
+10    fail    2,532     request watchdog at 2,816: port 0 read, ID 2, 0x10000800, accepted at 293
+11    fail    2,595     request watchdog at 2,816: port 1 read, ID 228, 0x100009a8, accepted at 291
+12    fail    2,544     request watchdog at 2,816: port 0 read, ID 98, 0x1000074e, accepted at 303
+13    fail    2,608     request watchdog at 2,816: port 0 read, ID 55, 0x10000080, accepted at 301
+14    fail    2,592     request watchdog at 2,816: port 1 write, ID 91, 0x10000800, accepted at 294
+15    fail    2,550     request watchdog at 2,816: port 0 read, ID 237, 0x10000100, accepted at 278
+16    fail    2,569     request watchdog at 2,816: port 3 read, ID 7, 0x100000f1, accepted at 293
+17    fail    2,535     request watchdog at 2,816: port 0 read, ID 1, 0x10000655, accepted at 277
+18    fail    2,504     request watchdog at 2,816: port 2 read, ID 111, 0x100001c4, accepted at 302
+19    fail    2,544     request watchdog at 2,816: port 1 read, ID 7, 0x10000400, accepted at 292
+20    fail    2,578     request watchdog at 2,816: port 1 read, ID 2, 0x10000500, accepted at 298
+====  ======  ========  ==========================================================
+
+``top_fabric_poison_fatal_one_line``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=1 +fab_poison=1000 +fatal +seed=N +requests=10``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,667     request watchdog at 2,816: port 1 read, ID 6, 0x10000000, accepted at 133
+2     fail    2,620     request watchdog at 2,816: port 3 read, ID 231, 0x10000000, accepted at 121
+3     fail    2,674     request watchdog at 2,816: port 2 read, ID 4, 0x10000000, accepted at 130
+4     fail    2,538     request watchdog at 2,816: port 3 read, ID 5, 0x10000000, accepted at 124
+5     fail    2,613     request watchdog at 2,816: port 1 write, ID 68, 0x10000000, accepted at 118
+6     fail    2,623     request watchdog at 2,816: port 1 read, ID 6, 0x10000010, accepted at 127
+7     fail    2,690     request watchdog at 2,816: port 0 read, ID 6, 0x1000003e, accepted at 124
+8     fail    2,638     request watchdog at 2,816: port 0 write, ID 7, 0x10000024, accepted at 117
+9     fail    2,612     request watchdog at 2,816: port 3 read, ID 1, 0x1000003b, accepted at 126
+10    fail    2,646     request watchdog at 2,816: port 1 read, ID 111, 0x10000000, accepted at 125
+11    fail    2,491     request watchdog at 2,816: port 3 read, ID 2, 0x10000000, accepted at 128
+12    fail    2,645     request watchdog at 2,816: port 2 write, ID 7, 0x1000001c, accepted at 129
+13    fail    2,595     request watchdog at 2,816: port 3 read, ID 3, 0x1000001b, accepted at 124
+14    fail    2,651     request watchdog at 2,816: port 0 read, ID 74, 0x10000000, accepted at 125
+15    fail    2,689     request watchdog at 2,816: port 1 read, ID 224, 0x10000000, accepted at 127
+16    fail    2,691     request watchdog at 2,816: port 2 write, ID 4, 0x10000000, accepted at 130
+17    fail    2,537     request watchdog at 2,816: port 0 read, ID 5, 0x10000000, accepted at 128
+18    fail    2,636     request watchdog at 2,816: port 3 read, ID 7, 0x20000000, accepted at 120
+19    fail    2,601     request watchdog at 2,816: port 0 read, ID 4, 0x10000000, accepted at 123
+====  ======  ========  ==========================================================
+
+``top_fabric_random_faults``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +fab_clean_inv=2 +fab_duplicate=2 +fab_missing=1 +fab_late=1 +fab_stray=1 +fab_stray_data=1 +fab_no_data=1 +fab_poison=1 +seed=N +requests=1500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,548     request watchdog at 2,816: port 3 read, ID 0, 0x10001b00, accepted at 295
+2     fail    2,414     request watchdog at 3,072: port 2 read, ID 0, 0x200002c0, accepted at 529
+3     fail    2,469     request watchdog at 3,072: port 1 read, ID 0, 0x10001c71, accepted at 447
+4     fail    2,561     request watchdog at 3,072: port 2 read, ID 4, 0x10003b40, accepted at 511
+5     fail    2,497     request watchdog at 2,816: port 3 read, ID 1, 0x10002b00, accepted at 302
+6     fail    2,617     request watchdog at 3,072: port 3 read, ID 6, 0x20000600, accepted at 462
+7     fail    2,444     request watchdog at 4,096: port 2 read, ID 5, 0x10001000, accepted at 1,564
+8     fail    2,685     request watchdog at 3,072: port 3 read, ID 2, 0x10000340, accepted at 508
+9     fail    2,476     request watchdog at 3,072: port 1 read, ID 3, 0x10002300, accepted at 496
+10    fail    2,524     request watchdog at 3,072: port 2 read, ID 3, 0x10002640, accepted at 329
+11    fail    2,483     request watchdog at 2,816: port 0 read, ID 6, 0x10001640, accepted at 296
+12    fail    2,614     request watchdog at 3,072: port 2 read, ID 0, 0x10001940, accepted at 402
+13    fail    2,473     request watchdog at 3,328: port 1 read, ID 3, 0x20000240, accepted at 805
+14    fail    2,655     request watchdog at 3,072: port 2 read, ID 0, 0x100003b7, accepted at 419
+15    fail    2,588     request watchdog at 3,072: port 2 read, ID 4, 0x10003237, accepted at 559
+16    fail    2,498     request watchdog at 2,816: port 0 read, ID 7, 0x10002c0a, accepted at 291
+17    fail    2,330     request watchdog at 3,584: port 1 read, ID 4, 0x100038c0, accepted at 822
+18    fail    2,623     request watchdog at 3,072: port 0 read, ID 1, 0x100017de, accepted at 555
+19    fail    2,629     request watchdog at 3,328: port 3 read, ID 3, 0x10000f40, accepted at 724
+20    fail    2,630     request watchdog at 5,120: port 3 read, ID 7, 0x10002500, accepted at 2,468
+====  ======  ========  ==========================================================
+
+``top_uc4_contended``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=1 +fab_contended +seed=N +requests=5000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,402     request watchdog at 7,680: port 0 read, ID 6, 0x1000acfc, accepted at 5,073
+2     fail    2,549     [76995] %Fatal: bhm_tb_tests.svh:32: Assertion failed in bhm_tb.fail: a request took 2549 cycles, beyond the timeout plus 2,000
+3     fail    2,591     request watchdog at 13,568: port 3 read, ID 0, 0x1000b2c0, accepted at 10,964
+4     fail    2,506     request watchdog at 17,408: port 2 read, ID 1, 0x1000e000, accepted at 14,885
+5     fail    2,451     request watchdog at 4,352: port 0 read, ID 7, 0x200006c0, accepted at 1,702
+6     fail    2,621     request watchdog at 9,472: port 2 read, ID 1, 0x20000780, accepted at 6,926
+====  ======  ========  ==========================================================
 
 Formal proofs
 =============

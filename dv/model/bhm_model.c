@@ -76,6 +76,11 @@ typedef struct line {
   /* SRs seen, the last one's handshake and answer, and refreshes owed for SRs answered MODIFIED */
   uint32_t nsr;
   int sr_owed;
+  /* CPU lines taken by an SRI or SI answered MODIFIED, and that answer's cycle. Each one goes to
+     memory in the next full-line write of the line, as a refresh or merged into the holder's
+     commit */
+  int cpu_held;
+  uint64_t own_mod_t;
 } line_t;
 
 typedef struct {
@@ -96,6 +101,9 @@ typedef struct {
   int visible_due;
   uint64_t t_due;
   int fstate;
+  /* landed by a full-line write that may instead have been the refresh of a held CPU line */
+  int maybe_refresh;
+  uint64_t t_maybe;
 } wline_t;
 
 typedef struct {
@@ -209,7 +217,8 @@ static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
 static uint64_t count_mem_err[3];
 static uint64_t longest_request, longest_port[NUM_PORTS];
 static uint64_t count_mem_writes, count_lands, count_refresh, count_reads_checked,
-    count_agent_obs, count_osnp[3], count_cresp[3], count_isnp, count_value_refresh;
+    count_agent_obs, count_osnp[3], count_cresp[3], count_isnp, count_value_refresh,
+    count_held_fit, count_held_relanded;
 
 static void fail(const char *fmt, ...) {
   va_list ap;
@@ -995,6 +1004,7 @@ void m_fab_stray(int slice, int count) { rec_expect(REC_STRAY, slice, 0, count, 
 void m_fab_lost(long long line_in) {
   line_t *l = get_line((uint64_t)line_in);
   if (l->sr_mod_t == now + 1 && l->sr_owed > 0) l->sr_owed--;
+  if (l->own_mod_t == now + 1 && l->cpu_held > 0) l->cpu_held--;
   for (int a = 0; a < NUM_AGENTS; a++) l->state[a] = ST_I;
   memcpy(l->val, l->mem, LINE_BYTES);
   l->val_poison = l->mem_poison;
@@ -1006,6 +1016,7 @@ void m_fab_late_modified(long long line_in) {
   line_t *l = get_line((uint64_t)line_in);
   l->refresh_due++;
   if (l->sr_mod_t == now + 1 && l->sr_owed > 0) l->sr_owed--;
+  if (l->own_mod_t == now + 1 && l->cpu_held > 0) l->cpu_held--;
 }
 
 /* the CPU line is delivered with poison marks, which it keeps from now on */
@@ -1053,6 +1064,7 @@ void m_reset(void) {
       l->bridge_holds = l->bridge_reader = l->isnp_pending = l->regained = l->reader_again = 0;
       l->refresh_due = 0;
       l->sr_owed = 0;
+      l->cpu_held = 0;
       add_version(l);
     }
   nrexp = 0;
@@ -1284,6 +1296,42 @@ static void older_open_failed(wline_t *w) {
   }
 }
 
+/* the landing of a device write counts for the ordering of its port */
+static void confirm_landing(wline_t *w) {
+  if (w->fstate == FS_OPEN) w->fstate = FS_KEPT;
+  older_open_failed(w);
+  walk_required(w->port, wl[bursts[w->burst]->first_wl].idx, w->follow_all, w->follow_cls, w->cls,
+                mark_due, NULL);
+}
+
+/* a device write taken as landed by a full-line write that fitted a held CPU line as well, whose
+   bytes now reach memory again before its B: that first write was the refresh */
+static wline_t *landed_again(line_t *l, const svBitVecVal *data, uint64_t strb, uint64_t poison) {
+  for (int k = 0; k < l->nwrites; k++) {
+    wline_t *w = &wl[l->writes[k]];
+    if (!w->maybe_refresh || !w->landed || bursts[w->burst]->done) continue;
+    if ((w->strb & ~strb) != 0) continue;
+    int ok = 1;
+    for (int b = 0; b < LINE_BYTES && ok; b++) {
+      if (!(strb >> b & 1)) continue;
+      int pb = (int)(poison >> b & 1);
+      if (w->strb >> b & 1)
+        ok = byte_of(data, b) == w->data[b] && pb == w->poison;
+      else
+        ok = byte_of(data, b) == l->val[b] && pb == (int)(l->val_poison >> b & 1);
+    }
+    /* no later write of its port that follows it may have landed in between */
+    for (int j = k + 1; j < l->nwrites && ok; j++) {
+      wline_t *u = &wl[l->writes[j]];
+      if (u->port != w->port || u->burst == w->burst || !u->landed || u->t_land < w->t_maybe)
+        continue;
+      if (u->follow_all || (u->follow_cls && u->cls == w->cls)) ok = 0;
+    }
+    if (ok) return w;
+  }
+  return NULL;
+}
+
 void m_mem_write(int slice, long long line, const svBitVecVal *data, long long strb_in,
                  long long poison_in) {
   uint64_t strb = (uint64_t)strb_in, poison = (uint64_t)poison_in;
@@ -1319,13 +1367,24 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
      DR-3), and a device write lands only after its SRI or SI removed every copy, so such a write is
      the refresh. So is one while the refresh of an SR answered MODIFIED, or of a late MODIFIED
      answer, is still owed for the line */
+  int full = strb == ~0ull, held_fit = 0;
   if (match && refresh && coherent) {
     int shared = 0;
     for (int a = 0; a < NUM_AGENTS; a++) shared |= l->state[a] == ST_S;
     if (shared || l->sr_owed > 0 || l->refresh_due > 0) {
       match = NULL;
       count_value_refresh++;
+    } else if (full && l->cpu_held > 0) {
+      /* the holder's commit or the refresh of its CPU line. Take the device write as landed,
+         and count it for its port's order only at its B, unless its bytes come again before */
+      held_fit = 1;
+      count_held_fit++;
     }
+  }
+  wline_t *again = NULL;
+  if (!match && !refresh && coherent) {
+    again = landed_again(l, data, strb, poison);
+    match = again;
   }
   if (coherent) {
     for (int a = 0; a < NUM_AGENTS; a++) {
@@ -1357,15 +1416,20 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
         l->val_poison = (l->val_poison & ~(1ull << b)) | ((uint64_t)match->poison << b);
       }
     l->last_write = (int)(match - wl);
-    if (match->fstate == FS_OPEN) match->fstate = FS_KEPT;
-    older_open_failed(match);
     match->landed = 1;
     match->t_land = now;
     match->land_ord = l->landed++;
     add_version(l);
-    count_lands++;
-    walk_required(match->port, wl[bursts[match->burst]->first_wl].idx, match->follow_all,
-                  match->follow_cls, match->cls, mark_due, NULL);
+    if (again) {
+      count_held_relanded++;
+      count_refresh++;
+    } else {
+      count_lands++;
+    }
+    if (full && l->cpu_held > 0) l->cpu_held--;
+    match->maybe_refresh = held_fit;
+    match->t_maybe = now;
+    if (!held_fit) confirm_landing(match);
   } else if (refresh) {
     l->last_write = -1;
     count_refresh++;
@@ -1373,6 +1437,8 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
       l->refresh_due--;
     else if (l->sr_owed > 0)
       l->sr_owed--;
+    else if (full && l->cpu_held > 0)
+      l->cpu_held--;
   } else {
     memcpy(l->val, l->mem, LINE_BYTES);
     l->val_poison = l->mem_poison;
@@ -1442,6 +1508,17 @@ void m_b(int port, int id, int resp) {
   int maybe = 0;
   for (int s = 0; s < b->nslots; s++) {
     wline_t *w = &wl[b->first_wl + s];
+    /* its only write may have been the refresh of the CPU line that a failed write held */
+    if (w->maybe_refresh) {
+      w->maybe_refresh = 0;
+      if (w->fstate == FS_OPEN && resp != RESP_OKAY) {
+        w->fstate = FS_EITHER;
+        maybe = 1;
+      } else {
+        confirm_landing(w);
+      }
+      continue;
+    }
     if (w->fstate != FS_OPEN) continue;
     if (w->landed) {
       w->fstate = FS_KEPT;
@@ -1725,6 +1802,10 @@ int m_osnp(int slice, int kind, long long line_in, svBitVecVal *data, long long 
     if (l->isnp_pending) l->reader_again = 1;
   } else {
     resp = owner >= 0 ? CRESP_MODIFIED : CRESP_MISS;
+    if (owner >= 0) {
+      l->cpu_held++;
+      l->own_mod_t = now + 1;
+    }
     for (int a = 0; a < NUM_AGENTS; a++) l->state[a] = ST_I;
     l->bridge_holds = 1;
     l->bridge_reader = 1;
@@ -1908,10 +1989,14 @@ int m_outstanding(void) {
 void m_final(void) {
   fab_settle();
   for (uint32_t h = 0; h < HASH_SIZE; h++)
-    for (line_t *l = line_hash[h]; l; l = l->next)
+    for (line_t *l = line_hash[h]; l; l = l->next) {
       if (l->refresh_due > 0)
         fail("line 0x%llx: a MODIFIED answer that arrived after its snoop timed out was never "
              "written to memory", (unsigned long long)l->addr);
+      if (l->cpu_held > 0)
+        fail("line 0x%llx: a CPU line delivered for an SRI or SI was never written to memory",
+             (unsigned long long)l->addr);
+    }
   for (int h = 0; h < nbursts; h++) {
     burst_t *b = bursts[h];
     if (!b->done)
@@ -1942,6 +2027,10 @@ void m_final(void) {
   if (count_value_refresh)
     printf("model: %llu refreshes also fitted a pending device write of the same bytes\n",
            (unsigned long long)count_value_refresh);
+  if (count_held_fit)
+    printf("model: %llu full-line writes fitted both a held CPU line and a pending device write, "
+           "%llu of those device writes reached memory again\n",
+           (unsigned long long)count_held_fit, (unsigned long long)count_held_relanded);
   fflush(stdout);
 }
 
