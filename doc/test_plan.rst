@@ -1984,7 +1984,7 @@ coverage``, with these commands::
    nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_random_strict top_random_ro top_random_ro_ido top_random_calm top_memory_errors top_fabric_contended_faults top_fabric_window_answers top_fabric_poison_forward top_fabric_poison_fatal top_fabric_poison_fatal_one_line'
    nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_fabric_random_faults top_uc4_contended'
 
-The second command was started once ``make coverage`` had ended, so that two runs went at a time from then on. Both used the reference model as it was before the tracking of held CPU lines (test plan, Fabric faults), because the build was made before that change. When the tables were taken, 225 runs had ended and every one failed, 224 of them at the request watchdog and none on a model data check, an assertion or an inbound answer. Runs of a row missing from its table had not ended, and their seeds are named below the tables.
+The second command was started once ``make coverage`` had ended, so that two runs went at a time from then on. Both used the reference model as it was before the tracking of held CPU lines (test plan, Fabric faults), because their build was made before that change. When the tables were taken, 231 runs had ended and every one failed: 230 at the request watchdog, and one (``top_uc4_contended``, seed 2) at the test's own check of its longest request at its end. None failed on a model data check, an assertion or an inbound answer. The runs that had not ended are named below the tables.
 
 Each table gives every run of a row that ended: its seed, its result, the longest request that
 completed (as the reference model prints it at the end of the run, in cycles) and the first check
@@ -2259,6 +2259,7 @@ Seed  Result  Longest   First failing check
 17    fail    2,537     request watchdog at 2,816: port 0 read, ID 5, 0x10000000, accepted at 128
 18    fail    2,636     request watchdog at 2,816: port 3 read, ID 7, 0x20000000, accepted at 120
 19    fail    2,601     request watchdog at 2,816: port 0 read, ID 4, 0x10000000, accepted at 123
+20    fail    2,666     request watchdog at 2,816: port 2 read, ID 2, 0x10000000, accepted at 132
 ====  ======  ========  ==========================================================
 
 ``top_fabric_random_faults``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +fab_clean_inv=2 +fab_duplicate=2 +fab_missing=1 +fab_late=1 +fab_stray=1 +fab_stray_data=1 +fab_no_data=1 +fab_poison=1 +seed=N +requests=1500``:
@@ -2294,12 +2295,19 @@ Seed  Result  Longest   First failing check
 Seed  Result  Longest   First failing check
 ====  ======  ========  ==========================================================
 1     fail    2,402     request watchdog at 7,680: port 0 read, ID 6, 0x1000acfc, accepted at 5,073
-2     fail    2,549     [76995] %Fatal: bhm_tb_tests.svh:32: Assertion failed in bhm_tb.fail: a request took 2549 cycles, beyond the timeout plus 2,000
+2     fail    2,549     end-of-test check at 38,497: a request took 2,549 cycles, beyond the timeout plus 2,000
 3     fail    2,591     request watchdog at 13,568: port 3 read, ID 0, 0x1000b2c0, accepted at 10,964
 4     fail    2,506     request watchdog at 17,408: port 2 read, ID 1, 0x1000e000, accepted at 14,885
 5     fail    2,451     request watchdog at 4,352: port 0 read, ID 7, 0x200006c0, accepted at 1,702
 6     fail    2,621     request watchdog at 9,472: port 2 read, ID 1, 0x20000780, accepted at 6,926
+7     fail    2,276     request watchdog at 9,472: port 2 read, ID 2, 0x1000bc80, accepted at 6,737
+8     fail    2,226     request watchdog at 15,104: port 1 read, ID 3, 0x1000bb00, accepted at 12,589
+9     fail    2,437     request watchdog at 18,176: port 1 read, ID 2, 0x1000a300, accepted at 15,634
+10    fail    2,325     request watchdog at 4,608: port 2 read, ID 5, 0x1000d800, accepted at 2,063
+11    fail    2,520     request watchdog at 3,072: port 0 read, ID 0, 0x10006480, accepted at 537
 ====  ======  ========  ==========================================================
+
+Not ended when the tables were taken: ``top_uc4_contended`` seeds 12 to 20. Those runs were left going.
 
 Formal proofs
 =============
