@@ -1276,9 +1276,10 @@ counted:
   ``top_random_strict``.
 * 2 fail in the coverage build only, and are not known issues: ``top_fabric_random_faults`` stops
   at the request watchdog at cycle 3,072 (bound 2,512), and ``top_fabric_poison_fatal_one_line``
-  stops at its own check "slice 1: 1 directed faults were never applied" at cycle 4,899. Neither
-  was run again in ``make test``'s build here. The target therefore fails on its test status,
-  while the report itself meets every figure.
+  stops at its own check "slice 1: 1 directed faults were never applied" at cycle 4,899. Both
+  passed in ``make test``'s build on the same RTL, run with the reference model's tracking of held
+  CPU lines (see Fabric faults). The target therefore fails on its test status, while the report
+  itself meets every figure.
 
 .. list-table::
    :header-rows: 1
