@@ -1985,7 +1985,7 @@ coverage``, with these commands::
    nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_random_strict top_random_ro top_random_ro_ido top_random_calm top_memory_errors top_fabric_contended_faults top_fabric_window_answers top_fabric_poison_forward top_fabric_poison_fatal top_fabric_poison_fatal_one_line'
    nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_fabric_random_faults top_uc4_contended'
 
-The second command was started once ``make coverage`` had ended, so that two runs went at a time from then on. Both used the reference model as it was before the tracking of held CPU lines (test plan, Fabric faults), because their build was made before that change. When the tables were taken, 231 runs had ended and every one failed: 230 at the request watchdog, and one (``top_uc4_contended``, seed 2) at the test's own check of its longest request at its end. None failed on a model data check, an assertion or an inbound answer. The runs that had not ended are named below the tables.
+The second command was started once ``make coverage`` had ended, so that two runs went at a time from then on. Both used the reference model as it was before the tracking of held CPU lines (test plan, Fabric faults), because their build was made before that change. All 240 runs ended, and every one failed on the completion bound: 239 at the request watchdog, and one (``top_uc4_contended``, seed 2) at the test's own check of its longest request at its end. None failed on a model data check, an assertion or an inbound answer. ``top_fabric_random_faults`` and ``top_uc4_contended`` pass at their normal length in ``make test``, and every one of their longer runs still misses the bound.
 
 Each table gives every run of a row that ended: its seed, its result, the longest request that
 completed (as the reference model prints it at the end of the run, in cycles) and the first check
@@ -2306,9 +2306,18 @@ Seed  Result  Longest   First failing check
 9     fail    2,437     request watchdog at 18,176: port 1 read, ID 2, 0x1000a300, accepted at 15,634
 10    fail    2,325     request watchdog at 4,608: port 2 read, ID 5, 0x1000d800, accepted at 2,063
 11    fail    2,520     request watchdog at 3,072: port 0 read, ID 0, 0x10006480, accepted at 537
+12    fail    2,534     request watchdog at 4,864: port 2 read, ID 4, 0x1000a880, accepted at 2,317
+13    fail    2,545     request watchdog at 8,192: port 2 read, ID 6, 0x10006000, accepted at 5,651
+14    fail    2,576     request watchdog at 22,784: port 0 read, ID 2, 0x100053c0, accepted at 20,216
+15    fail    2,611     request watchdog at 7,680: port 1 read, ID 2, 0x10009140, accepted at 4,986
+16    fail    2,225     request watchdog at 7,936: port 1 read, ID 2, 0x10007bc0, accepted at 5,392
+17    fail    2,530     request watchdog at 17,664: port 3 read, ID 7, 0x100006c0, accepted at 15,113
+18    fail    2,359     request watchdog at 5,120: port 0 read, ID 5, 0x10003880, accepted at 2,603
+19    fail    2,177     request watchdog at 7,936: port 1 read, ID 4, 0x10009700, accepted at 5,244
+20    fail    2,570     request watchdog at 6,656: port 0 read, ID 1, 0x20000800, accepted at 4,078
 ====  ======  ========  ==========================================================
 
-Not ended when the tables were taken: ``top_uc4_contended`` seeds 12 to 20. Those runs were left going.
+Every run of the twelve rows ended.
 
 Formal proofs
 =============
