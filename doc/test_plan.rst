@@ -1985,7 +1985,13 @@ coverage``, with these commands::
    nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_random_strict top_random_ro top_random_ro_ido top_random_calm top_memory_errors top_fabric_contended_faults top_fabric_window_answers top_fabric_poison_forward top_fabric_poison_fatal top_fabric_poison_fatal_one_line'
    nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_fabric_random_faults top_uc4_contended'
 
-The second command was started once ``make coverage`` had ended, so that two runs went at a time from then on. Both used the reference model as it was before the tracking of held CPU lines (test plan, Fabric faults), because their build was made before that change. All 240 runs ended, and every one failed on the completion bound: 239 at the request watchdog, and one (``top_uc4_contended``, seed 2) at the test's own check of its longest request at its end. None failed on a model data check, an assertion or an inbound answer. ``top_fabric_random_faults`` and ``top_uc4_contended`` pass at their normal length in ``make test``, and every one of their longer runs still misses the bound.
+The second command was started once ``make coverage`` had ended, so that two runs went at a time
+from then on. Both used the reference model as it was before the tracking of held CPU lines (see
+Fabric faults), because their build was made before that change. All 240 runs ended, and every one
+failed on the completion bound: 239 at the request watchdog, and one (``top_uc4_contended``, seed 2)
+at the test's own check of its longest request at its end. None failed on a model data check, an
+assertion or an inbound answer. ``top_fabric_random_faults`` and ``top_uc4_contended`` pass at their
+normal length in ``make test``, and every one of their longer runs still misses the bound.
 
 Each table gives every run of a row that ended: its seed, its result, the longest request that
 completed (as the reference model prints it at the end of the run, in cycles) and the first check
@@ -2317,7 +2323,6 @@ Seed  Result  Longest   First failing check
 20    fail    2,570     request watchdog at 6,656: port 0 read, ID 1, 0x20000800, accepted at 4,078
 ====  ======  ========  ==========================================================
 
-Every run of the twelve rows ended.
 
 Formal proofs
 =============
