@@ -2323,7 +2323,6 @@ Seed  Result  Longest   First failing check
 20    fail    2,570     request watchdog at 6,656: port 0 read, ID 1, 0x20000800, accepted at 4,078
 ====  ======  ========  ==========================================================
 
-
 Formal proofs
 =============
 
