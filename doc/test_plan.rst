@@ -493,6 +493,15 @@ slice to arrive in port order, through the port's read or write queue. The model
 ports at the slice nor the commit head of a port, so it does not order candidates of different
 ports.
 
+The model counts the CPU lines that SRI and SI answers deliver with MODIFIED data. Each one must
+reach memory in the next full-line write of its line, as the refresh of a released, yielded,
+aborted or failed write or inside the commit of its holder, and a count left at the end of a test
+is an error. A full-line write that equals the line's value while a CPU line is held can be either
+of the two, when a pending device write carries the same bytes. The model then takes the device
+write as landed but counts it for its port's order only at its B. If the device write's bytes
+reach memory again before that B, the first write is taken as the refresh and the second as the
+landing.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 6 60
@@ -1585,41 +1594,48 @@ ownership handover from write to write without a snoop has no bin of its own.
 Results
 -------
 
-The whole test list ran with coverage on the current RTL with this command::
+The whole test list ran with coverage on the current RTL, the five directed tests of the cover
+bins included, with this command at low priority::
 
-   make coverage JOBS=3
+   nice -n 15 make coverage JOBS=2
 
-The run started with 190 tests, and ``slice_perf_refetch``, which was added while it ran, was run
-into the same folder afterwards with ``make coverage TESTS=slice_perf_refetch JOBS=3``. Of the 191
-tests, 175 passed and wrote a data file. The 16 tests that fail and are listed in the README's
-known issues stop at ``$fatal`` and wrote none (``top_c3_reads_against_owned_stream``,
-``top_fabric_contended_faults``, ``top_fabric_poison_fatal``, ``top_fabric_poison_forward``,
-``top_fabric_random_faults``, ``top_fabric_window_answers``, ``top_handover_same_port``,
-``top_handover_two_ports``, ``top_inbound_release``, ``top_memory_errors``,
-``top_p2_cam_back_to_back``, ``top_perf_write_rate``, ``top_random_calm``, ``top_random_ro``,
-``top_random_ro_ido`` and ``top_random_strict``), so what they reach is not counted. Every one of
-them failed in the way its known issue describes. The figures below are those of the 175 data files.
+Of the 220 tests, 202 passed and wrote a data file, and the figures below are those of the 202
+files. The 18 tests that failed stop at ``$fatal`` and wrote none, so what they reach is not
+counted:
+
+* 16 fail as the README's known issues describe them: ``slice_no_ping_pong``, ``slice_same_line``,
+  ``slice_yield_read``, ``snp_quar_end_64``, ``top_c4_yield_quarantine_chain``,
+  ``top_fabric_contended_faults``, ``top_fabric_poison_fatal``, ``top_fabric_poison_forward``,
+  ``top_fabric_window_answers``, ``top_h2_inbound_around_yield``, ``top_inbound_release``,
+  ``top_memory_errors``, ``top_random_calm``, ``top_random_ro``, ``top_random_ro_ido`` and
+  ``top_random_strict``.
+* 2 fail in the coverage build only, and are not known issues: ``top_fabric_random_faults`` stops
+  at the request watchdog at cycle 3,072 (bound 2,512), and ``top_fabric_poison_fatal_one_line``
+  stops at its own check "slice 1: 1 directed faults were never applied" at cycle 4,899. Both
+  passed in ``make test``'s build on the same RTL, run with the reference model's tracking of held
+  CPU lines (see Fabric faults). The target therefore fails on its test status, while the report
+  itself meets every figure.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Measured with ``make coverage JOBS=3``
+   * - Measured with ``make coverage JOBS=2``
      - Result
      - Target
      - Status
    * - RTL lines, assertion code excluded
-     - 3,467 of 3,480 (99.6%)
+     - 3,559 of 3,572 (99.6%)
      - 90%
      - met
    * - RTL branch points, assertion code excluded
-     - 5,722 of 5,956 (96.1%)
+     - 5,798 of 6,036 (96.1%)
      - 90%
      - met
    * - cover points of ``dv/tb/bhm_tb_cover.sv``
-     - 142 of 150 bins
+     - 150 of 150 bins
      - every bin
-     - missed
+     - met
 
 Branch points are counted once for every place where a testbench instantiates the module, with
 the copies of a generate loop counted as one, and lines once for the module. Per file:
@@ -1644,9 +1660,9 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 6 of 8
      - 75.0
    * - ``bhm_dat.sv``
-     - 278 of 278
+     - 288 of 288
      - 100.0
-     - 520 of 520
+     - 430 of 430
      - 100.0
    * - ``bhm_err.sv``
      - 44 of 44
@@ -1656,8 +1672,8 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_fifo.sv``
      - 14 of 14
      - 100.0
-     - 527 of 540
-     - 97.6
+     - 528 of 540
+     - 97.8
    * - ``bhm_mem.sv``
      - 115 of 115
      - 100.0
@@ -1669,25 +1685,30 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 66 of 84
      - 78.6
    * - ``bhm_ord.sv``
-     - 201 of 201
+     - 189 of 189
      - 100.0
-     - 215 of 220
-     - 97.7
+     - 183 of 190
+     - 96.3
    * - ``bhm_ord_first.sv``
      - 11 of 11
      - 100.0
      - 6 of 6
      - 100.0
    * - ``bhm_ord_pick.sv``
-     - 27 of 27
+     - 26 of 26
      - 100.0
      - 30 of 30
      - 100.0
-   * - ``bhm_own.sv``
-     - 287 of 287
+   * - ``bhm_ord_select.sv``
+     - 5 of 5
      - 100.0
-     - 613 of 624
-     - 98.2
+     - none
+     - -
+   * - ``bhm_own.sv``
+     - 286 of 286
+     - 100.0
+     - 618 of 624
+     - 99.0
    * - ``bhm_own_buf.sv``
      - 157 of 164
      - 95.7
@@ -1699,7 +1720,7 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 12 of 12
      - 100.0
    * - ``bhm_own_isnp.sv``
-     - 94 of 94
+     - 98 of 98
      - 100.0
      - 82 of 84
      - 97.6
@@ -1709,9 +1730,9 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 50 of 50
      - 100.0
    * - ``bhm_port_ar.sv``
-     - 187 of 189
-     - 98.9
-     - 280 of 280
+     - 190 of 192
+     - 99.0
+     - 300 of 300
      - 100.0
    * - ``bhm_port_aw.sv``
      - 90 of 90
@@ -1731,8 +1752,8 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_port_w.sv``
      - 90 of 90
      - 100.0
-     - 140 of 150
-     - 93.3
+     - 141 of 150
+     - 94.0
    * - ``bhm_ram_1r1w.sv``
      - 6 of 6
      - 100.0
@@ -1746,13 +1767,13 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_slice.sv``
      - 24 of 24
      - 100.0
-     - 42 of 48
-     - 87.5
+     - 43 of 48
+     - 89.6
    * - ``bhm_snp.sv``
-     - 307 of 307
+     - 355 of 355
      - 100.0
-     - 810 of 854
-     - 94.8
+     - 928 of 980
+     - 94.7
    * - ``bhm_snp_resq.sv``
      - 22 of 22
      - 100.0
@@ -1774,39 +1795,39 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 24 of 24
      - 100.0
    * - ``bhm_trk_elect.sv``
-     - 39 of 39
+     - 48 of 48
      - 100.0
-     - 42 of 54
-     - 77.8
+     - 45 of 60
+     - 75.0
    * - ``bhm_trk_iss.sv``
      - 57 of 57
      - 100.0
-     - 91 of 96
-     - 94.8
+     - 92 of 96
+     - 95.8
    * - ``bhm_trk_quota.sv``
      - 51 of 51
      - 100.0
      - 40 of 40
      - 100.0
    * - ``bhm_trk_rdret.sv``
-     - 77 of 77
+     - 79 of 79
+     - 100.0
+     - 156 of 156
+     - 100.0
+   * - ``bhm_trk_srch.sv``
+     - 113 of 113
      - 100.0
      - 144 of 144
      - 100.0
-   * - ``bhm_trk_srch.sv``
-     - 109 of 109
-     - 100.0
-     - 138 of 138
-     - 100.0
    * - ``bhm_trk_tbl.sv``
-     - 435 of 438
+     - 450 of 453
      - 99.3
-     - 336 of 366
-     - 91.8
+     - 354 of 384
+     - 92.2
    * - ``bhm_trk_yield.sv``
-     - 32 of 32
+     - 44 of 44
      - 100.0
-     - 30 of 30
+     - 42 of 42
      - 100.0
    * - ``bhm_win.sv``
      - 17 of 17
@@ -1814,7 +1835,7 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 8 of 8
      - 100.0
    * - ``bhm_xbar.sv``
-     - 86 of 86
+     - 80 of 80
      - 100.0
      - 39 of 40
      - 97.5
@@ -1824,77 +1845,109 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 43 of 48
      - 89.6
 
-The 13 RTL lines not reached are these. Their code was read to name what they do, and no test
-was written for them.
+The 13 RTL lines not reached are in the same five places as in the previous whole-list run, whose
+reading of the code gave the descriptions below. Their line numbers have moved with later changes,
+and the descriptions were not checked against the current code, because the RTL bodies are not
+read for verification. No test was written for them.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Lines
-     - What they do
+     - What they do (from the previous run)
    * - ``bhm_csr.sv`` 390
      - the empty default arm of the register write decode
-   * - ``bhm_own_buf.sv`` 265, 266
+   * - ``bhm_own_buf.sv`` 267, 268
      - a pull answer in the skid register that stays there for another cycle, because the output
        register is still occupied
-   * - ``bhm_own_buf.sv`` 387 to 389, 393, 394
+   * - ``bhm_own_buf.sv`` 391 to 393, 397, 398
      - the skid register of the memory write output, filled when a new write arrives while the
        output is stalled and drained from there
-   * - ``bhm_port_ar.sv`` 464, 465
+   * - ``bhm_port_ar.sv`` 472, 473
      - the read ordering point taken from the skid register, when the queue, the direct path and
        the first stage are all empty
-   * - ``bhm_trk_tbl.sv`` 476 to 478
+   * - ``bhm_trk_tbl.sv`` 506 to 508
      - a read waiting for its memory data that still holds its line's token when the data
        arrives, and hands the line to its waiters then
 
-That run missed 8 cover bins. Each now has a directed test, and the tests were run in the
-coverage build with this command::
-
-   make coverage JOBS=3 TESTS='top_inbound_failed_write top_inbound_failed_writeback top_inbound_nonsnooped_write top_inbound_quarantine_read top_ro_si_clean'
-
-All five pass there, and also in ``make test`` built without C++ optimization (``make test
-SIM_OPT=-O0``). Their data files hit every one of the 8 bins. The times each bin was sampled, per
-test:
+The 238 branch points not reached are listed one by one, with their arm and the number of
+instances that missed it, at the end of ``$(BUILD)/cov/coverage/report.txt``. By file, with the
+line of each branch:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 36 24
+   :widths: 25 10 65
 
-   * - Bin
-     - Test
-     - Samples
-   * - ``cg_inbound``: holder ``write_failed``
-     - ``top_inbound_failed_write``, ``top_inbound_failed_writeback``,
-       ``top_inbound_quarantine_read``
-     - 61, 4, 3
-   * - ``cg_inbound``: ``write_failed`` crossed with READ
-     - the same
-     - 30, 2, 3
-   * - ``cg_inbound``: ``write_failed`` crossed with INVALIDATE
-     - ``top_inbound_failed_write``, ``top_inbound_failed_writeback``
-     - 31, 2
-   * - ``cg_inbound``: holder ``write_nosnoop``
-     - ``top_inbound_nonsnooped_write``
-     - 6
-   * - ``cg_inbound``: ``write_nosnoop`` crossed with READ
-     - ``top_inbound_nonsnooped_write``
+   * - File
+     - Points
+     - Lines
+   * - ``bhm_csr.sv``
+     - 1
+     - 303
+   * - ``bhm_csr_cnt.sv``
      - 2
-   * - ``cg_inbound``: ``write_nosnoop`` crossed with INVALIDATE
-     - ``top_inbound_nonsnooped_write``
-     - 4
-   * - ``cg_inbound``: ``quarantine`` crossed with READ
-     - ``top_inbound_failed_write``, ``top_inbound_quarantine_read``
-     - 6, 6
-   * - ``cg_request``: SI answered CLEAN in the RO mode
-     - ``top_ro_si_clean``
+     - 128
+   * - ``bhm_fifo.sv``
+     - 12
+     - 24, 28, 39, 40
+   * - ``bhm_mem.sv``
+     - 24
+     - 281, 467, 507, 539, 616, 618, 621
+   * - ``bhm_mem_ramq.sv``
+     - 18
+     - 98, 99
+   * - ``bhm_ord.sv``
+     - 7
+     - 183, 249
+   * - ``bhm_own.sv``
      - 6
+     - 481, 576, 607, 619, 715
+   * - ``bhm_own_buf.sv``
+     - 22
+     - 260, 264, 358, 391, 397, 408, 410, 414
+   * - ``bhm_own_isnp.sv``
+     - 2
+     - 164, 233
+   * - ``bhm_port_b.sv``
+     - 3
+     - 156
+   * - ``bhm_port_w.sv``
+     - 9
+     - 200, 201, 240
+   * - ``bhm_ram_1r1w.sv``
+     - 5
+     - 28, 34
+   * - ``bhm_rr_arb.sv``
+     - 15
+     - 92
+   * - ``bhm_slice.sv``
+     - 5
+     - 417
+   * - ``bhm_snp.sv``
+     - 52
+     - 327, 367, 382, 460, 461, 507, 524, 530, 532, 544, 556, 558, 583, 619, 659, 730, 750, 753, 882, 886, 961, 963
+   * - ``bhm_trk_elect.sv``
+     - 15
+     - 50, 51, 52, 53, 54
+   * - ``bhm_trk_iss.sv``
+     - 4
+     - 144, 158, 190
+   * - ``bhm_trk_tbl.sv``
+     - 30
+     - 156, 471, 506, 514, 532, 539, 542, 578, 588, 591, 599, 600, 609, 617, 649
+   * - ``bhm_xbar.sv``
+     - 1
+     - 435
+   * - ``bhm_xbar_route.sv``
+     - 5
+     - 129
 
-The five data files alone give 79 of 150 bins, 3,333 of 3,526 RTL lines (94.5%) and 2,788 of
-3,310 branch points (84.2%), and the target fails on that subset for the bins and branches that
-it leaves out. The whole list has not been run again with the new tests, so no merged figure of
-the whole list with them has been measured, and the figures in the tables above remain those of
-the earlier run.
+The reason each branch arm is not taken was not analysed, because that needs the RTL bodies, and
+no test is named for them. They leave the branch figure above its target.
+
+The 8 bins that the previous whole-list run missed are hit by five directed tests added for them.
+Each test, and what it checks:
 
 .. list-table::
    :header-rows: 1
@@ -1945,6 +1998,12 @@ cycles against the bound of 2,512. The watchdog failure of the subset run (cycle
 the RTL of that time, before the write path, crossbar and tracker changes since, and in a build
 made with ``SIM_OPT=-O0``. Neither that RTL nor an ``-O0`` build was run again, so the cause of that
 failure is not known.
+
+In the whole-list run above ``top_uc4_strict`` passed again in the coverage build, with its longest
+request at 2,071 cycles and its longest inbound answer at 62 cycles (allowance 88), so the
+coverage build's traffic also differs between RTL versions. ``top_fabric_random_faults`` and
+``top_fabric_poison_fatal_one_line`` fail in that build (see above), and whether the same
+difference causes it was not examined.
 
 Regression
 ==========
@@ -2542,6 +2601,357 @@ figure is 0.764 (port 1, seed 5), so the margin depends on the seed.
      - 0.805, 0.764, 0.812, 0.798
      - 60
      - pass
+
+Random traffic and fabric fault rows
+------------------------------------
+
+The twelve rows outside the use case 4 tests (``top_random_strict``, ``top_random_ro``,
+``top_random_ro_ido``, ``top_random_calm``, ``top_memory_errors``, the six ``fab_random`` rows
+``top_fabric_contended_faults``, ``top_fabric_window_answers``, ``top_fabric_poison_forward``,
+``top_fabric_poison_fatal``, ``top_fabric_poison_fatal_one_line`` and ``top_fabric_random_faults``,
+and ``top_uc4_contended``) were run on one build of the current RTL and testbench, beside ``make
+coverage``, with these commands::
+
+   nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_random_strict top_random_ro top_random_ro_ido top_random_calm top_memory_errors top_fabric_contended_faults top_fabric_window_answers top_fabric_poison_forward top_fabric_poison_fatal top_fabric_poison_fatal_one_line'
+   nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_fabric_random_faults top_uc4_contended'
+
+The second command was started once ``make coverage`` had ended, so that two runs went at a time
+from then on. Both used the reference model as it was before the tracking of held CPU lines (see
+Fabric faults), because their build was made before that change. All 240 runs ended, and every one
+failed on the completion bound: 239 at the request watchdog, and one (``top_uc4_contended``, seed 2)
+at the test's own check of its longest request at its end. None failed on a model data check, an
+assertion or an inbound answer. ``top_fabric_random_faults`` and ``top_uc4_contended`` pass at their
+normal length in ``make test``, and every one of their longer runs still misses the bound.
+
+Each table gives every run of a row that ended: its seed, its result, the longest request that
+completed (as the reference model prints it at the end of the run, in cycles) and the first check
+that failed, with the first request that the watchdog names. The command above each table, with N
+the seed, repeats a run, and it is also the first line of the run's log in ``$(BUILD)/tests``.
+No bound was raised and no check was switched off.
+
+``top_random_strict``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=rand +modes=0 +seed=N +requests=2500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,611     request watchdog at 2,816: port 2 write, ID 2, 0x10000080, accepted at 284
+2     fail    2,596     request watchdog at 2,816: port 2 read, ID 7, 0x10000940, accepted at 272
+3     fail    2,622     request watchdog at 2,816: port 2 read, ID 4, 0x1000030c, accepted at 299
+4     fail    2,623     request watchdog at 2,816: port 0 write, ID 0, 0x10000340, accepted at 300
+5     fail    2,601     request watchdog at 2,816: port 0 read, ID 68, 0x10000100, accepted at 283
+6     fail    2,618     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 285
+7     fail    2,594     request watchdog at 2,816: port 3 read, ID 3, 0x10000b40, accepted at 303
+8     fail    2,587     request watchdog at 2,816: port 3 read, ID 113, 0x1000088e, accepted at 303
+9     fail    2,606     request watchdog at 2,816: port 0 read, ID 178, 0x100004a4, accepted at 303
+10    fail    2,588     request watchdog at 2,816: port 0 read, ID 4, 0x10000500, accepted at 302
+11    fail    2,570     request watchdog at 2,816: port 3 read, ID 6, 0x10000280, accepted at 284
+12    fail    2,506     request watchdog at 2,816: port 0 read, ID 4, 0x10000580, accepted at 302
+13    fail    2,620     request watchdog at 2,816: port 3 read, ID 8, 0x10000300, accepted at 295
+14    fail    2,604     request watchdog at 2,816: port 0 read, ID 5, 0x10000700, accepted at 303
+15    fail    2,583     request watchdog at 2,816: port 2 read, ID 4, 0x10000300, accepted at 261
+16    fail    2,632     request watchdog at 2,816: port 2 read, ID 3, 0x200002c0, accepted at 288
+17    fail    2,597     request watchdog at 2,816: port 3 read, ID 1, 0x10000655, accepted at 271
+18    fail    2,632     request watchdog at 2,816: port 2 read, ID 1, 0x100009e7, accepted at 297
+19    fail    2,578     request watchdog at 2,816: port 0 read, ID 137, 0x20000780, accepted at 296
+20    fail    2,562     request watchdog at 2,816: port 2 read, ID 186, 0x1000076c, accepted at 270
+====  ======  ========  ==========================================================
+
+``top_random_ro``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=rand +modes=1 +seed=N +requests=2500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,611     request watchdog at 2,816: port 1 read, ID 3, 0x10000540, accepted at 303
+2     fail    2,611     request watchdog at 2,816: port 1 read, ID 63, 0x10000180, accepted at 267
+3     fail    2,610     request watchdog at 2,816: port 2 read, ID 7, 0x10000bc0, accepted at 299
+4     fail    2,611     request watchdog at 2,816: port 1 read, ID 4, 0x100001c0, accepted at 302
+5     fail    2,572     request watchdog at 2,816: port 0 read, ID 243, 0x10000800, accepted at 302
+6     fail    2,607     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 286
+7     fail    2,600     request watchdog at 2,816: port 3 read, ID 2, 0x10000440, accepted at 303
+8     fail    2,594     request watchdog at 2,816: port 3 read, ID 113, 0x1000088e, accepted at 303
+9     fail    2,618     request watchdog at 2,816: port 0 read, ID 3, 0x10000680, accepted at 299
+10    fail    2,628     request watchdog at 2,816: port 0 read, ID 4, 0x10000500, accepted at 296
+11    fail    2,564     request watchdog at 2,816: port 2 read, ID 2, 0x10000580, accepted at 303
+12    fail    2,577     request watchdog at 2,816: port 1 read, ID 176, 0x100000c0, accepted at 294
+13    fail    2,582     request watchdog at 2,816: port 2 read, ID 7, 0x10000240, accepted at 295
+14    fail    2,624     request watchdog at 2,816: port 2 read, ID 0, 0x10000bb7, accepted at 287
+15    fail    2,589     request watchdog at 2,816: port 1 read, ID 7, 0x100004c0, accepted at 303
+16    fail    2,629     request watchdog at 2,816: port 2 read, ID 3, 0x200002c0, accepted at 289
+17    fail    2,595     request watchdog at 2,816: port 2 write, ID 3, 0x20000700, accepted at 277
+18    fail    2,611     request watchdog at 2,816: port 2 read, ID 0, 0x10000297, accepted at 287
+19    fail    2,589     request watchdog at 2,816: port 2 read, ID 7, 0x10000680, accepted at 302
+20    fail    2,603     request watchdog at 2,816: port 2 read, ID 186, 0x1000076c, accepted at 275
+====  ======  ========  ==========================================================
+
+``top_random_ro_ido``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=rand +modes=2 +seed=N +requests=2500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,594     request watchdog at 2,816: port 0 read, ID 0, 0x10000880, accepted at 300
+2     fail    2,601     request watchdog at 2,816: port 0 write, ID 24, 0x20000400, accepted at 269
+3     fail    2,512     request watchdog at 2,816: port 2 read, ID 4, 0x1000030c, accepted at 301
+4     fail    2,619     request watchdog at 2,816: port 0 read, ID 3, 0x10000400, accepted at 302
+5     fail    2,555     request watchdog at 2,816: port 0 read, ID 243, 0x10000800, accepted at 302
+6     fail    2,604     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 286
+7     fail    2,587     request watchdog at 2,816: port 0 read, ID 2, 0x20000c40, accepted at 303
+8     fail    2,533     request watchdog at 2,816: port 3 read, ID 113, 0x1000088e, accepted at 303
+9     fail    2,543     request watchdog at 2,816: port 3 read, ID 7, 0x20000b80, accepted at 302
+10    fail    2,611     request watchdog at 2,816: port 0 read, ID 4, 0x10000500, accepted at 303
+11    fail    2,510     request watchdog at 2,816: port 2 read, ID 4, 0x10000080, accepted at 303
+12    fail    2,607     request watchdog at 2,816: port 1 read, ID 176, 0x100000c0, accepted at 294
+13    fail    2,576     request watchdog at 2,816: port 1 read, ID 1, 0x100008c0, accepted at 295
+14    fail    2,593     request watchdog at 2,816: port 1 read, ID 5, 0x20000000, accepted at 289
+15    fail    2,571     request watchdog at 2,816: port 1 read, ID 237, 0x10000100, accepted at 303
+16    fail    2,566     request watchdog at 2,816: port 2 read, ID 3, 0x200002c0, accepted at 291
+17    fail    2,590     request watchdog at 2,816: port 2 read, ID 5, 0x10000b00, accepted at 281
+18    fail    2,577     request watchdog at 2,816: port 0 read, ID 2, 0x100002c0, accepted at 278
+19    fail    2,523     request watchdog at 2,816: port 2 write, ID 2, 0x10000640, accepted at 302
+20    fail    2,548     request watchdog at 2,816: port 2 read, ID 186, 0x1000076c, accepted at 274
+====  ======  ========  ==========================================================
+
+``top_random_calm``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=rand_nopressure +modes=0 +seed=N +requests=2500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,625     request watchdog at 2,816: port 2 read, ID 145, 0x100001c0, accepted at 299
+2     fail    2,575     request watchdog at 2,816: port 1 read, ID 63, 0x10000180, accepted at 256
+3     fail    2,567     request watchdog at 2,816: port 1 read, ID 4, 0x100008c0, accepted at 286
+4     fail    2,584     request watchdog at 2,816: port 0 read, ID 3, 0x10000400, accepted at 285
+5     fail    2,601     request watchdog at 2,816: port 1 read, ID 7, 0x10000580, accepted at 291
+6     fail    2,577     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 283
+7     fail    2,572     request watchdog at 2,816: port 1 read, ID 109, 0x20000140, accepted at 302
+8     fail    2,566     request watchdog at 2,816: port 0 read, ID 1, 0x10000600, accepted at 288
+9     fail    2,551     request watchdog at 2,816: port 0 read, ID 178, 0x100004a4, accepted at 260
+10    fail    2,578     request watchdog at 2,816: port 0 write, ID 4, 0x100001ab, accepted at 288
+11    fail    2,554     request watchdog at 2,816: port 0 read, ID 228, 0x100009a8, accepted at 299
+12    fail    2,551     request watchdog at 2,816: port 1 read, ID 5, 0x20000880, accepted at 280
+13    fail    2,559     request watchdog at 2,816: port 1 read, ID 1, 0x100008c0, accepted at 290
+14    fail    2,587     request watchdog at 2,816: port 0 read, ID 3, 0x10000780, accepted at 303
+15    fail    2,574     request watchdog at 2,816: port 0 read, ID 7, 0x10000084, accepted at 276
+16    fail    2,578     request watchdog at 2,816: port 3 read, ID 243, 0x100004c0, accepted at 276
+17    fail    2,567     request watchdog at 2,816: port 1 read, ID 5, 0x1000052c, accepted at 300
+18    fail    2,568     request watchdog at 2,816: port 2 read, ID 2, 0x100003b0, accepted at 292
+19    fail    2,575     request watchdog at 2,816: port 0 read, ID 0, 0x100001c0, accepted at 282
+20    fail    2,586     request watchdog at 2,816: port 2 read, ID 2, 0x10000bf4, accepted at 253
+====  ======  ========  ==========================================================
+
+``top_memory_errors``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=mem_errors +modes=0 +seed=N +requests=1500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,609     request watchdog at 2,816: port 2 read, ID 145, 0x100001c0, accepted at 299
+2     fail    2,544     request watchdog at 2,816: port 1 read, ID 63, 0x10000180, accepted at 256
+3     fail    2,539     request watchdog at 2,816: port 1 read, ID 4, 0x100008c0, accepted at 286
+4     fail    2,561     request watchdog at 2,816: port 0 read, ID 3, 0x10000400, accepted at 285
+5     fail    2,549     request watchdog at 2,816: port 1 read, ID 7, 0x10000580, accepted at 291
+6     fail    2,535     request watchdog at 2,816: port 0 read, ID 2, 0x10000b80, accepted at 283
+7     fail    2,561     request watchdog at 2,816: port 1 read, ID 109, 0x20000140, accepted at 302
+8     fail    2,584     request watchdog at 2,816: port 0 read, ID 1, 0x10000600, accepted at 288
+9     fail    2,551     request watchdog at 2,816: port 0 read, ID 178, 0x100004a4, accepted at 260
+10    fail    2,557     request watchdog at 2,816: port 0 write, ID 4, 0x100001ab, accepted at 288
+11    fail    2,587     request watchdog at 2,816: port 0 read, ID 228, 0x100009a8, accepted at 299
+12    fail    2,561     request watchdog at 2,816: port 1 read, ID 5, 0x20000880, accepted at 280
+13    fail    2,591     request watchdog at 2,816: port 2 read, ID 2, 0x10000900, accepted at 283
+14    fail    2,561     request watchdog at 2,816: port 0 read, ID 3, 0x10000780, accepted at 303
+15    fail    2,555     request watchdog at 2,816: port 0 read, ID 7, 0x10000084, accepted at 276
+16    fail    2,585     request watchdog at 2,816: port 3 read, ID 243, 0x100004c0, accepted at 276
+17    fail    2,582     request watchdog at 2,816: port 1 read, ID 5, 0x1000052c, accepted at 300
+18    fail    2,573     request watchdog at 2,816: port 2 read, ID 2, 0x100003b0, accepted at 292
+19    fail    2,578     request watchdog at 2,816: port 0 read, ID 0, 0x100001c0, accepted at 282
+20    fail    2,555     request watchdog at 2,816: port 1 read, ID 3, 0x10000000, accepted at 259
+====  ======  ========  ==========================================================
+
+``top_fabric_contended_faults``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=48 +fab_contended +fab_clean_inv=1 +fab_missing=1 +fab_late=1 +fab_no_data=1 +seed=N +requests=2000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,660     request watchdog at 2,816: port 0 read, ID 1, 0x10000180, accepted at 249
+2     fail    2,621     request watchdog at 2,816: port 2 read, ID 2, 0x10000800, accepted at 302
+3     fail    2,556     request watchdog at 2,816: port 0 write, ID 7, 0x10000340, accepted at 299
+4     fail    2,576     request watchdog at 2,816: port 0 read, ID 5, 0x100006c0, accepted at 303
+5     fail    2,587     request watchdog at 2,816: port 3 read, ID 7, 0x10000700, accepted at 284
+6     fail    2,635     request watchdog at 2,816: port 0 read, ID 1, 0x10000000, accepted at 303
+7     fail    2,592     request watchdog at 2,816: port 0 write, ID 6, 0x10000500, accepted at 298
+8     fail    2,551     request watchdog at 2,816: port 1 read, ID 3, 0x100002f6, accepted at 298
+9     fail    2,520     request watchdog at 2,816: port 2 read, ID 6, 0x10000100, accepted at 303
+10    fail    2,613     request watchdog at 2,816: port 2 read, ID 28, 0x10000534, accepted at 285
+11    fail    2,617     request watchdog at 2,816: port 1 read, ID 228, 0x100009a8, accepted at 287
+12    fail    2,565     request watchdog at 2,816: port 0 read, ID 8, 0x10000b40, accepted at 303
+13    fail    2,639     request watchdog at 2,816: port 1 read, ID 116, 0x100004c0, accepted at 303
+14    fail    2,600     request watchdog at 2,816: port 3 read, ID 7, 0x10000840, accepted at 288
+15    fail    2,577     request watchdog at 2,816: port 1 read, ID 3, 0x10000b00, accepted at 269
+16    fail    2,577     request watchdog at 2,816: port 3 read, ID 7, 0x100000f1, accepted at 289
+17    fail    2,642     request watchdog at 2,816: port 0 read, ID 6, 0x10000100, accepted at 286
+18    fail    2,645     request watchdog at 2,816: port 3 read, ID 0, 0x10000712, accepted at 303
+19    fail    2,641     request watchdog at 2,816: port 2 read, ID 7, 0x10000680, accepted at 303
+20    fail    2,655     request watchdog at 2,816: port 2 write, ID 4, 0x10000662, accepted at 275
+====  ======  ========  ==========================================================
+
+``top_fabric_window_answers``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=48 +fab_contended +timeout=128 +fab_window=3 +seed=N +requests=2000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,184     request watchdog at 2,304: port 0 read, ID 3, 0x10000437, accepted at 172
+2     fail    2,137     request watchdog at 2,304: port 1 read, ID 3, 0x10000229, accepted at 172
+3     fail    2,153     request watchdog at 2,304: port 2 read, ID 139, 0x10000700, accepted at 168
+4     fail    2,133     request watchdog at 2,304: port 3 read, ID 24, 0x100008c0, accepted at 175
+5     fail    2,138     request watchdog at 2,304: port 2 read, ID 5, 0x1000098d, accepted at 175
+6     fail    2,106     request watchdog at 2,304: port 0 read, ID 5, 0x10000a80, accepted at 175
+7     fail    2,080     request watchdog at 2,304: port 1 read, ID 0, 0x100001c0, accepted at 164
+8     fail    2,302     request watchdog at 2,560: port 0 read, ID 7, 0x10000a00, accepted at 404
+9     fail    2,019     request watchdog at 2,304: port 2 read, ID 7, 0x100007c0, accepted at 172
+10    fail    2,157     request watchdog at 2,304: port 2 read, ID 4, 0x100007b8, accepted at 175
+11    fail    2,114     request watchdog at 2,304: port 2 read, ID 0, 0x1000036b, accepted at 170
+12    fail    2,037     request watchdog at 2,304: port 2 read, ID 0, 0x100002c0, accepted at 171
+13    fail    2,131     request watchdog at 2,304: port 1 read, ID 3, 0x10000500, accepted at 174
+14    fail    2,266     request watchdog at 2,560: port 3 read, ID 0, 0x10000740, accepted at 423
+15    fail    2,060     request watchdog at 2,304: port 1 read, ID 1, 0x10000ace, accepted at 173
+16    fail    2,102     request watchdog at 2,304: port 3 read, ID 3, 0x20000840, accepted at 175
+17    fail    2,069     request watchdog at 2,304: port 2 read, ID 146, 0x10000520, accepted at 168
+18    fail    2,113     request watchdog at 2,304: port 2 read, ID 36, 0x100006b2, accepted at 174
+19    fail    2,107     request watchdog at 2,304: port 0 read, ID 96, 0x100003c0, accepted at 175
+20    fail    2,084     request watchdog at 2,304: port 0 read, ID 0, 0x10000040, accepted at 144
+====  ======  ========  ==========================================================
+
+``top_fabric_poison_forward``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=48 +fab_poison=10 +seed=N +requests=2000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,576     request watchdog at 2,816: port 0 read, ID 2, 0x100002d1, accepted at 302
+2     fail    2,561     request watchdog at 2,816: port 0 read, ID 10, 0x1000084d, accepted at 301
+3     fail    2,573     request watchdog at 2,816: port 0 read, ID 4, 0x10000180, accepted at 290
+4     fail    2,570     request watchdog at 2,816: port 2 read, ID 3, 0x10000440, accepted at 300
+5     fail    2,593     request watchdog at 2,816: port 0 read, ID 1, 0x20000500, accepted at 296
+6     fail    2,532     request watchdog at 2,816: port 2 read, ID 3, 0x10000380, accepted at 303
+7     fail    2,567     request watchdog at 2,816: port 0 read, ID 32, 0x100008cb, accepted at 293
+8     fail    2,587     request watchdog at 2,816: port 0 read, ID 84, 0x100003f2, accepted at 303
+9     fail    2,596     request watchdog at 2,816: port 3 read, ID 105, 0x20000340, accepted at 302
+10    fail    2,561     request watchdog at 2,816: port 2 read, ID 28, 0x10000534, accepted at 285
+11    fail    2,563     request watchdog at 2,816: port 1 read, ID 228, 0x100009a8, accepted at 287
+12    fail    2,527     request watchdog at 2,816: port 0 read, ID 8, 0x10000b40, accepted at 303
+13    fail    2,613     request watchdog at 2,816: port 3 read, ID 2, 0x10000900, accepted at 291
+14    fail    2,560     request watchdog at 2,816: port 1 write, ID 163, 0x100004e3, accepted at 290
+15    fail    2,551     request watchdog at 2,816: port 0 read, ID 237, 0x10000100, accepted at 283
+16    fail    2,574     request watchdog at 2,816: port 3 read, ID 1, 0x10000980, accepted at 288
+17    fail    2,638     request watchdog at 2,816: port 0 read, ID 1, 0x10000655, accepted at 273
+18    fail    2,500     request watchdog at 2,816: port 2 read, ID 3, 0x100009c0, accepted at 303
+19    fail    2,576     request watchdog at 2,816: port 2 read, ID 7, 0x10000680, accepted at 303
+20    fail    2,574     request watchdog at 2,816: port 1 read, ID 2, 0x10000500, accepted at 278
+====  ======  ========  ==========================================================
+
+``top_fabric_poison_fatal``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=48 +fab_poison=10 +fatal +seed=N +requests=2000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,553     request watchdog at 2,816: port 0 read, ID 1, 0x10000180, accepted at 253
+2     fail    2,538     request watchdog at 2,816: port 2 read, ID 4, 0x10000140, accepted at 279
+3     fail    2,570     request watchdog at 2,816: port 0 read, ID 4, 0x10000180, accepted at 294
+4     fail    2,560     request watchdog at 2,816: port 2 read, ID 3, 0x10000440, accepted at 301
+5     fail    2,611     request watchdog at 2,816: port 3 read, ID 7, 0x10000700, accepted at 265
+6     fail    2,516     request watchdog at 2,816: port 2 read, ID 3, 0x10000ac0, accepted at 300
+7     fail    2,563     request watchdog at 2,816: port 2 read, ID 1, 0x10000800, accepted at 302
+8     fail    2,550     request watchdog at 2,816: port 1 read, ID 189, 0x10000640, accepted at 302
+9     fail    2,547     request watchdog at 2,816: port 0 read, ID 73, 0x100003c0, accepted at 301
+10    fail    2,532     request watchdog at 2,816: port 0 read, ID 2, 0x10000800, accepted at 293
+11    fail    2,595     request watchdog at 2,816: port 1 read, ID 228, 0x100009a8, accepted at 291
+12    fail    2,544     request watchdog at 2,816: port 0 read, ID 98, 0x1000074e, accepted at 303
+13    fail    2,608     request watchdog at 2,816: port 0 read, ID 55, 0x10000080, accepted at 301
+14    fail    2,592     request watchdog at 2,816: port 1 write, ID 91, 0x10000800, accepted at 294
+15    fail    2,550     request watchdog at 2,816: port 0 read, ID 237, 0x10000100, accepted at 278
+16    fail    2,569     request watchdog at 2,816: port 3 read, ID 7, 0x100000f1, accepted at 293
+17    fail    2,535     request watchdog at 2,816: port 0 read, ID 1, 0x10000655, accepted at 277
+18    fail    2,504     request watchdog at 2,816: port 2 read, ID 111, 0x100001c4, accepted at 302
+19    fail    2,544     request watchdog at 2,816: port 1 read, ID 7, 0x10000400, accepted at 292
+20    fail    2,578     request watchdog at 2,816: port 1 read, ID 2, 0x10000500, accepted at 298
+====  ======  ========  ==========================================================
+
+``top_fabric_poison_fatal_one_line``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +pool=1 +fab_poison=1000 +fatal +seed=N +requests=10``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,667     request watchdog at 2,816: port 1 read, ID 6, 0x10000000, accepted at 133
+2     fail    2,620     request watchdog at 2,816: port 3 read, ID 231, 0x10000000, accepted at 121
+3     fail    2,674     request watchdog at 2,816: port 2 read, ID 4, 0x10000000, accepted at 130
+4     fail    2,538     request watchdog at 2,816: port 3 read, ID 5, 0x10000000, accepted at 124
+5     fail    2,613     request watchdog at 2,816: port 1 write, ID 68, 0x10000000, accepted at 118
+6     fail    2,623     request watchdog at 2,816: port 1 read, ID 6, 0x10000010, accepted at 127
+7     fail    2,690     request watchdog at 2,816: port 0 read, ID 6, 0x1000003e, accepted at 124
+8     fail    2,638     request watchdog at 2,816: port 0 write, ID 7, 0x10000024, accepted at 117
+9     fail    2,612     request watchdog at 2,816: port 3 read, ID 1, 0x1000003b, accepted at 126
+10    fail    2,646     request watchdog at 2,816: port 1 read, ID 111, 0x10000000, accepted at 125
+11    fail    2,491     request watchdog at 2,816: port 3 read, ID 2, 0x10000000, accepted at 128
+12    fail    2,645     request watchdog at 2,816: port 2 write, ID 7, 0x1000001c, accepted at 129
+13    fail    2,595     request watchdog at 2,816: port 3 read, ID 3, 0x1000001b, accepted at 124
+14    fail    2,651     request watchdog at 2,816: port 0 read, ID 74, 0x10000000, accepted at 125
+15    fail    2,689     request watchdog at 2,816: port 1 read, ID 224, 0x10000000, accepted at 127
+16    fail    2,691     request watchdog at 2,816: port 2 write, ID 4, 0x10000000, accepted at 130
+17    fail    2,537     request watchdog at 2,816: port 0 read, ID 5, 0x10000000, accepted at 128
+18    fail    2,636     request watchdog at 2,816: port 3 read, ID 7, 0x20000000, accepted at 120
+19    fail    2,601     request watchdog at 2,816: port 0 read, ID 4, 0x10000000, accepted at 123
+20    fail    2,666     request watchdog at 2,816: port 2 read, ID 2, 0x10000000, accepted at 132
+====  ======  ========  ==========================================================
+
+``top_fabric_random_faults``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=fab_random +fab_clean_inv=2 +fab_duplicate=2 +fab_missing=1 +fab_late=1 +fab_stray=1 +fab_stray_data=1 +fab_no_data=1 +fab_poison=1 +seed=N +requests=1500``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,548     request watchdog at 2,816: port 3 read, ID 0, 0x10001b00, accepted at 295
+2     fail    2,414     request watchdog at 3,072: port 2 read, ID 0, 0x200002c0, accepted at 529
+3     fail    2,469     request watchdog at 3,072: port 1 read, ID 0, 0x10001c71, accepted at 447
+4     fail    2,561     request watchdog at 3,072: port 2 read, ID 4, 0x10003b40, accepted at 511
+5     fail    2,497     request watchdog at 2,816: port 3 read, ID 1, 0x10002b00, accepted at 302
+6     fail    2,617     request watchdog at 3,072: port 3 read, ID 6, 0x20000600, accepted at 462
+7     fail    2,444     request watchdog at 4,096: port 2 read, ID 5, 0x10001000, accepted at 1,564
+8     fail    2,685     request watchdog at 3,072: port 3 read, ID 2, 0x10000340, accepted at 508
+9     fail    2,476     request watchdog at 3,072: port 1 read, ID 3, 0x10002300, accepted at 496
+10    fail    2,524     request watchdog at 3,072: port 2 read, ID 3, 0x10002640, accepted at 329
+11    fail    2,483     request watchdog at 2,816: port 0 read, ID 6, 0x10001640, accepted at 296
+12    fail    2,614     request watchdog at 3,072: port 2 read, ID 0, 0x10001940, accepted at 402
+13    fail    2,473     request watchdog at 3,328: port 1 read, ID 3, 0x20000240, accepted at 805
+14    fail    2,655     request watchdog at 3,072: port 2 read, ID 0, 0x100003b7, accepted at 419
+15    fail    2,588     request watchdog at 3,072: port 2 read, ID 4, 0x10003237, accepted at 559
+16    fail    2,498     request watchdog at 2,816: port 0 read, ID 7, 0x10002c0a, accepted at 291
+17    fail    2,330     request watchdog at 3,584: port 1 read, ID 4, 0x100038c0, accepted at 822
+18    fail    2,623     request watchdog at 3,072: port 0 read, ID 1, 0x100017de, accepted at 555
+19    fail    2,629     request watchdog at 3,328: port 3 read, ID 3, 0x10000f40, accepted at 724
+20    fail    2,630     request watchdog at 5,120: port 3 read, ID 7, 0x10002500, accepted at 2,468
+====  ======  ========  ==========================================================
+
+``top_uc4_contended``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=1 +fab_contended +seed=N +requests=5000``:
+
+====  ======  ========  ==========================================================
+Seed  Result  Longest   First failing check
+====  ======  ========  ==========================================================
+1     fail    2,402     request watchdog at 7,680: port 0 read, ID 6, 0x1000acfc, accepted at 5,073
+2     fail    2,549     end-of-test check at 38,497: a request took 2,549 cycles, beyond the timeout plus 2,000
+3     fail    2,591     request watchdog at 13,568: port 3 read, ID 0, 0x1000b2c0, accepted at 10,964
+4     fail    2,506     request watchdog at 17,408: port 2 read, ID 1, 0x1000e000, accepted at 14,885
+5     fail    2,451     request watchdog at 4,352: port 0 read, ID 7, 0x200006c0, accepted at 1,702
+6     fail    2,621     request watchdog at 9,472: port 2 read, ID 1, 0x20000780, accepted at 6,926
+7     fail    2,276     request watchdog at 9,472: port 2 read, ID 2, 0x1000bc80, accepted at 6,737
+8     fail    2,226     request watchdog at 15,104: port 1 read, ID 3, 0x1000bb00, accepted at 12,589
+9     fail    2,437     request watchdog at 18,176: port 1 read, ID 2, 0x1000a300, accepted at 15,634
+10    fail    2,325     request watchdog at 4,608: port 2 read, ID 5, 0x1000d800, accepted at 2,063
+11    fail    2,520     request watchdog at 3,072: port 0 read, ID 0, 0x10006480, accepted at 537
+12    fail    2,534     request watchdog at 4,864: port 2 read, ID 4, 0x1000a880, accepted at 2,317
+13    fail    2,545     request watchdog at 8,192: port 2 read, ID 6, 0x10006000, accepted at 5,651
+14    fail    2,576     request watchdog at 22,784: port 0 read, ID 2, 0x100053c0, accepted at 20,216
+15    fail    2,611     request watchdog at 7,680: port 1 read, ID 2, 0x10009140, accepted at 4,986
+16    fail    2,225     request watchdog at 7,936: port 1 read, ID 2, 0x10007bc0, accepted at 5,392
+17    fail    2,530     request watchdog at 17,664: port 3 read, ID 7, 0x100006c0, accepted at 15,113
+18    fail    2,359     request watchdog at 5,120: port 0 read, ID 5, 0x10003880, accepted at 2,603
+19    fail    2,177     request watchdog at 7,936: port 1 read, ID 4, 0x10009700, accepted at 5,244
+20    fail    2,570     request watchdog at 6,656: port 0 read, ID 1, 0x20000800, accepted at 4,078
+====  ======  ========  ==========================================================
 
 Formal proofs
 =============
