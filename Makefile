@@ -115,7 +115,7 @@ clean:
 PD         ?= $(BUILD)/pd
 PD_CORES   ?= 3
 PD_BLOCKS  ?= err mem csr slice port_group
-PD_UNITS   ?= port_group xbar trk own snp mem err csr ord dat
+PD_UNITS   ?= port_group port ord dat xbar trk own snp mem err csr
 PD_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PD)) NUM_CORES=$(PD_CORES)
 pd_results  = $(abspath $(PD))/results/asap7/bhm_$(1)/base

@@ -167,6 +167,8 @@ module bhm_xbar
       /* verilator lint_on PINCONNECTEMPTY */
 
       assign o_wq_valid[s][p] = wq_shown[p][s];
+      // the tracker reads this valid late in its cycle, so it comes straight from the queue's
+      // empty register
       assign o_rq_valid[s][p] = !rq_empty[s][p];
     end
   end
