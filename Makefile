@@ -148,8 +148,31 @@ $(addprefix synth-,top slice slice_full rr_arb $(PD_UNITS)): synth-%: pd-flow
 	    grep -m1 -i "chip area" $(call pd_reports,$*)/synth_stat.txt; \
 	  cat $(PD)/bhm_$*_timing.txt; echo; } > $(PD)/bhm_$*_summary.txt
 
-synth: synth-top
-	cp $(PD)/bhm_top_summary.txt $(PD)/synth_summary.txt
+# the whole block is timed from its distinct units, each synthesized once at full size, linked
+# under the glue netlist of LINK_TOP (its own logic with every unit as a black box). the netlist of
+# PORT 0 or SLICE 0 stands for every instance of its unit, because those parameters only set
+# constant fields and pick which port's mode bits a port reads. LINK_NETLISTS can name netlists
+# built elsewhere
+LINK_TOP              ?= top
+LINK_UNITS_top         = port ord dat xbar trk snp own mem err csr
+LINK_UNITS_slice       = trk snp own mem
+LINK_UNITS_port_group  = port ord dat
+LINK_NETLISTS         ?= $(foreach b,glue_$(LINK_TOP) $(LINK_UNITS_$(LINK_TOP)),$(call pd_results,$(b))/1_2_yosys.v)
+
+.PHONY: synth-link
+synth: $(addprefix synth-,$(LINK_UNITS_$(LINK_TOP)))
+	$(MAKE) --no-print-directory synth-link
+
+synth-link: pd-flow
+	$(PD_FLOW) BHM_BLOCK=glue_$(LINK_TOP) $(call pd_results,glue_$(LINK_TOP))/1_2_yosys.v
+	BHM_TOP=bhm_$(LINK_TOP) BHM_NAME=bhm_link_$(LINK_TOP) BHM_NETLIST="$(LINK_NETLISTS)" \
+	  BHM_SDC=syn/bhm.sdc BHM_OUT=$(PD) \
+	  BHM_LIBS="$$($(PD_FLOW) -s BHM_BLOCK=glue_$(LINK_TOP) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  sta -no_init -no_splash -exit syn/sta_link.tcl > $(PD)/bhm_link_$(LINK_TOP)_sta.log
+	{ echo "== bhm_$(LINK_TOP) linked from unit netlists, slow corner, before placement"; \
+	  for n in $(LINK_NETLISTS); do ls -l --time-style=+%FT%T%z $$n; done; \
+	  cat $(PD)/bhm_link_$(LINK_TOP)_timing.txt; echo; \
+	  cat $(PD)/bhm_link_$(LINK_TOP)_boundary.txt; } > $(PD)/synth_summary.txt
 	cat $(PD)/synth_summary.txt
 
 synth-units: $(addprefix synth-,$(PD_UNITS))

@@ -1,7 +1,8 @@
 # one configuration for every block, picked with BHM_BLOCK: slice is one slice at reduced tracker
 # counts for layout, slice_full the same at full size, rr_arb the round-robin arbiter at the
-# width of the tracker's snoop issue pick, and any other name (top, port_group,
-# trk, xbar, ...) is the module bhm_<name> at its default size
+# width of the tracker's snoop issue pick, glue_<name> is bhm_<name> with every unit left as a
+# black box, and any other name (top, port_group, trk, xbar, ...) is the module bhm_<name> at its
+# default size
 BHM_BLOCK ?= slice
 BHM_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -15,6 +16,10 @@ else ifeq ($(BHM_BLOCK),slice_full)
 else ifeq ($(BHM_BLOCK),rr_arb)
   export DESIGN_NAME = bhm_rr_arb
   export VERILOG_TOP_PARAMS = N 192
+else ifneq ($(filter glue_%,$(BHM_BLOCK)),)
+  export DESIGN_NAME = bhm_$(BHM_BLOCK:glue_%=%)
+  export SYNTH_BLACKBOXES = bhm_port bhm_ord bhm_dat bhm_xbar bhm_trk bhm_snp bhm_own bhm_mem \
+                            bhm_err bhm_csr
 else
   export DESIGN_NAME = bhm_$(BHM_BLOCK)
 endif

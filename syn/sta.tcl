@@ -1,9 +1,11 @@
-# setup timing of a synthesized netlist at the slow corner, before placement (no wires),
-# worst failing endpoints grouped by the unit that holds their endpoint
+# setup timing of synthesized netlists linked under one top at the slow corner, before placement
+# (no wires), worst failing endpoints grouped by the unit that holds their endpoint
 foreach lib $::env(BHM_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(BHM_NETLIST)
+foreach netlist $::env(BHM_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(BHM_TOP)
 read_sdc $::env(BHM_SDC)
 

@@ -1,0 +1,46 @@
+# the whole block or one of its groups, linked from unit netlists and the glue netlist of its top
+source [file join [file dirname [info script]] sta.tcl]
+
+set units {bhm_port bhm_ord bhm_dat bhm_xbar bhm_trk bhm_snp bhm_own bhm_mem bhm_err bhm_csr}
+
+# cells and area
+set cells 0
+set area 0.0
+foreach inst [get_cells -hierarchical *] {
+  set lib_cell [get_property $inst liberty_cell]
+  if {$lib_cell ne ""} {
+    incr cells
+    set area [expr {$area + [get_property $lib_cell area]}]
+  }
+}
+
+# worst path into every unit instance. an input pin of a unit is a unit boundary, so this is the
+# worst path between units (or from a port of the top) that ends in that instance
+set bh [open $out_dir/${top}_boundary.txt w]
+puts $bh "cells: $cells"
+puts $bh "area: [format %.1f $area] um2"
+puts $bh ""
+puts $bh [format "%-32s %-10s %10s  %s" instance unit "wns (ps)" "worst path in"]
+foreach inst [lsort -command {apply {{a b} {
+  string compare [get_full_name $a] [get_full_name $b]}}} [get_cells *]] {
+  set unit [get_property $inst ref_name]
+  if {[lsearch -exact $units $unit] < 0} {
+    continue
+  }
+  set pins {}
+  foreach pin [get_pins -of_objects $inst -filter "direction == input"] {
+    if {![string match "*/i_clk" [get_full_name $pin]]} {
+      lappend pins $pin
+    }
+  }
+  set paths [find_timing_paths -path_delay max -through $pins -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts $bh [format "%-32s %-10s %10s" [get_full_name $inst] $unit "no path"]
+    continue
+  }
+  set path [lindex $paths 0]
+  puts $bh [format "%-32s %-10s %10.1f  %s -> %s" [get_full_name $inst] $unit \
+              [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+              [get_full_name [get_property $path endpoint]]]
+}
+close $bh
