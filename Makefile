@@ -157,14 +157,19 @@ LINK_TOP              ?= top
 LINK_UNITS_top         = port ord dat xbar trk snp own mem err csr
 LINK_UNITS_slice       = trk snp own mem
 LINK_UNITS_port_group  = port ord dat
-LINK_NETLISTS         ?= $(foreach b,glue_$(LINK_TOP) $(LINK_UNITS_$(LINK_TOP)),$(call pd_results,$(b))/1_2_yosys.v)
+LINK_NETLISTS         ?= $(PD)/bhm_glue_$(LINK_TOP).v \
+                         $(foreach b,$(LINK_UNITS_$(LINK_TOP)),$(call pd_results,$(b))/1_2_yosys.v)
 
 .PHONY: synth-link
 synth: $(addprefix synth-,$(LINK_UNITS_$(LINK_TOP)))
 	$(MAKE) --no-print-directory synth-link
 
+# OpenSTA's netlist reader takes no parameter values on an instance, so they are dropped from the
+# unit instances of the glue netlist
 synth-link: pd-flow
 	$(PD_FLOW) BHM_BLOCK=glue_$(LINK_TOP) $(call pd_results,glue_$(LINK_TOP))/1_2_yosys.v
+	perl -0pe 's/\b(bhm_\w+) #\((?:[^()]|\([^()]*\))*\)\s*/$$1 /g' \
+	  $(call pd_results,glue_$(LINK_TOP))/1_2_yosys.v > $(PD)/bhm_glue_$(LINK_TOP).v
 	BHM_TOP=bhm_$(LINK_TOP) BHM_NAME=bhm_link_$(LINK_TOP) BHM_NETLIST="$(LINK_NETLISTS)" \
 	  BHM_SDC=syn/bhm.sdc BHM_OUT=$(PD) \
 	  BHM_LIBS="$$($(PD_FLOW) -s BHM_BLOCK=glue_$(LINK_TOP) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
@@ -172,8 +177,8 @@ synth-link: pd-flow
 	{ echo "== bhm_$(LINK_TOP) linked from unit netlists, slow corner, before placement"; \
 	  for n in $(LINK_NETLISTS); do ls -l --time-style=+%FT%T%z $$n; done; \
 	  cat $(PD)/bhm_link_$(LINK_TOP)_timing.txt; echo; \
-	  cat $(PD)/bhm_link_$(LINK_TOP)_boundary.txt; } > $(PD)/synth_summary.txt
-	cat $(PD)/synth_summary.txt
+	  cat $(PD)/bhm_link_$(LINK_TOP)_boundary.txt; } > $(PD)/bhm_link_$(LINK_TOP)_summary.txt
+	cat $(PD)/bhm_link_$(LINK_TOP)_summary.txt
 
 synth-units: $(addprefix synth-,$(PD_UNITS))
 	cat $(addprefix $(PD)/bhm_,$(addsuffix _summary.txt,$(PD_UNITS))) > $(PD)/synth_units_summary.txt

@@ -6,7 +6,7 @@ foreach lib $::env(BHM_LIBS) {
 foreach netlist $::env(BHM_NETLIST) {
   read_verilog $netlist
 }
-link_design $::env(BHM_TOP)
+link_design -no_black_boxes $::env(BHM_TOP)
 read_sdc $::env(BHM_SDC)
 
 set out_dir $::env(BHM_OUT)

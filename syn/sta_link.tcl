@@ -8,7 +8,7 @@ set cells 0
 set area 0.0
 foreach inst [get_cells -hierarchical *] {
   set lib_cell [get_property $inst liberty_cell]
-  if {$lib_cell ne ""} {
+  if {$lib_cell ne "NULL"} {
     incr cells
     set area [expr {$area + [get_property $lib_cell area]}]
   }
@@ -21,12 +21,15 @@ puts $bh "cells: $cells"
 puts $bh "area: [format %.1f $area] um2"
 puts $bh ""
 puts $bh [format "%-32s %-10s %10s  %s" instance unit "wns (ps)" "worst path in"]
-foreach inst [lsort -command {apply {{a b} {
-  string compare [get_full_name $a] [get_full_name $b]}}} [get_cells *]] {
-  set unit [get_property $inst ref_name]
-  if {[lsearch -exact $units $unit] < 0} {
-    continue
+set instances {}
+foreach inst [get_cells *] {
+  if {[lsearch -exact $units [get_property $inst ref_name]] >= 0} {
+    dict set instances [get_full_name $inst] $inst
   }
+}
+foreach name [lsort [dict keys $instances]] {
+  set inst [dict get $instances $name]
+  set unit [get_property $inst ref_name]
   set pins {}
   foreach pin [get_pins -of_objects $inst -filter "direction == input"] {
     if {![string match "*/i_clk" [get_full_name $pin]]} {
@@ -35,11 +38,11 @@ foreach inst [lsort -command {apply {{a b} {
   }
   set paths [find_timing_paths -path_delay max -through $pins -group_path_count 1]
   if {[llength $paths] == 0} {
-    puts $bh [format "%-32s %-10s %10s" [get_full_name $inst] $unit "no path"]
+    puts $bh [format "%-32s %-10s %10s" $name $unit "no path"]
     continue
   }
   set path [lindex $paths 0]
-  puts $bh [format "%-32s %-10s %10.1f  %s -> %s" [get_full_name $inst] $unit \
+  puts $bh [format "%-32s %-10s %10.1f  %s -> %s" $name $unit \
               [get_property $path slack] [get_full_name [get_property $path startpoint]] \
               [get_full_name [get_property $path endpoint]]]
 }
