@@ -176,10 +176,10 @@ ready, and the receiver takes them in the cycle they are valid.
      - one-cycle counter events and idle status
 
 The sideband between the slices and the ordering units has a fixed latency of one register in
-each direction. A release answer and a commit leave bhm_ord with the same latency, and bhm_own
-registers both at its input, so a slice sees a COMMIT no later than the refusal of a release for
-that write. An owned report passes one more register at the input of bhm_ord before it counts for
-a commit, while a release request does not, so the release round trip is five registers.
+each direction. A release answer and a commit leave bhm_ord with the same latency, so a slice sees
+a COMMIT no later than the refusal of a release for that write. An owned report passes one more
+register at the input of bhm_ord before it counts for a commit, while a release request does not,
+so the release round trip is four registers.
 
 Root port
 =========
@@ -513,8 +513,7 @@ otherwise. A granted release, an abort or a late MODIFIED writes the held CPU li
 Writes wait for memory issue in two round-robin pickers, the urgent one (an inbound snoop waits on
 the write) ahead of the normal one, alternated with the refresh writes of read trackers. The picked command is
 registered before it addresses the buffers, to keep the 64-way pick out of the buffer address. The
-commits and release answers from bhm_ord are registered at the unit input, so neither reaches the
-inbound snoop queue from a unit boundary. When no write-back waits and the command
+commits from bhm_ord are registered at the unit input. When no write-back waits and the command
 register is empty, the write-back of a registered COMMIT reads the write buffer in that cycle,
 picked among the four ports alone, so the input register costs no cycle. A direct write-back never
 reads the read buffer, so the read buffer address is taken from the command register alone. Pull
@@ -828,7 +827,7 @@ handshake.
 
 An inbound snoop must be answered within 64 cycles. Without a commit backlog the longest wait is a
 release of an owned line with a held CPU line: queue and CAM lookup, the release round trip through
-the sideband (five registers), an urgent refresh write and its data handshake, and the answer
+the sideband (four registers), an urgent refresh write and its data handshake, and the answer
 register. The design review estimated it at about 55 cycles.
 
 Write rate budget

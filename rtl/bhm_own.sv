@@ -136,20 +136,6 @@ module bhm_own
     commit_r <= i_commit;
   end
 
-  // release answer input register. it keeps a refusal in step with the commit that caused it,
-  // because the ordering unit sends both in the same cycle
-  logic     [NUM_PORTS-1:0] rel_rsp_valid_r;
-  rel_rsp_t [NUM_PORTS-1:0] rel_rsp_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rel_rsp_valid_r <= '0;
-    else rel_rsp_valid_r <= i_rel_rsp_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    rel_rsp_r <= i_rel_rsp;
-  end
-
   // inbound snoop queue
   logic                   hold_valid;
   logic                   hold_owning;
@@ -533,12 +519,13 @@ module bhm_own
         end
       end
 
-      // release answers. a refusal meets its commit above, which has already left O_REL. a
-      // write is not freed while its answer is on the way
+      // release answers. a refusal can come one cycle ahead of its commit, which waits in the
+      // input register and then finds the write owned again. a write is not freed while its
+      // answer is on the way
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (rel_rsp_valid_r[p] && rel_rsp_r[p].trk == t) rel_out_nxt[w] = 1'b0;
-        if (rel_rsp_valid_r[p] && rel_rsp_r[p].trk == t && ost_nxt[w] == O_REL) begin
-          if (rel_rsp_r[p].granted) begin
+        if (i_rel_rsp_valid[p] && i_rel_rsp[p].trk == t) rel_out_nxt[w] = 1'b0;
+        if (i_rel_rsp_valid[p] && i_rel_rsp[p].trk == t && ost_nxt[w] == O_REL) begin
+          if (i_rel_rsp[p].granted) begin
             rel_need_nxt[w] = 1'b0;
             if (held_r[w]) begin
               ost_nxt[w]     = O_RELWB;
@@ -698,7 +685,7 @@ module bhm_own
       if (wcpl_load) cpl_toggle_r <= !lc_take;
       o_perf_release <= 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (rel_rsp_valid_r[p] && rel_rsp_r[p].granted) o_perf_release <= 1'b1;
+        if (i_rel_rsp_valid[p] && i_rel_rsp[p].granted) o_perf_release <= 1'b1;
       end
       o_idle <= isnp_idle && buf_idle && cpl_empty && rrf_empty && !stage_valid_r &&
                 commit_valid_r == '0 && ev_req == '0 &&
@@ -747,6 +734,18 @@ module bhm_own
   end
 
 `ifndef SYNTHESIS
+  // a refusal may meet its commit still in the input register
+  logic [NUM_PORTS-1:0] refuse_commit_in;
+
+  always_comb begin
+    refuse_commit_in = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (i_commit_valid[q] && i_commit[q].trk == i_rel_rsp[p].trk) refuse_commit_in[p] = 1'b1;
+      end
+    end
+  end
+
   // the ordering unit takes a release only for a write whose owned report it has, so a release
   // waits until that report has left the event queue
   a_rel_after_owned :
@@ -776,7 +775,7 @@ module bhm_own
     else $error("commit or abort for a write that is not owned");
     a_rel_answer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rel_rsp_valid_r[p] |-> rel_out_r[WI_W'(rel_rsp_r[p].trk - trk_idx_t'(RD_TRK))])
+      i_rel_rsp_valid[p] |-> rel_out_r[WI_W'(i_rel_rsp[p].trk - trk_idx_t'(RD_TRK))])
     else $error("release answer without a request");
     a_commit_wr :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -784,8 +783,9 @@ module bhm_own
     else $error("commit for a read tracker");
     a_refuse_committed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rel_rsp_valid_r[p] && !rel_rsp_r[p].granted |->
-        ost_nxt[WI_W'(rel_rsp_r[p].trk - trk_idx_t'(RD_TRK))] != O_OWNED)
+      i_rel_rsp_valid[p] && !i_rel_rsp[p].granted |->
+        ost_nxt[WI_W'(i_rel_rsp[p].trk - trk_idx_t'(RD_TRK))] != O_OWNED ||
+        refuse_commit_in[p])
     else $error("release refused without a commit");
   end
   a_rsp_writeback :
