@@ -3,16 +3,21 @@ source [file join [file dirname [info script]] sta.tcl]
 
 set units {bhm_port bhm_ord bhm_dat bhm_xbar bhm_trk bhm_snp bhm_own bhm_mem bhm_err bhm_csr}
 
-# cells and area
+# cells and area, with the area of each library cell looked up once
 set cells 0
 set area 0.0
-foreach inst [get_cells -hierarchical *] {
-  set lib_cell [get_property $inst liberty_cell]
-  if {$lib_cell ne "NULL"} {
-    incr cells
-    set area [expr {$area + [get_property $lib_cell area]}]
+set cell_areas {}
+set leaves [sta::leaf_instance_iterator]
+while {[$leaves has_next]} {
+  set lib_cell [[$leaves next] liberty_cell]
+  set name [$lib_cell name]
+  if {![dict exists $cell_areas $name]} {
+    dict set cell_areas $name [get_property $lib_cell area]
   }
+  incr cells
+  set area [expr {$area + [dict get $cell_areas $name]}]
 }
+$leaves finish
 
 # worst path into every unit instance. an input pin of a unit is a unit boundary, so this is the
 # worst path between units (or from a port of the top) that ends in that instance
