@@ -20,7 +20,9 @@ while {[$leaves has_next]} {
 $leaves finish
 
 # worst path into every unit instance. an input pin of a unit is a unit boundary, so this is the
-# worst path between units (or from a port of the top) that ends in that instance
+# worst path between units (or from a port of the top) that ends in that instance. a pin of a
+# unit stands for its whole net here, so the paths are kept only when they end in the instance.
+# the reset is left out, because it is unbuffered before placement
 set bh [open $out_dir/${top}_boundary.txt w]
 puts $bh "cells: $cells"
 puts $bh "area: [format %.1f $area] um2"
@@ -37,16 +39,23 @@ foreach name [lsort [dict keys $instances]] {
   set unit [get_property $inst ref_name]
   set pins {}
   foreach pin [get_pins -of_objects $inst -filter "direction == input"] {
-    if {![string match "*/i_clk" [get_full_name $pin]]} {
+    if {![string match "*/i_clk" [get_full_name $pin]] &&
+        ![string match "*/i_rst_n" [get_full_name $pin]]} {
       lappend pins $pin
     }
   }
-  set paths [find_timing_paths -path_delay max -through $pins -group_path_count 1]
-  if {[llength $paths] == 0} {
-    puts $bh [format "%-32s %-10s %10s" $name $unit "no path"]
+  set path {}
+  foreach candidate [find_timing_paths -path_delay max -through $pins -group_path_count 200 \
+                       -endpoint_path_count 1] {
+    if {[string first "$name/" [get_full_name [get_property $candidate endpoint]]] == 0} {
+      set path $candidate
+      break
+    }
+  }
+  if {$path eq ""} {
+    puts $bh [format "%-32s %-10s %10s" $name $unit "none of the 200 worst paths on its nets"]
     continue
   }
-  set path [lindex $paths 0]
   puts $bh [format "%-32s %-10s %10.1f  %s -> %s" $name $unit \
               [get_property $path slack] [get_full_name [get_property $path startpoint]] \
               [get_full_name [get_property $path endpoint]]]
