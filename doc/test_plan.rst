@@ -597,7 +597,7 @@ landing.
      - 4
      - Use case 4 at the stress rate in RO mode with each fabric fault that fails a request placed
        on the first snoop of its slice that several requests of the model could have issued,
-       checked against the contention bound. Every use case 4 test queues one fabric fault of every
+       checked against the completion bound. Every use case 4 test queues one fabric fault of every
        kind ahead of its random phase, as the random fabric fault tests do, so that each kind is
        applied however few SRI and SI snoops the handover leaves.
 
@@ -1193,10 +1193,11 @@ Contention bound
 Tests that load the block beyond the conditions of the completion bound carry ``+contention`` in
 their row: ``top_inbound_release``, the four random traffic tests, ``top_memory_errors``,
 ``top_fabric_contended_faults``, ``top_fabric_window_answers``, ``top_fabric_poison_forward``,
-``top_fabric_poison_fatal``, ``top_h2_inbound_around_yield``, ``top_uc4_contended`` and the three
-use case 4 stress tests. In them the request watchdog is replaced by a check of every request
+``top_fabric_poison_fatal``, ``top_h2_inbound_around_yield`` and the three use case 4 stress
+tests. In them the request watchdog is replaced by a check of every request
 against its own contention bound L (interface specification, Requests that meet, Contention
-bound). The testbench times every burst as the specification does, a write from the later of its
+bound). ``top_uc4_contended`` met the completion bound before the contention bound existed and
+keeps the request watchdog. The testbench times every burst as the specification does, a write from the later of its
 AW handshake and its last W handshake to the first cycle of its BVALID, and a read from its AR
 handshake to the first cycle of RVALID with RLAST. Open requests are checked every 256 cycles and
 every request again when it completes, so a deadlock stops the test at the first check after the
