@@ -264,9 +264,8 @@ known issues give the covering tests that still fail.
        by handover (Requests that meet, Yield, and Hold and handover). Rows H-1 and H-2 give the
        cases that remain.
      - top_c4_yield_quarantine_chain (result in the known issues and the test plan), and
-       top_c4_yield_no_snoop (being written: a yield to a passed read with SR faults injected,
-       checking that no SR is issued for the yielded line and that every request meets the
-       completion bound). Message and pipeline model runs (Protocol models), findings M7 and M8
+       top_c4_yield_no_snoop (a yield to a passed read with SR faults injected, checking that no SR
+       is issued for the yielded line and that every request meets the completion bound). Message and pipeline model runs (Protocol models), findings M7 and M8
    * - C-5
      - A write at its port's commit head that owns its line but whose burst is not yet validated
        yields to a passed read, is elected again at once as the commit head, and reacquires, once per
@@ -420,8 +419,9 @@ known issues give the covering tests that still fail.
      - Quarantine ends no longer pass through the scan. Each tracker compares its end with a
        free-running count every cycle, at most one end falls due per cycle because a slice makes at
        most one snoop handshake per cycle, and the end bypasses the result queue (microarchitecture,
-       Snoop unit). An end still waits for a queued result of its own tracker, which row CR-4 fixes.
-     - snp_late_edge, snp_quar_end_mix and snp_quar_end_64, and top_h3_quarantine_end (planned)
+       Snoop unit). The end leaves on its own output and passes the queued results of its own
+       tracker (row CR-4).
+     - every snp_* test, and top_h3_quarantine_end
    * - CR-1
      - top_inbound_release and the random tests with agents. The eight agents take every owned
        line that is not a commit head, so each commit of a strictly ordered port needs a fresh
@@ -437,7 +437,7 @@ known issues give the covering tests that still fail.
      - top_uc4_strict, top_uc4_ro, top_uc4_ro_ido and top_uc4_fatal at one fault per 100 requests
        in make test and make regress. top_inbound_release, top_random_*, top_memory_errors,
        top_fabric_contended_faults, top_fabric_window_answers, top_fabric_poison_* and
-       top_h2_inbound_around_yield against the contention bound (checks planned)
+       top_h2_inbound_around_yield against the contention bound
    * - CR-2
      - The use case 4 tests queue one fabric fault of every kind ahead of their random phase, which
        raises the rate to one fault per 68 to 95 requests. Every one of 46 runs at ten times their
@@ -452,11 +452,13 @@ known issues give the covering tests that still fail.
        again only when bhm_dat pulled them, one after another in the order of each ID, each
        holding a return slot of the port through its second fetch. Fetching a stale read again as
        soon as its ordering point has passed, with its pull still answered refetch, removes the
-       serial refetches. It is not in the design yet, because eleven slice unit tests expect the
-       second fetch to start after the refetch answer, which the specification does not require.
+       serial refetches. The slice unit testbench, which took a second fetch's value only from the
+       refetch answer on, now opens that window at the second fetch's start and fails a second
+       fetch that starts before the read's ordering point.
      - make regress of the four use case 4 tests over 20 seeds at ten times their length, and
        top_uc4_stress_strict, top_uc4_stress_ro and top_uc4_stress_ro_ido against the contention
-       bound (planned)
+       bound. Of the long runs, only top_uc4_strict at seeds 1 to 3 ran with the change (README,
+       Known issues)
    * - CR-3
      - slice_same_line expects every write of a line to take its own snoop, and slice_yield_read
        and slice_no_ping_pong bound a passed read's wait without YIELD_LIMIT. Each fails on the
@@ -473,7 +475,8 @@ known issues give the covering tests that still fail.
        path it comes later still.
      - specification missed by the design (16 cycles, Snoop timeout and quarantine)
      - The end reaches the tracker table on its own input and passes its tracker's queued results.
-       The specification keeps its 16 cycles.
+       A late flag with the end tells the table that a LATE_MOD result of the tracker is still on
+       its way. The specification keeps its 16 cycles.
      - snp_late_edge, snp_quar_end_mix and snp_quar_end_64 against the specification's figure, and
        top_h3_quarantine_end
    * - CR-5
@@ -482,8 +485,10 @@ known issues give the covering tests that still fail.
      - sign-off figure missing
      - Every distinct unit is synthesized once at full size, and the whole block is timed by
        linking those netlists under bhm_top in OpenSTA at the slow corner. Every path that crosses
-       a unit boundary starts or ends at a register.
-     - make synth
+       a unit boundary starts or ends at a register, except the own unit's release answer input
+       (README, Known issues). Linked, the whole block did not fit in memory beside the other runs,
+       so the slice and the port group were linked instead.
+     - make synth, make synth-link
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.

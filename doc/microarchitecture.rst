@@ -154,6 +154,10 @@ ready, and the receiver takes them in the cycle they are valid.
      - valid/ready, valid-only
      - snoop issue with the speculative read flag, the report of its fabric handshake, then
        exactly one result
+   * - qend
+     - bhm_snp and bhm_trk
+     - valid-only
+     - quarantine end, its tracker and the late flag
    * - osnp_spec, spec_room
      - bhm_snp and bhm_mem
      - level
@@ -480,7 +484,9 @@ the data's poison marks under the span to the one poisoned bit of the table. Tha
 SLVERR under the fatal policy and the RPOISON record, which is logged when the read is answered
 with its data or with that SLVERR. The line's own marks travel on with the data, and the port sets
 RUSER from the active lanes of each beat. A line that has any poison mark is answered by the picker
-and never directly, which keeps the span lookup out of the direct answer.
+and never directly, which keeps the span lookup out of the direct answer. A read whose answer logs an
+RPOISON record takes part in the pick only while the read error queue has room, so other answers
+pass it while the queue is full and the queue's full test stays off the answer grant.
 
 A read leaves its line when its snoop is answered MISS or CLEAN, and its memory read completes
 under the watch while the waiters of the line are elected. After MODIFIED the read stays the
@@ -551,6 +557,8 @@ and finished its write-back meanwhile.
 Snoop unit
 ----------
 
+The timer scan, the end stamps and the quarantine end pick are in bhm_snp_tmr, and the result
+queue, the address and data RAMs, the output register and the error records in bhm_snp_out.
 bhm_snp keeps per tracker an 8-bit generation and the state of its snoop: busy, live, answered,
 data taken, MODIFIED, quarantine. A request advances the generation and goes out through an output
 register with a skid entry. The combined response and the data beat are registered at the pins and
@@ -574,15 +582,15 @@ declared even when the result queue is full, and its result is then queued by a 
 Quarantine ends do not pass through the scan. Every tracker compares its end count with the cycle
 count in every cycle and registers a due bit, and because a slice makes at most one snoop handshake
 per cycle, at most one end falls due in a cycle. The scan also sets the due bit of any end it finds
-passed, as a fallback. A due end waits while its tracker owes its TIMEOUT result or has a TIMEOUT or
-LATE_MOD result in the result queue or in the RAM read stage (a pending bit per tracker and kind,
-set at the push and cleared when the result leaves that stage), so it never overtakes one. The due
-ends are picked lowest tracker first, and the picked end is applied to the table in the next cycle
-from the registered entry, outside the timer decode, so it never waits for timer events. A response
-or data beat of the tracker in decode in that cycle, or a result pushed since the pick, sends the
-end back to wait. QUAR_DONE does not enter the result queue. It takes the output register in the
-cycle after the end is applied, and the queue gives up that slot: no result enters the RAM read
-stage while an end is picked, and none goes straight to the output register in the cycle after.
+passed, as a fallback. The due ends are picked lowest tracker first, and the picked end is applied to the table in the
+next cycle from the registered entry. A response or data beat of the tracker in decode in that
+cycle, or a timer event that queues its owed TIMEOUT, sends the end back to wait. An entry that
+still owes its TIMEOUT keeps that result and any late MODIFIED for the timer, which frees it once
+they are queued. The end leaves in the next cycle on its own register (qend) and never enters the
+result queue, so it can reach the tracker ahead of the tracker's own TIMEOUT or LATE_MOD result. Its
+late flag is set while a LATE_MOD result of the tracker is queued, in the RAM read stage or owed,
+and the tracker leaves the quarantine only once it has both the TIMEOUT and any announced
+LATE_MOD.
 
 .. list-table:: Quarantine end, in cycles after the snoop handshake
    :header-rows: 1
@@ -596,17 +604,11 @@ stage while an end is picked, and none goes straight to the output register in t
      - 1,025
    * - end applied to the table
      - 1,026
-   * - QUAR_DONE valid at the tracker
-     - 1,028
+   * - quarantine end valid at the tracker
+     - 1,027
 
-An end is later than 1,028 by one cycle for every other end picked ahead of it, by two cycles when
-it is sent back to wait, and, when its tracker still has a TIMEOUT or LATE_MOD result on its way,
-it reaches the tracker four cycles after that result. Such a result waits in the result queue
-behind the results ahead of it, so a LATE_MOD completed near the response bound behind a backlog,
-or a TIMEOUT result held by a stalled error record channel, makes its end late by that wait. The
-snoop unit tests print both figures (``worst quarantine end``). Because every end takes one output
-slot ahead of the queue, a burst of ends after back-to-back timed-out snoops holds every other
-result for as long as the burst lasts.
+An end is later by one cycle for every other end picked ahead of it and by two cycles when it is
+sent back to wait.
 
 The issue report has its own channel and leaves in the cycle after the snoop handshake, so a slice
 can issue one snoop per cycle. The speculative read flag of a snoop stays with it in the output
@@ -619,7 +621,7 @@ through two register stages, the second reading the snoop data RAM. An empty que
 first result pushed in a cycle at its head in that cycle, and a result that carries no data and no
 error record goes straight to the output register when the first stage is empty, so a MISS reaches
 the tracker three cycles after it arrives at the pins. The output register is loaded in every cycle
-under registered selects (a quarantine end, the RAM read stage, else the queue head), so the queue
+under registered selects (the RAM read stage, else the queue head), so the queue
 head reaches it through no pop decision.
 
 Memory master

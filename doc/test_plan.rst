@@ -943,6 +943,11 @@ which the read's ordering point passed in the testbench's ordering model.
      - Under the fatal policy, a read whose first fetch is poisoned and whose line is invalidated
        before its ordering point is fetched again. It returns the line's data when the second fetch
        is clean, and SLVERR with one fatal RPOISON record when the second fetch is poisoned too.
+   * - slice_poison_err_bp
+     - With the error record channel stalled, five poisoned reads of two ports fill it, a sixth
+       poisoned read is pulled and then a clean read of another port. The clean read is answered
+       within 100 cycles while the poisoned read waits, and no record is taken while the channel is
+       stalled. Afterwards every read returns its line's data and marks with six RPOISON records.
    * - slice_poison_span
      - Reads of a line whose poison marks cover bytes 8 to 15, fetched from memory and from a
        MODIFIED answer, under both policies, returning bytes 0 to 7, byte 15 alone or bytes 16 to
@@ -1052,9 +1057,9 @@ window, and error record.
      - Adjacent trackers snooped back to back with faults.
    * - snp_quar_end_64, snp_quar_end_512, snp_quar_end_mix
      - Every snoop faulty with every tracker busy, at the shortest and longest timeouts, and a mix
-       with answers around the timeout. Every QUAR_DONE must leave at most 15 cycles after the
-       later of the response bound and the tracker's own last result, which leaves the tracker one
-       cycle of the specification's 16.
+       with answers around the timeout. Every quarantine end must leave the snoop unit at most 15
+       cycles after the response bound, which leaves the tracker one cycle of the specification's
+       16. Every snoop unit test checks this figure and the end's late flag.
 
 Memory master (bhm_mem)
 -----------------------
