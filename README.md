@@ -275,3 +275,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - The pipeline model counts an elected tracker that has not issued its snoop as a snoop outstanding;
   the design answers an inbound snoop MISS in that state, as the interface specification states, and
   makes sure the MISS reaches the fabric ahead of the snoop. The models do not cover that choice.
+- Shared code not yet merged: the crossbar route still works out its skid buffers' next count
+  beside the FIFO's own (bhm_fifo computes the same next count for its registered empty flag but
+  does not output it), the tracker table writes its free, wake and pool tests inline and again in
+  its assertions (the functions that would serve both were part of the table split above, which
+  is not in the design), and the one-hot select of a picked tracker's line is one function in
+  bhm_trk_iss only, while the other tracker modules keep their own selects at other widths.
