@@ -1219,8 +1219,11 @@ static void walk_required(int port, uint32_t below, int all, int cls_bit, int cl
   for (int64_t i = (int64_t)below - 1; i >= 0 && i >= (int64_t)below - ORDER_REACH; i--) {
     wline_t *w = &wl[port_wl[port][i]];
     if (!(req_all || (req_cls >> w->cls & 1))) continue;
-    if (w->follow_all) req_all = 1;
-    if (w->follow_cls) req_cls |= (uint8_t)(1u << w->cls);
+    /* an aborted or failed line is counted at once and orders nothing behind it */
+    if (w->lands != 0) {
+      if (w->follow_all) req_all = 1;
+      if (w->follow_cls) req_cls |= (uint8_t)(1u << w->cls);
+    }
     fn(w, ctx);
   }
 }
