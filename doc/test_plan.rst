@@ -2537,30 +2537,20 @@ The case, from the interface specification's point of view:
   4 does not hold for such a chain, and either the design (fetch a read again as soon as its watch
   fires and its ordering point has passed) or the specification's bound has to change.
 
-``top_uc4_ro_ido`` at seed 8 stopped at a reference model error at cycle 6,267, an ordering
-violation, traced with ``+trace`` on the same build:
-
-- Stimulus: port 1 (RO_IDO) writes 0x10007ed3 with ID 13 (16 beats of 16 bytes, lines 0x4001fb to
-  0x4001ff, RO and IDO clear, requester class 7), accepted at cycle 5,697. Its line 0x4001fe (slice
-  1) is the port's write line 1,307, and its SRI at 5,727 is answered MISS at 5,771. Port 1 then
-  writes 0x10002800 with ID 2 (lines 0x4000a0 to 0x4000a3, RO and IDO clear, class 0) at 5,707,
-  and 0x200003c0 with ID 2 (non-snooped window, lines 0x80000f to 0x800012, IDO set, class 0) at
-  5,821. Agent 6 loads line 0x4001fe, and the fabric sends an inbound READ at 6,256.
-- Expected: the write of 5,707 is ordered after the write of 5,697 (it has neither RO nor IDO),
-  and the non-snooped write of 5,821 after the write of 5,707 (same class), so neither may reach
-  memory before the write of 5,697 has committed. An inbound snoop to a committed write's line is
-  answered RELEASED only after that write's memory data handshake (interface specification,
-  Inbound snoops), so the agent must see the write of 5,697.
-- Seen: lines 0x4000a2 and 0x4000a3 of the write of 5,707 are written to memory at 6,174 and
-  6,175, and the non-snooped lines of the write of 5,821 at 6,148 to 6,187. The inbound READ of
-  line 0x4001fe is answered RELEASED at 6,266, 10 cycles after its handshake, with no memory write
-  of that line since cycle 4,047 and none of the burst of 5,697 by cycle 6,268. The model reports
-  that agent 6 observed the line without port 1's write line 1,307, which had to be visible since
-  cycle 6,243 because a later write of its port had landed. The nearest fabric faults were applied
-  at 4,672 to 5,172, on other lines. Whether the slice granted the release of a committed write or
-    port 1 committed younger writes past an uncommitted one cannot be told from the ports. At its
-  normal length (``+seed=8`` without ``+requests``) the test passes, with its longest request at
-  2,140 cycles.
+``top_uc4_ro_ido`` at seed 8 stopped at a reference model error at cycle 6,267. Port 1 (RO_IDO)
+wrote 0x10007ed3 (ID 13, lines 0x4001fb to 0x4001ff, RO and IDO clear, requester class 7) at cycle
+5,697, then 0x10002800 (ID 2, RO and IDO clear, class 0) at 5,707 with a misplaced WLAST, and the
+non-snooped 0x200003c0 (ID 2, IDO set, class 0) at 5,821. The burst of 5,707 was aborted line by
+line, so its lines were counted at their aborts (interface specification, Ordering), the write of
+5,821 then waited for no older write of its class, and its first line reached memory at 6,243.
+Line 0x4001fe of the write of 5,697 was owned and not committed, and an inbound READ at 6,256 was
+answered RELEASED at 6,266 without a write-back, as the specification requires for a granted
+release. The model carried the aborted burst's order (it follows every older write) on to every
+older write of the port and so required the write of 5,697 to be visible, which the specification
+does not. The model now carries the order of a line only while the line can land. With that fix the
+run no longer reports the model error, and it stops at the request watchdog at cycle 6,656 instead
+(a port 2 read of ID 5 at 0x10008580, accepted at 4,206, longest request 2,279 cycles). That run was
+on the RTL before the early refetch of a stale read and was not repeated after it.
 
 No other run reported a model error other than the request watchdog's, and no run an inbound
 answer over its allowance, up to its stop. The record and fault count checks at the end ran only

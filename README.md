@@ -102,14 +102,11 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   shown. The slice testbench now opens the data window of a read fetched again at the start of
   its second fetch and fails a second fetch that starts before the read's ordering point.
 - `top_uc4_ro_ido` at ten times its length and seed 8 (`make regress`, test plan, Regression)
-  stopped at a reference model error at cycle 6,267, on the RTL before the early refetch: agent 6
-  observed line 0x4001fe without port 1's write line 1,307 (a burst of 0x10007ed3 accepted at
-  cycle 5,697, RO and IDO clear, its SRI answered MISS at 5,771), while younger writes of port 1
-  ordered after it (0x10002800, RO and IDO clear, and the non-snooped 0x200003c0 of the same
-  requester class) had reached memory at cycles 6,148 to 6,187. The inbound READ of the line was
-  answered RELEASED at cycle 6,266 with no memory write of the line. Either a committed write was
-  released, or younger writes committed past an uncommitted one. The test passes at its normal
-  length with the same seed. The cause is not found, and this is a possible ordering violation.
+  stopped at a reference model error, on the RTL before the early refetch. Traced with the design's
+  events, the design was right and the model wrong: it carried the order of an aborted burst on to
+  the older writes of its port. The model is fixed, and the run then stops at the request watchdog
+  at cycle 6,656 (a read accepted at 4,206, longest request 2,279 cycles). It was not repeated on
+  the landed RTL.
 - The completion bound (the snoop timeout plus 2,000 cycles) is not met under agent contention,
   which lies outside its conditions (interface specification, Requests that meet, Completion
   bound). The tests that load the block beyond those conditions (`top_inbound_release`, the four
