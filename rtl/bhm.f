@@ -35,6 +35,7 @@ rtl/bhm_trk_quota.sv
 rtl/bhm_trk_adm.sv
 rtl/bhm_trk_srch.sv
 rtl/bhm_trk_yield.sv
+rtl/bhm_trk_tbl_rd.sv
 rtl/bhm_trk_tbl.sv
 rtl/bhm_trk_iss.sv
 rtl/bhm_trk_rdret.sv

@@ -172,48 +172,34 @@ module bhm_trk_tbl
   logic [NT-1:0] elect_pend_r, elect_pend_nxt;
   logic [NT-1:0] mark_pend_r, mark_pend_nxt;
   logic [NT-1:0] iwait_r, iwait_nxt;
-  logic       [ PORT_W-1:0] port_r      [NT];
-  logic       [ PORT_W-1:0] port_nxt    [NT];
-  logic       [STAMP_W-1:0] stamp_r     [NT];
-  logic       [STAMP_W-1:0] stamp_nxt   [NT];
-  timeout_t                 tmo_r       [NT];
-  timeout_t                 tmo_nxt     [NT];
-  logic       [INSNP_W-1:0] iwait_e_r   [NT];
-  logic       [INSNP_W-1:0] iwait_e_nxt [NT];
-  isnp_type_e               iwait_k_r   [NT];
-  isnp_type_e               iwait_k_nxt [NT];
-  trk_state_e               iwait_st_r  [NT];
-  trk_state_e               iwait_st_nxt[NT];
+  logic       [ PORT_W-1:0] port_r         [NT];
+  logic       [ PORT_W-1:0] port_nxt       [NT];
+  logic       [STAMP_W-1:0] stamp_r        [NT];
+  logic       [STAMP_W-1:0] stamp_nxt      [NT];
+  timeout_t                 tmo_r          [NT];
+  timeout_t                 tmo_nxt        [NT];
+  logic       [INSNP_W-1:0] iwait_e_r      [NT];
+  logic       [INSNP_W-1:0] iwait_e_nxt    [NT];
+  isnp_type_e               iwait_k_r      [NT];
+  isnp_type_e               iwait_k_nxt    [NT];
+  trk_state_e               iwait_st_r     [NT];
+  trk_state_e               iwait_st_nxt   [NT];
 
   // read trackers
-  logic [RD_TRK-1:0] spec_r, spec_nxt;
-  logic [RD_TRK-1:0] pf_r, pf_nxt;
-  logic [RD_TRK-1:0] watch_r, watch_nxt;
-  logic [RD_TRK-1:0] stale_r, stale_nxt;
-  logic [RD_TRK-1:0] early_r, early_nxt;
-  logic [RD_TRK-1:0] mrd_out_r, mrd_out_nxt;
-  logic [RD_TRK-1:0] mdata_r, mdata_nxt;
-  logic [RD_TRK-1:0] mod_r, mod_nxt;
-  logic [RD_TRK-1:0] rfr_r, rfr_nxt;
-  logic [NT-1:0] qdone_r, qdone_nxt;
-  logic [NT-1:0] qlate_r, qlate_nxt;
-  logic [RD_TRK-1:0] poisoned_r, poisoned_nxt;
-  logic [RD_TRK-1:0] drain_rejoin_r, drain_rejoin_nxt;
-  logic [RD_TRK-1:0] need_mrd_r, need_mrd_nxt;
-  logic [RD_TRK-1:0] need_rrf_r, need_rrf_nxt;
-  logic [RD_TRK-1:0] rrdy_pend_r, rrdy_pend_nxt;
-  logic [RD_TRK-1:0] rejoin_pend_r, rejoin_pend_nxt;
-  logic      [RD_IDX_W-1:0] rd_idx_r  [RD_TRK];
-  logic      [  RD_TRK-1:0] passed_r;
-  logic      [      NT-1:0] ahead_vec;
-  logic      [RD_IDX_W-1:0] rd_idx_nxt[RD_TRK];
-  axi_resp_e                resp_r    [RD_TRK];
-  axi_resp_e                resp_nxt  [RD_TRK];
+  trk_state_e [ RD_TRK-1:0] rd_state_r;
+  trk_state_e [ RD_TRK-1:0] rd_state;
+  trk_state_e [ RD_TRK-1:0] rd_leave_state;
+  logic       [ RD_TRK-1:0] rd_leave;
+  logic       [ RD_TRK-1:0] watch_r;
+  logic       [ RD_TRK-1:0] passed_r;
+  logic       [     NT-1:0] ahead_vec;
 
   // write trackers
   logic [WR_TRK-1:0] full_r, full_nxt;
   logic [WR_TRK-1:0] rd_seen_r, rd_seen_nxt;
   logic [WR_TRK-1:0] is_head_r;
+  logic [WR_TRK-1:0] qdone_r, qdone_nxt;
+  logic [WR_TRK-1:0] qlate_r, qlate_nxt;
   logic [NT-1:0] hold_r, hold_nxt;
   logic [RD_TRK-1:0] late_r;
 
@@ -224,6 +210,7 @@ module bhm_trk_tbl
   logic [NT-1:0] owning_vec;
   logic [WR_TRK-1:0] owned_nxt, failed_nxt, qdone_pulse_nxt;
   logic [NT-1:0] act_vec;
+  logic [RD_TRK-1:0] act_mem_vec;
 
   // the free picks are used one-hot
   /* verilator lint_off UNUSEDSIGNAL */
@@ -374,6 +361,74 @@ module bhm_trk_tbl
     e_pass = e_pass_wr || e_pass_rd;
   end
 
+  // read tracker fields, from the table registers and the results and picks of this cycle
+  always_comb begin
+    for (int i = 0; i < RD_TRK; i++) rd_state_r[i] = state_r[i];
+  end
+
+  bhm_trk_tbl_rd #(
+      .RD_TRK(RD_TRK),
+      .WR_TRK(WR_TRK)
+  ) u_rd (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_s0_new          (i_s0_new),
+      .i_s0_new_wr       (i_s0_new_wr),
+      .i_alloc           (i_alloc),
+      .i_nf_rd           (i_nf_rd),
+      .i_s2_valid        (i_s2_valid),
+      .i_s2_idx          (i_s2_idx),
+      .i_s2_valid_new    (i_s2_valid_new),
+      .i_s2_valid_rejoin (i_s2_valid_rejoin),
+      .i_s2_repend       (i_s2_repend),
+      .i_s2_activate     (i_s2_activate),
+      .i_state           (rd_state_r),
+      .i_tok             (tok_r[RD_TRK-1:0]),
+      .i_hov             (hov_r[RD_TRK-1:0]),
+      .i_passed          (passed_r),
+      .i_stale_set       (i_stale_set),
+      .i_act             (act_vec[RD_TRK-1:0]),
+      .i_act_mem         (act_mem_vec),
+      .i_snp_rsp_valid   (i_snp_rsp_valid),
+      .i_snp_rsp         (i_snp_rsp),
+      .i_snp_issued_valid(i_snp_issued_valid),
+      .i_snp_issued_trk  (i_snp_issued_trk),
+      .i_qend_valid      (i_qend_valid),
+      .i_qend_trk        (i_qend_trk),
+      .i_qend_late       (i_qend_late),
+      .i_mrd_rsp_valid   (i_mrd_rsp_valid),
+      .i_mrd_rsp         (i_mrd_rsp),
+      .i_mwr_hs_valid    (i_mwr_hs_valid),
+      .i_mwr_hs          (i_mwr_hs),
+      .i_mrd_poisoned    (i_mrd_poisoned),
+      .i_snp_poisoned    (i_snp_poisoned),
+      .i_mrd_fast_ok     (i_mrd_fast_ok),
+      .o_mrd_fast        (o_mrd_fast),
+      .o_mrd_fast_idx    (o_mrd_fast_idx),
+      .o_keep_valid      (o_keep_valid),
+      .o_keep_r          (o_keep_r),
+      .i_rrdy_sel        (i_rrdy_sel),
+      .i_rrdy_fail       (i_rrdy_fail),
+      .i_pull_sel        (i_pull_sel),
+      .i_rj_sel          (i_rj_sel),
+      .i_mrd_sel         (i_mrd_sel),
+      .i_rrf_sel         (i_rrf_sel),
+      .o_state           (rd_state),
+      .o_leave           (rd_leave),
+      .o_leave_state     (rd_leave_state),
+      .o_watch           (watch_r),
+      .o_spec            (o_spec),
+      .o_stale           (o_stale),
+      .o_poisoned        (o_poisoned),
+      .o_poison_fatal    (o_poison_fatal),
+      .o_resp            (o_resp),
+      .o_rd_idx          (o_rd_idx),
+      .o_need_mrd        (o_need_mrd),
+      .o_need_rrf        (o_need_rrf),
+      .o_rrdy_pend       (o_rrdy_pend),
+      .o_rejoin_pend     (o_rejoin_pend)
+  );
+
   // tracker table update
   always_comb begin
     logic activate;
@@ -391,69 +446,29 @@ module bhm_trk_tbl
     // a line handed over while an inbound snoop waits on it keeps its next snoop back until
     // that snoop has looked the line up again, so it is answered MISS rather than waiting
     if (i_p2_insnp) defer_nxt = defer_r & ~i_p2_hold;
-    elect_pend_nxt   = elect_pend_r;
-    mark_pend_nxt    = mark_pend_r;
-    iwait_nxt        = iwait_r;
-    port_nxt         = port_r;
-    stamp_nxt        = stamp_r;
-    tmo_nxt          = tmo_r;
-    iwait_e_nxt      = iwait_e_r;
-    iwait_k_nxt      = iwait_k_r;
-    iwait_st_nxt     = iwait_st_r;
-    spec_nxt         = spec_r;
-    pf_nxt           = pf_r;
-    watch_nxt        = watch_r;
-    stale_nxt        = stale_r | i_stale_set;
-    early_nxt        = early_r;
-    mrd_out_nxt      = mrd_out_r;
-    mdata_nxt        = mdata_r;
-    mod_nxt          = mod_r;
-    rfr_nxt          = rfr_r;
-    qdone_nxt        = qdone_r;
-    qlate_nxt        = qlate_r;
-    poisoned_nxt     = poisoned_r;
-    drain_rejoin_nxt = drain_rejoin_r;
-    need_mrd_nxt     = need_mrd_r;
-    need_rrf_nxt     = need_rrf_r;
-    rrdy_pend_nxt    = rrdy_pend_r;
-    rejoin_pend_nxt  = rejoin_pend_r;
-    rd_idx_nxt       = rd_idx_r;
-    resp_nxt         = resp_r;
-    full_nxt         = full_r;
-    rd_seen_nxt      = rd_seen_r;
-    hold_nxt         = hold_r;
-    owned_nxt        = '0;
-    o_mrd_fast       = 1'b0;
-    o_mrd_fast_idx   = '0;
-    activate         = 1'b0;
-    handover         = 1'b0;
-    ho_state         = TS_FREE;
-    failed_nxt       = '0;
-    qdone_pulse_nxt  = '0;
-    o_cam_clr        = '0;
-    act_vec          = '0;
-
-    // allocation from a queue head
-    if (i_s0_new) begin
-      if (i_s0_new_wr) begin
-        state_nxt[i_alloc_idx] = TS_ALLOC;
-        port_nxt[i_alloc_idx]  = i_s0_port;
-        stamp_nxt[i_alloc_idx] = i_stamp;
-        tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
-        full_nxt[i_nf_wr]      = i_alloc.full;
-      end else begin
-        state_nxt[i_alloc_idx] = TS_ALLOC;
-        port_nxt[i_alloc_idx]  = i_s0_port;
-        stamp_nxt[i_alloc_idx] = i_stamp;
-        tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
-        rd_idx_nxt[i_nf_rd]    = i_alloc.rd_idx;
-        spec_nxt[i_nf_rd]      = i_alloc.spec;
-        pf_nxt[i_nf_rd]        = i_alloc.poison_fatal;
-        stale_nxt[i_nf_rd]     = i_alloc.stale;
-        early_nxt[i_nf_rd]     = 1'b0;
-        watch_nxt[i_nf_rd]     = 1'b1;
-      end
-    end
+    elect_pend_nxt  = elect_pend_r;
+    mark_pend_nxt   = mark_pend_r;
+    iwait_nxt       = iwait_r;
+    port_nxt        = port_r;
+    stamp_nxt       = stamp_r;
+    tmo_nxt         = tmo_r;
+    iwait_e_nxt     = iwait_e_r;
+    iwait_k_nxt     = iwait_k_r;
+    iwait_st_nxt    = iwait_st_r;
+    qdone_nxt       = qdone_r;
+    qlate_nxt       = qlate_r;
+    full_nxt        = full_r;
+    rd_seen_nxt     = rd_seen_r;
+    hold_nxt        = hold_r;
+    owned_nxt       = '0;
+    activate        = 1'b0;
+    handover        = 1'b0;
+    ho_state        = TS_FREE;
+    failed_nxt      = '0;
+    qdone_pulse_nxt = '0;
+    o_cam_clr       = '0;
+    act_vec         = '0;
+    act_mem_vec     = '0;
 
     for (int i = 0; i < NT; i++) begin
       activate = 1'b0;
@@ -476,13 +491,12 @@ module bhm_trk_tbl
             rd_seen_nxt[wi(i)] = (i_req_match & ahead_vec) != '0;
           end
         end
-        if (i_s2_repend) rejoin_pend_nxt[i] = 1'b1;
       end
       if (i_waiters_set[i]) waiters_nxt[i] = 1'b1;
       if (i_joined_set[i]) joined_nxt[i] = 1'b1;
 
       // ownership marks done
-      if (i_p2_mark && i_p2_idx == IDX_W'(i) && state_r[i] == TS_OWNING) begin
+      if (!is_rd(i) && i_p2_mark && i_p2_idx == IDX_W'(i) && state_r[i] == TS_OWNING) begin
         state_nxt[i] = TS_OWN;
         owned_nxt[wi(i)] = 1'b1;
       end
@@ -499,186 +513,19 @@ module bhm_trk_tbl
       // an inbound snoop that finds the line ends the hold of its holder
       if (i_p2_insnp && i_p2_hold[i]) hold_nxt[i] = 1'b0;
 
-      // quarantine end from the snoop unit. it can come before the TIMEOUT result, and before a
-      // LATE_MOD result that it announces, so the tracker leaves only once both have arrived
-      if (i_qend_valid && i_qend_trk == trk_idx_t'(i)) begin
-        qdone_nxt[i] = 1'b1;
-        qlate_nxt[i] = i_qend_late;
-      end
-
       if (is_rd(i)) begin
-        // memory read data
-        if (i_mrd_rsp_valid && i_mrd_rsp.trk == trk_idx_t'(i)) begin
-          mrd_out_nxt[i] = 1'b0;
-          if (state_r[i] == TS_SNOOP && !mod_r[i]) begin
-            mdata_nxt[i]    = 1'b1;
-            resp_nxt[i]     = i_mrd_rsp.resp;
-            poisoned_nxt[i] = i_mrd_poisoned;
-          end else if (state_r[i] == TS_MEMWAIT) begin
-            mdata_nxt[i]    = 1'b1;
-            resp_nxt[i]     = i_mrd_rsp.resp;
-            poisoned_nxt[i] = i_mrd_poisoned;
-            if (tok_r[i] && !hov_r[i]) begin
-              handover = 1'b1;
-              ho_state = TS_READY;
-            end else begin
-              state_nxt[i]     = TS_READY;
-              rrdy_pend_nxt[i] = 1'b1;
-            end
-          end else if (state_r[i] == TS_DRAIN) begin
-            if (drain_rejoin_r[i]) begin
-              state_nxt[i]       = TS_WAIT;
-              rejoin_pend_nxt[i] = 1'b1;
-            end else begin
-              state_nxt[i] = TS_DONE;
-            end
-          end
-        end
-
-        // the speculative memory read left with the snoop's handshake
-        if (i_snp_issued_valid && i_snp_issued_trk == trk_idx_t'(i) && spec_r[i]) begin
-          mrd_out_nxt[i] = 1'b1;
-        end
-
-        // snoop results
-        if (i_snp_rsp_valid && i_snp_rsp.trk == trk_idx_t'(i)) begin
-          unique case (i_snp_rsp.kind)
-            SRES_MISS, SRES_CLEAN: begin
-              if (mdata_nxt[i]) begin
-                handover = 1'b1;
-                ho_state = TS_READY;
-              end else begin
-                // the memory read runs under the watch, so the line goes to its waiters now
-                handover = 1'b1;
-                ho_state = TS_MEMWAIT;
-                if (!mrd_out_nxt[i]) begin
-                  mrd_out_nxt[i] = 1'b1;
-                  // the direct slot goes to an issue report of the same cycle
-                  if (i_mrd_fast_ok && !i_snp_issued_valid) begin
-                    o_mrd_fast     = 1'b1;
-                    o_mrd_fast_idx = RI_W'(i);
-                  end else begin
-                    need_mrd_nxt[i] = 1'b1;
-                  end
-                end
-              end
-            end
-            SRES_MODIFIED: begin
-              mod_nxt[i]      = 1'b1;
-              mdata_nxt[i]    = 1'b0;
-              resp_nxt[i]     = RESP_OKAY;
-              poisoned_nxt[i] = i_snp_poisoned;
-              state_nxt[i]    = TS_REFRESH;
-              need_rrf_nxt[i] = 1'b1;
-            end
-            SRES_TIMEOUT: begin
-              resp_nxt[i]      = RESP_SLVERR;
-              poisoned_nxt[i]  = 1'b0;
-              rrdy_pend_nxt[i] = 1'b1;
-              state_nxt[i]     = TS_QUAR;
-            end
-            SRES_LATE_MOD: begin
-              rfr_nxt[i]      = 1'b1;
-              need_rrf_nxt[i] = 1'b1;
-              qlate_nxt[i]    = 1'b0;
-            end
-            default: ;
-          endcase
-        end
-
-        // refresh write ordered at the home node
-        if (i_mwr_hs_valid && i_mwr_hs.kind == MWR_REFRESH && i_mwr_hs.trk == trk_idx_t'(i)) begin
-          if (state_r[i] == TS_REFRESH) begin
-            handover = 1'b1;
-            ho_state = TS_READY;
-          end else begin
-            rfr_nxt[i] = 1'b0;
-          end
-        end
-
-        // quarantine ends; a failed read that has not been answered yet leaves the line and
-        // waits for its pull
-        if (state_nxt[i] == TS_QUAR && qdone_nxt[i] && !qlate_nxt[i] && !mrd_out_nxt[i] &&
-            !rfr_nxt[i] && !handover) begin
-          handover = 1'b1;
-          ho_state = rrdy_pend_nxt[i] ? TS_READY : TS_DONE;
-        end
-
-        if (handover && ho_state == TS_READY) rrdy_pend_nxt[i] = 1'b1;
-
-        // ready notification sent
-        if (i_rrdy_sel[i]) begin
-          rrdy_pend_nxt[i] = 1'b0;
-          if (state_r[i] == TS_READY && i_rrdy_fail[i]) begin
-            if (mrd_out_nxt[i]) begin
-              state_nxt[i]        = TS_DRAIN;
-              drain_rejoin_nxt[i] = 1'b0;
-            end else begin
-              state_nxt[i] = TS_DONE;
-            end
-          end
-          // answered in the cycle it becomes ready: from its arriving data, or at the end of
-          // its quarantine
-          if (handover && ho_state == TS_READY) ho_state = TS_DONE;
-        end
-
-        // pull, atomic with the invalidation watch
-        if (i_pull_sel[i]) begin
-          if (stale_r[i]) begin
-            watch_nxt[i] = 1'b0;
-            stale_nxt[i] = 1'b0;
-            if (mrd_out_nxt[i]) begin
-              state_nxt[i]        = TS_DRAIN;
-              drain_rejoin_nxt[i] = 1'b1;
-            end else begin
-              state_nxt[i]       = TS_WAIT;
-              rejoin_pend_nxt[i] = 1'b1;
-            end
-          end else if (early_r[i]) begin
-            // fetched again ahead of its pull: the pull is answered refetch, and the pull that
-            // follows takes the second fetch
-            early_nxt[i]     = 1'b0;
-            rrdy_pend_nxt[i] = 1'b1;
-          end else begin
-            if (mrd_out_nxt[i]) begin
-              state_nxt[i]        = TS_DRAIN;
-              drain_rejoin_nxt[i] = 1'b0;
-            end else begin
-              state_nxt[i] = TS_DONE;
-            end
-          end
-        end
-
-        // a stale read is fetched again once its ordering point has passed, without waiting for
-        // its pull. reads held behind a stalled port then refetch side by side, where at their
-        // pulls they would refetch one after another in the order of their IDs
-        if (state_r[i] == TS_READY && state_nxt[i] == TS_READY && stale_r[i] && passed_r[i] &&
-            rrdy_pend_r[i] && resp_r[i] == RESP_OKAY && !i_rrdy_sel[i] && !i_pull_sel[i]) begin
-          watch_nxt[i]     = 1'b0;
-          stale_nxt[i]     = 1'b0;
-          early_nxt[i]     = 1'b1;
-          rrdy_pend_nxt[i] = 1'b0;
-          if (mrd_out_nxt[i]) begin
-            state_nxt[i]        = TS_DRAIN;
-            drain_rejoin_nxt[i] = 1'b1;
-          end else begin
-            state_nxt[i]       = TS_WAIT;
-            rejoin_pend_nxt[i] = 1'b1;
-          end
-        end
-
-        if (i_rj_sel[i]) rejoin_pend_nxt[i] = 1'b0;
-        if (i_mrd_sel[i]) begin
-          need_mrd_nxt[i] = 1'b0;
-          // a read without a snoop leaves its line once its memory read is issued
-          if (state_r[i] == TS_MEMWAIT && tok_r[i] && !hov_r[i]) begin
-            handover = 1'b1;
-            ho_state = TS_MEMWAIT;
-          end
-        end
-        if (i_rrf_sel[i]) need_rrf_nxt[i] = 1'b0;
+        // results and picks of the read trackers
+        state_nxt[i] = rd_state[i];
+        handover     = rd_leave[i];
+        ho_state     = rd_leave_state[i];
       end else begin
-        // write trackers
+        // quarantine end from the snoop unit. it can come before the TIMEOUT result, and before
+        // a LATE_MOD result that it announces, so the tracker leaves only once both have arrived
+        if (i_qend_valid && i_qend_trk == trk_idx_t'(i)) begin
+          qdone_nxt[wi(i)] = 1'b1;
+          qlate_nxt[wi(i)] = i_qend_late;
+        end
+
         if (i_snp_rsp_valid && i_snp_rsp.trk == trk_idx_t'(i)) begin
           unique case (i_snp_rsp.kind)
             SRES_MISS, SRES_MODIFIED: begin
@@ -703,17 +550,17 @@ module bhm_trk_tbl
               failed_nxt[wi(i)] = 1'b1;
             end
             SRES_LATE_MOD: begin
-              qlate_nxt[i] = 1'b0;
+              qlate_nxt[wi(i)] = 1'b0;
             end
             default: ;
           endcase
         end
 
         // quarantine ends
-        if (state_nxt[i] == TS_QUAR && qdone_nxt[i] && !qlate_nxt[i]) begin
+        if (state_nxt[i] == TS_QUAR && qdone_nxt[wi(i)] && !qlate_nxt[wi(i)]) begin
           state_nxt[i]           = TS_FAILW;
           qdone_pulse_nxt[wi(i)] = 1'b1;
-          qdone_nxt[i]           = 1'b0;
+          qdone_nxt[wi(i)]       = 1'b0;
         end
 
         if (i_wfree[wi(i)]) begin
@@ -776,21 +623,14 @@ module bhm_trk_tbl
         tok_nxt[i]  = 1'b1;
         hold_nxt[i] = e_pass && e_w == IDX_W'(i);
         if (is_rd(i)) begin
-          mdata_nxt[i]    = 1'b0;
-          mod_nxt[i]      = 1'b0;
-          rfr_nxt[i]      = 1'b0;
-          qdone_nxt[i]    = 1'b0;
-          poisoned_nxt[i] = 1'b0;
-          resp_nxt[i]     = RESP_OKAY;
           if (snoop_nxt[i] && !(e_pass && e_w == IDX_W'(i)) && i_snp_fast && i_s2_onehot[i]) begin
             state_nxt[i] = TS_SNOOP;
           end else if (snoop_nxt[i] && !(e_pass && e_w == IDX_W'(i))) begin
             state_nxt[i]    = TS_ISSUE;
             need_snp_nxt[i] = 1'b1;
           end else begin
-            state_nxt[i]    = TS_MEMWAIT;
-            need_mrd_nxt[i] = 1'b1;
-            mrd_out_nxt[i]  = 1'b1;
+            state_nxt[i]   = TS_MEMWAIT;
+            act_mem_vec[i] = 1'b1;
           end
         end else if (snoop_nxt[i] && !(e_pass && e_w == IDX_W'(i)) && i_snp_fast &&
                      i_s2_onehot[i]) begin
@@ -808,8 +648,15 @@ module bhm_trk_tbl
       end
     end
 
-    // a new tracker starts without its line and takes its snoop flag. both are written after the
-    // loop, which never activates a free tracker, to keep the allocation out of the activation path
+    // allocation from a queue head. the loop never touches a free tracker, so the new tracker is
+    // written after it, which keeps the allocation out of every path through the loop
+    if (i_s0_new) begin
+      state_nxt[i_alloc_idx] = TS_ALLOC;
+      port_nxt[i_alloc_idx]  = i_s0_port;
+      stamp_nxt[i_alloc_idx] = i_stamp;
+      tmo_nxt[i_alloc_idx]   = i_alloc.timeout;
+      if (i_s0_new_wr) full_nxt[i_nf_wr] = i_alloc.full;
+    end
     if (i_s0_new && i_s0_new_wr) rd_seen_nxt[i_nf_wr] = 1'b0;
     if (i_s0_new) hold_nxt[i_alloc_idx] = 1'b0;
     if (i_s0_new) snoop_nxt[i_alloc_idx] = i_alloc.snoop;
@@ -837,67 +684,43 @@ module bhm_trk_tbl
         state_r[i]    <= TS_FREE;
         iwait_st_r[i] <= TS_FREE;
       end
-      tok_r          <= '0;
-      hov_r          <= '0;
-      waiters_r      <= '0;
-      joined_r       <= '0;
-      need_snp_r     <= '0;
-      defer_r        <= '0;
-      elect_pend_r   <= '0;
-      mark_pend_r    <= '0;
-      iwait_r        <= '0;
-      stale_r        <= '0;
-      early_r        <= '0;
-      mrd_out_r      <= '0;
-      mdata_r        <= '0;
-      mod_r          <= '0;
-      rfr_r          <= '0;
-      qdone_r        <= '0;
-      qlate_r        <= '0;
-      poisoned_r     <= '0;
-      drain_rejoin_r <= '0;
-      need_mrd_r     <= '0;
-      need_rrf_r     <= '0;
-      rrdy_pend_r    <= '0;
-      rejoin_pend_r  <= '0;
-      rd_seen_r      <= '0;
-      hold_r         <= '0;
-      fr_req_r       <= '0;
-      fw_req_r       <= '0;
-      wake_req_r     <= '0;
-      free_r         <= '1;
+      tok_r        <= '0;
+      hov_r        <= '0;
+      waiters_r    <= '0;
+      joined_r     <= '0;
+      need_snp_r   <= '0;
+      defer_r      <= '0;
+      elect_pend_r <= '0;
+      mark_pend_r  <= '0;
+      iwait_r      <= '0;
+      qdone_r      <= '0;
+      qlate_r      <= '0;
+      rd_seen_r    <= '0;
+      hold_r       <= '0;
+      fr_req_r     <= '0;
+      fw_req_r     <= '0;
+      wake_req_r   <= '0;
+      free_r       <= '1;
     end else begin
-      state_r        <= state_nxt;
-      iwait_st_r     <= iwait_st_nxt;
-      tok_r          <= tok_nxt;
-      hov_r          <= hov_nxt;
-      waiters_r      <= waiters_nxt;
-      joined_r       <= joined_nxt;
-      need_snp_r     <= need_snp_nxt;
-      defer_r        <= defer_nxt;
-      elect_pend_r   <= elect_pend_nxt;
-      mark_pend_r    <= mark_pend_nxt;
-      iwait_r        <= iwait_nxt;
-      stale_r        <= stale_nxt;
-      early_r        <= early_nxt;
-      mrd_out_r      <= mrd_out_nxt;
-      mdata_r        <= mdata_nxt;
-      mod_r          <= mod_nxt;
-      rfr_r          <= rfr_nxt;
-      qdone_r        <= qdone_nxt;
-      qlate_r        <= qlate_nxt;
-      poisoned_r     <= poisoned_nxt;
-      drain_rejoin_r <= drain_rejoin_nxt;
-      need_mrd_r     <= need_mrd_nxt;
-      need_rrf_r     <= need_rrf_nxt;
-      rrdy_pend_r    <= rrdy_pend_nxt;
-      rejoin_pend_r  <= rejoin_pend_nxt;
-      rd_seen_r      <= rd_seen_nxt;
-      hold_r         <= hold_nxt;
-      fr_req_r       <= fr_req_nxt;
-      fw_req_r       <= fw_req_nxt;
-      wake_req_r     <= wake_req_nxt;
-      free_r         <= free_nxt;
+      state_r      <= state_nxt;
+      iwait_st_r   <= iwait_st_nxt;
+      tok_r        <= tok_nxt;
+      hov_r        <= hov_nxt;
+      waiters_r    <= waiters_nxt;
+      joined_r     <= joined_nxt;
+      need_snp_r   <= need_snp_nxt;
+      defer_r      <= defer_nxt;
+      elect_pend_r <= elect_pend_nxt;
+      mark_pend_r  <= mark_pend_nxt;
+      iwait_r      <= iwait_nxt;
+      qdone_r      <= qdone_nxt;
+      qlate_r      <= qlate_nxt;
+      rd_seen_r    <= rd_seen_nxt;
+      hold_r       <= hold_nxt;
+      fr_req_r     <= fr_req_nxt;
+      fw_req_r     <= fw_req_nxt;
+      wake_req_r   <= wake_req_nxt;
+      free_r       <= free_nxt;
     end
   end
 
@@ -909,11 +732,6 @@ module bhm_trk_tbl
     tmo_r     <= tmo_nxt;
     iwait_e_r <= iwait_e_nxt;
     iwait_k_r <= iwait_k_nxt;
-    spec_r    <= spec_nxt;
-    pf_r      <= pf_nxt;
-    watch_r   <= watch_nxt;
-    rd_idx_r  <= rd_idx_nxt;
-    resp_r    <= resp_nxt;
     full_r    <= full_nxt;
   end
 
@@ -924,24 +742,13 @@ module bhm_trk_tbl
       o_owned       <= '0;
       o_failed      <= '0;
       o_qdone       <= '0;
-      o_keep_valid  <= 1'b0;
       o_perf_replay <= 1'b0;
     end else begin
       o_owned <= owned_nxt;
       o_failed <= failed_nxt;
       o_qdone <= qdone_pulse_nxt;
-      o_keep_valid    <= i_mrd_rsp_valid && i_mrd_rsp.trk < trk_idx_t'(RD_TRK) &&
-                         !mod_r[RI_W'(i_mrd_rsp.trk)] &&
-                         !(i_snp_rsp_valid && i_snp_rsp.trk == i_mrd_rsp.trk &&
-                           i_snp_rsp.kind == SRES_MODIFIED) &&
-                         (state_r[IDX_W'(i_mrd_rsp.trk)] == TS_SNOOP ||
-                          state_r[IDX_W'(i_mrd_rsp.trk)] == TS_MEMWAIT);
       o_perf_replay <= e_apply_ok || (i_s2_valid_rejoin && i_s2_activate);
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_keep_r <= RD_TRK_W'(i_mrd_rsp.trk);
   end
 
   // table state seen by the other stages
@@ -957,10 +764,7 @@ module bhm_trk_tbl
     for (int i = 0; i < RD_TRK; i++) begin
       o_ready[i]   = state_r[i] == TS_READY;
       o_memwait[i] = state_r[i] == TS_MEMWAIT;
-      o_spec[i]    = spec_r[i];
-      o_resp[i]    = resp_r[i];
       o_rd_port[i] = port_r[i];
-      o_rd_idx[i]  = rd_idx_r[i];
     end
   end
 
@@ -980,11 +784,8 @@ module bhm_trk_tbl
   assign o_snoop = snoop_r;
   assign o_defer = defer_r;
   assign o_need_snp = need_snp_r;
-  assign o_need_mrd = need_mrd_r;
-  assign o_need_rrf = need_rrf_r;
   assign o_elect_pend = elect_pend_r;
   assign o_mark_pend = mark_pend_r;
-  assign o_rejoin_pend = rejoin_pend_r;
   assign o_full = full_r;
   assign o_rd_free = fr_pick_v;
   assign o_wr_free = fw_pick_v;
@@ -996,11 +797,6 @@ module bhm_trk_tbl
     for (int i = 0; i < RD_TRK; i++) o_rd_free_port |= fr_grant[i] ? port_r[i] : '0;
     for (int w = 0; w < WR_TRK; w++) o_wr_free_port |= fw_grant[w] ? port_r[RD_TRK+w] : '0;
   end
-  assign o_rrdy_pend = rrdy_pend_r;
-  // a read fetched again ahead of its pull is still answered refetch at that pull
-  assign o_stale = stale_r | early_r;
-  assign o_poisoned = poisoned_r;
-  assign o_poison_fatal = pf_r;
   assign o_busy = ~o_is_free != '0;
 
 `ifndef SYNTHESIS
