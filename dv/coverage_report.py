@@ -94,7 +94,8 @@ def main():
     # rtl lines
     spans = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
-    branch_missed = collections.Counter()
+    branch_missed = collections.defaultdict(list)
+    branch_places = collections.Counter()
     for keys, count in points:
         name = keys.get("f", "")
         if not name.startswith("rtl/") or keys.get("t") not in ("line", "branch"):
@@ -107,9 +108,10 @@ def main():
         if keys["t"] == "branch" and lines:
             branches[name][0] += count > 0
             branches[name][1] += 1
+            arm = (name, int(keys.get("l") or min(lines)), keys.get("o", ""))
+            branch_places[arm] += 1
             if count == 0:
-                where = keys.get("l") or min(lines)
-                branch_missed[(name, int(where), keys.get("o", ""))] += 1
+                branch_missed[arm].append(keys.get("h", "?"))
     if not spans:
         sys.exit("no line coverage of rtl/ in the data")
 
@@ -153,11 +155,14 @@ def main():
     out.append(f"rtl lines not reached: {len(unhit)}")
     out += [f"  {u}" for u in unhit]
 
-    # one row per branch arm, with the number of instances that did not take it
+    # one row per branch arm, with the number of instances that did not take it, of all that
+    # hold the arm, and the instances themselves
     out.append("")
-    out.append(f"rtl branch points not reached: {sum(branch_missed.values())}")
-    for (name, where, comment), number in sorted(branch_missed.items()):
-        out.append(f"  {name}:{where} {comment} ({number})")
+    out.append(f"rtl branch points not reached: {sum(len(v) for v in branch_missed.values())}")
+    for arm, places in sorted(branch_missed.items()):
+        name, where, comment = arm
+        out.append(f"  {name}:{where} {comment} ({len(places)} of {branch_places[arm]}): "
+                   f"{' '.join(sorted(places))}")
 
     report = cov_dir / "report.txt"
     report.write_text("\n".join(out) + "\n")

@@ -1307,22 +1307,30 @@ static void confirm_landing(wline_t *w) {
                 mark_due, NULL);
 }
 
+/* a memory write carries every byte of device write w with its poison, and the line's current
+   value in its other strobed bytes */
+static int bytes_fit(const wline_t *w, const line_t *l, const svBitVecVal *data, uint64_t strb,
+                     uint64_t poison) {
+  if ((w->strb & ~strb) != 0) return 0;
+  for (int b = 0; b < LINE_BYTES; b++) {
+    if (!(strb >> b & 1)) continue;
+    int pb = (int)(poison >> b & 1);
+    if (w->strb >> b & 1) {
+      if (byte_of(data, b) != w->data[b] || pb != w->poison) return 0;
+    } else if (byte_of(data, b) != l->val[b] || pb != (int)(l->val_poison >> b & 1)) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
 /* a device write taken as landed by a full-line write that fitted a held CPU line as well, whose
    bytes now reach memory again before its B: that first write was the refresh */
 static wline_t *landed_again(line_t *l, const svBitVecVal *data, uint64_t strb, uint64_t poison) {
   for (int k = 0; k < l->nwrites; k++) {
     wline_t *w = &wl[l->writes[k]];
     if (!w->maybe_refresh || !w->landed || bursts[w->burst]->done) continue;
-    if ((w->strb & ~strb) != 0) continue;
-    int ok = 1;
-    for (int b = 0; b < LINE_BYTES && ok; b++) {
-      if (!(strb >> b & 1)) continue;
-      int pb = (int)(poison >> b & 1);
-      if (w->strb >> b & 1)
-        ok = byte_of(data, b) == w->data[b] && pb == w->poison;
-      else
-        ok = byte_of(data, b) == l->val[b] && pb == (int)(l->val_poison >> b & 1);
-    }
+    int ok = bytes_fit(w, l, data, strb, poison);
     /* no later write of its port that follows it may have landed in between */
     for (int j = k + 1; j < l->nwrites && ok; j++) {
       wline_t *u = &wl[l->writes[j]];
@@ -1349,17 +1357,7 @@ void m_mem_write(int slice, long long line, const svBitVecVal *data, long long s
   for (int k = 0; k < l->nwrites && !match; k++) {
     wline_t *w = &wl[l->writes[k]];
     if (!write_may_land(w)) continue;
-    if ((w->strb & ~strb) != 0) continue;
-    int ok = 1;
-    for (int b = 0; b < LINE_BYTES && ok; b++) {
-      if (!(strb >> b & 1)) continue;
-      int pb = (int)(poison >> b & 1);
-      if (w->strb >> b & 1)
-        ok = byte_of(data, b) == w->data[b] && pb == w->poison;
-      else
-        ok = byte_of(data, b) == l->val[b] && pb == (int)(l->val_poison >> b & 1);
-    }
-    if (ok) match = w;
+    if (bytes_fit(w, l, data, strb, poison)) match = w;
   }
   int refresh = 1;
   for (int b = 0; b < LINE_BYTES && refresh; b++)

@@ -87,8 +87,10 @@ module bhm_tb_axi_master
            !o_wvalid;
   endfunction
 
+  bhm_tb_rng rng = new(RNG_MASTER + PORT);
+
   function automatic bit chance(int percent);
-    return percent > 0 && ($urandom % 100) < percent;
+    return rng.chance(percent);
   endfunction
 
   // queue one burst; write data is drawn now so that it differs from the line's current value

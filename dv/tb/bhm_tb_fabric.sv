@@ -220,8 +220,10 @@ module bhm_tb_fabric
   int       flag_reach = 160;
   bit       trace = $test$plusargs("trace");
 
+  bhm_tb_rng rng = new(RNG_FABRIC);
+
   function automatic bit chance(int percent);
-    return percent > 0 && ($urandom % 100) < percent;
+    return rng.chance(percent);
   endfunction
 
   import "DPI-C" function int m_fab_can_fail(input int kind, input longint line);
@@ -361,22 +363,22 @@ module bhm_tb_fabric
     int late_min = timeout_cycles + DECLARE_SLACK + 1;
     case (kind)
       F_DUPLICATE:
-        return chance(50) || lat > RESP_BOUND - 300 ? sdata_delay_max + 2 + $urandom % 8
-                                                    : 60 + $urandom % (RESP_BOUND - 160 - lat);
-      F_LATE: return late_min + $urandom % (RESP_BOUND - 20 - late_min);
+        return chance(50) || lat > RESP_BOUND - 300 ? sdata_delay_max + 2 + rng.next() % 8
+                                                    : 60 + rng.next() % (RESP_BOUND - 160 - lat);
+      F_LATE: return late_min + rng.next() % (RESP_BOUND - 20 - late_min);
       // the whole answer, a data beat included, completes between T + 1 and T + 252
       F_WINDOW: begin
         automatic int span = DECLARE_SLACK - 4 - sdata_delay_max;
         if (chance(10)) return timeout_cycles + 1;
         if (chance(10)) return timeout_cycles + span;
-        return timeout_cycles + 1 + $urandom % span;
+        return timeout_cycles + 1 + rng.next() % span;
       end
-      default: return 1 + $urandom % 50;
+      default: return 1 + rng.next() % 50;
     endcase
   endfunction
 
   function automatic int stray_tag();
-    return ($urandom % 256) << 8 | (bhm_pkg::NUM_TRK + $urandom % (256 - bhm_pkg::NUM_TRK));
+    return (rng.next() % 256) << 8 | (bhm_pkg::NUM_TRK + rng.next() % (256 - bhm_pkg::NUM_TRK));
   endfunction
 
   // apply at most one fault to a snoop at its handshake; returns 0 when no answer is to be sent
@@ -398,7 +400,7 @@ module bhm_tb_fabric
     last_fault = F_NONE;
     if (kind == F_NONE)
       for (int k = 1; k < FAULT_KINDS; k++)
-        if (fault_rate[s][k] > 0 && int'($urandom % 1000) < fault_rate[s][k] && fits(k, c)) begin
+        if (fault_rate[s][k] > 0 && int'(rng.next() % 1000) < fault_rate[s][k] && fits(k, c)) begin
           kind = k;
           delay = random_delay(k, int'(c.due - c.t_snoop));
           break;
@@ -453,14 +455,14 @@ module bhm_tb_fabric
         m_fab_window(s, c.kind, c.line, int'(c.resp == 2));
       end
       F_POISON: begin
-        automatic bit [63:0] mask = {$urandom, $urandom};
+        automatic bit [63:0] mask = {rng.next(), rng.next()};
         if (delay != 0) mask = 64'(delay);
         c.poison |= mask;
         m_fab_poison(c.line, mask);
       end
       F_STRAY: begin
         e.tag = stray_tag();
-        e.resp = $urandom % 3;
+        e.resp = rng.next() % 3;
         e.due = i_cycle + 1 + (delay > 0 ? delay : 1);
         e.t_snoop = i_cycle;
         e.own = 1'b0;
@@ -474,7 +476,7 @@ module bhm_tb_fabric
       end
       F_STRAY_DATA: begin
         e.tag = stray_tag();
-        e.data = {16{$urandom}};
+        e.data = {16{rng.next()}};
         e.poison = '0;
         e.due = i_cycle + 1 + (delay > 0 ? delay : 1);
         e.t_snoop = i_cycle;
@@ -761,7 +763,7 @@ module bhm_tb_fabric
         if (i_osnp_valid[s] && o_osnp_ready[s]) begin
           cresp_t c;
           longint poison;
-          automatic int lat = snp_latency + (snp_jitter > 0 ? $urandom % snp_jitter : 0);
+          automatic int lat = snp_latency + (snp_jitter > 0 ? rng.next() % snp_jitter : 0);
           if (i_osnp_type[s] == 2'd3)
             m_fail($sformatf("slice %0d outbound snoop with reserved type 3", s));
           if (longint'(i_osnp_addr[s]) == slow_line) lat = slow_latency;
@@ -795,7 +797,7 @@ module bhm_tb_fabric
             w.data = c.data;
             w.poison = c.poison;
             // taken before the edge at which the bridge samples the answer
-            w.due = c.t_snoop + longint'($urandom % (c.due - c.t_snoop - 1));
+            w.due = c.t_snoop + longint'(rng.next() % (c.due - c.t_snoop - 1));
             wb_q[s].push_back(w);
             wb_race_count++;
           end
@@ -839,7 +841,7 @@ module bhm_tb_fabric
             end
             if (c.with_data) begin
               if (c.data_due >= 0) c.due = c.data_due;
-              else c.due = i_cycle + 1 + (sdata_delay_max > 0 ? $urandom % (sdata_delay_max + 1) : 0);
+              else c.due = i_cycle + 1 + (sdata_delay_max > 0 ? rng.next() % (sdata_delay_max + 1) : 0);
               if (c.due - c.t_snoop > RESP_BOUND) c.due = c.t_snoop + RESP_BOUND;
               dq[s].push_back(c);
             end
@@ -922,27 +924,29 @@ module bhm_tb_fabric
 
   // agents
   for (genvar a = 0; a < NAGENT; a++) begin : g_agent
+    bhm_tb_rng agent_rng = new(RNG_AGENT + a);
+
     initial begin
       forever begin
         @(posedge i_clk);
         if (!i_rst_n || agent_mode[a] == 0) continue;
-        repeat (1 + $urandom % (agent_think + 1)) @(posedge i_clk);
+        repeat (1 + agent_rng.next() % (agent_think + 1)) @(posedge i_clk);
         if (!i_rst_n) continue;
         if (agent_mode[a] == 1 && pool.size() > 0) begin
-          automatic longint line = pool[$urandom % pool.size()];
-          automatic int r = $urandom % 100;
+          automatic longint line = pool[agent_rng.next() % pool.size()];
+          automatic int r = agent_rng.next() % 100;
           automatic int op = r < store_pct ? OP_STORE : (r < store_pct + evict_pct ? OP_EVICT : OP_LOAD);
           agent_op(a, line, op);
         end else if (agent_mode[a] == 2) begin
-          automatic int p = $urandom % NPORT;
+          automatic int p = agent_rng.next() % NPORT;
           automatic int n = stream[p].size();
           if (n > 8) begin
             // a line in the port's stream near its completion front is the flag, the lines before
             // it are its data
-            automatic int k = n - 1 - ($urandom % ((n - 4) < flag_reach ? (n - 4) : flag_reach));
+            automatic int k = n - 1 - (agent_rng.next() % ((n - 4) < flag_reach ? (n - 4) : flag_reach));
             agent_op(a, stream[p][k], OP_LOAD);
             for (int d = 1; d <= 3; d++) agent_op(a, stream[p][k-d], OP_LOAD);
-            if (chance(50)) for (int d = 0; d <= 3; d++) agent_op(a, stream[p][k-d], OP_EVICT);
+            if (agent_rng.chance(50)) for (int d = 0; d <= 3; d++) agent_op(a, stream[p][k-d], OP_EVICT);
           end
         end
       end

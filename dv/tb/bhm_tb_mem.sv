@@ -97,8 +97,10 @@ module bhm_tb_mem
   bit     trace = $test$plusargs("trace");
   longint last_r_cycle;
 
+  bhm_tb_rng rng = new(RNG_MEMORY + SLICE);
+
   function automatic bit chance(int percent);
-    return percent > 0 && ($urandom % 100) < percent;
+    return rng.chance(percent);
   endfunction
 
   // the code of the first queued error of this kind, taken off the queue, or 0
@@ -179,7 +181,7 @@ module bhm_tb_mem
         m.t_req = i_cycle;
         last_ar_cycle = i_cycle;
         reads++;
-        m.due = i_cycle + rd_latency + (rd_jitter > 0 ? $urandom % rd_jitter : 0);
+        m.due = i_cycle + rd_latency + (rd_jitter > 0 ? rng.next() % rd_jitter : 0);
         m.resp = (rd_err_every > 0 && reads % rd_err_every == 0) ? err_code : 0;
         if (m.resp == 0) m.resp = take_fault(MEM_READ);
         if (m.resp != 0) begin

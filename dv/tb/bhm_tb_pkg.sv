@@ -85,6 +85,41 @@ package bhm_tb_pkg;
 
   mem_fault_t mem_faults_queued[$];
 
+  // streams of bhm_tb_rng
+  localparam int RNG_FABRIC = 1;
+  localparam int RNG_AGENT = 16;
+  localparam int RNG_MEMORY = 32;
+  localparam int RNG_MASTER = 48;
+
+  // Every process that draws outside the test sequence keeps a generator of its own, seeded from
+  // +seed and its stream. Verilator gives all such processes one shared generator, so their draws
+  // would follow the order in which the scheduler runs them, and that order changes between the
+  // test and coverage builds.
+  class bhm_tb_rng;
+    bit [63:0] state;
+
+    function new(int stream);
+      int seed = 1;
+      void'($value$plusargs("seed=%d", seed));
+      state = {32'(seed), 32'(stream)};
+    endfunction
+
+    // splitmix64, upper half
+    function int unsigned next();
+      bit [63:0] z;
+      state += 64'h9e37_79b9_7f4a_7c15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+      z = z ^ (z >> 31);
+      return z[63:32];
+    endfunction
+
+    function bit chance(int percent);
+      return percent > 0 && (next() % 100) < percent;
+    endfunction
+  endclass
+
   // address map used by the tests
   localparam longint COH_BASE = 64'h1000_0000;
   localparam longint NS_BASE = 64'h2000_0000;

@@ -1239,6 +1239,8 @@
   `include "bhm_tb_tests_handover.svh"
   `include "bhm_tb_tests_inbound.svh"
   `include "bhm_tb_tests_holders.svh"
+  `include "bhm_tb_tests_refetch.svh"
+  `include "bhm_tb_tests_nonsnooped.svh"
 
   initial begin
     int seed = 1;
@@ -1333,6 +1335,11 @@
       "inbound_nonsnooped_write": t_inbound_nonsnooped_write();
       "inbound_quarantine_read": t_inbound_quarantine_read();
       "ro_si_clean": t_ro_si_clean();
+      "refetch_failed_timeout": t_refetch_failed_timeout();
+      "refetch_failed_memory": t_refetch_failed_memory();
+      "refetch_spec_drain": t_refetch_spec_drain();
+      "refetch_once": t_refetch_once();
+      "h2_nonsnooped_yield": t_h2_nonsnooped_yield();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

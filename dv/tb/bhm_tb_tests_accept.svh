@@ -17,16 +17,23 @@
   endfunction
 
   // take the queue head, match it against the model's predictions and pop it
-  task automatic log_pop(output bit found);
-    int info, lo, hi;
+  task automatic log_take(output bit found, output int info, output longint addr);
+    int lo, hi;
     reg_read(m_reg("ERR_LOG_INFO", 0), info);
     found = info[31];
     if (!found) return;
     reg_read(m_reg("ERR_LOG_ADDR_LO", 0), lo);
     reg_read(m_reg("ERR_LOG_ADDR_HI", 0), hi);
-    m_record(info, log_address(lo, hi));
+    addr = log_address(lo, hi);
+    m_record(info, addr);
     reg_write(m_reg("ERR_LOG_POP", 0), 1);
     log_read++;
+  endtask
+
+  task automatic log_pop(output bit found);
+    int info;
+    longint addr;
+    log_take(found, info, addr);
   endtask
 
   task automatic log_empty();
