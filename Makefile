@@ -126,6 +126,7 @@ GLS_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 
 .PHONY: synth synth-units pnr gls pd-flow
 .PHONY: $(addprefix synth-,top slice slice_full rr_arb $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
+.PHONY: $(addprefix pnr-inputs-,$(PD_BLOCKS))
 
 pd-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
@@ -189,6 +190,13 @@ pnr: $(addprefix pnr-,$(PD_BLOCKS))
 $(addprefix pnr-,$(PD_BLOCKS)): pnr-%: pd-flow
 	$(PD_FLOW) BHM_BLOCK=$*
 	$(PYTHON) syn/pnr_check.py $(call pd_logs,$*) $(call pd_reports,$*) | tee $(PD)/bhm_$*_pnr.txt
+
+# hold and setup of every input bit of a routed block at both corners, with its extracted parasitics
+$(addprefix pnr-inputs-,$(PD_BLOCKS)): pnr-inputs-%: pd-flow
+	echo "source $(abspath syn/pnr_inputs.tcl)" | $(PD_FLOW) BHM_BLOCK=$* GUI_TIMING=1 open_6_final.odb
+	@for c in setup hold; do for k in WC BC; do \
+	  awk -v c=$$c -v k=$$k '$$1 == c && $$2 == k && $$4 < 1e29' $(call pd_reports,$*)/bhm_inputs.txt | \
+	    sort -k4 -g | sed -n '1s/^/worst input: /p'; done; done
 
 # gate-level reset check from unknown state, on the netlist that the layout of GLS_BLOCK uses
 GLS_BLOCK  ?= slice
