@@ -30,7 +30,8 @@ named in the last column checks the fixed architecture at small size. For the ro
 produces the failing case when the fix is switched off. A row whose covering test has not been
 written yet says so and names the planned test. The fixes of rows C-3 to C-6, SL-1 to SL-5, H-1,
 M7 and M8 are rules of the interface specification that the tracker implements, and the README's
-known issues give the covering tests that still fail.
+known issues give the covering tests that still fail. Rows RF-1 to RF-7 come from a review of the
+early refetch of stale reads and of the quarantine end output, which has its own section below.
 
 .. list-table::
    :header-rows: 1
@@ -403,7 +404,8 @@ known issues give the covering tests that still fail.
        hold)
      - None yet. Electing a released write ahead of the reads would let repeated agent accesses to
        the line hold the read back instead.
-     - top_h2_inbound_around_yield (result in the known issues and the test plan)
+     - top_h2_inbound_around_yield (result in the known issues and the test plan), and
+       top_h2_nonsnooped_yield for the write that skipped its snoop, with one faulted line
    * - H-3
      - The snoop unit finds expired timers by scanning one group of 16 trackers per cycle and serves
        the entries it finds one per cycle, timeouts first, before it scans the next group. When a
@@ -492,3 +494,208 @@ known issues give the covering tests that still fail.
 
 The first review also found the write completion FIFO of a slice too small for a 160-cycle write
 response at line rate (128 entries against about 124 needed). It has 256 entries.
+
+Early refetch and quarantine end output
+=======================================
+
+This review took two later changes of the design from the requirements, the interface
+specification and the microarchitecture, without the RTL or the testbenches. In the first, a stale
+read whose ordering point has passed is fetched again at once instead of at its pull. Its pull is
+still answered refetch, and the next pull takes the second fetch. In the second, a quarantine end
+leaves the snoop unit on its own output with a late flag and can pass its tracker's queued results
+(rows H-3 and CR-4).
+
+The cases were worked through the specification step by step, and cycle by cycle where the timing
+decides. They were the early refetch meeting an owned write, a handover, a yield, and an inbound
+INVALIDATE or READ on its line before, during and after the second fetch, a second stale mark
+during the second fetch, a read in a burst that is partly pulled, a line in quarantine, the
+speculative read of the first fetch still outstanding, poisoned data on either fetch, a failed first
+fetch, a full read tracker pool and the per-port limits, a reset in mid-refetch, a pull in the cycle
+of the early refetch decision, and late and missing answers around the quarantine end. The
+completion bound and the contention bound were recomputed for both changes.
+
+Most of these cases showed no fault. On a line whose active request is an owned or committed write,
+the refetched read joins the waiter set like a new request. It reads memory only after that write's
+data handshake or under the rules of the hold, so it sees the write. A handover or a yield after the
+refetch marks nothing, because the read's ordering point has passed. An inbound READ never marks a
+read, and an INVALIDATE before the refetch finds the read already marked. Each line of a partly
+pulled burst takes its own instant, and the return slot kept for the line next to deliver lets a
+refetched line be pulled again. Poison on either fetch follows the stated rules, because a stale
+read is answered refetch even with poisoned data and only an answer with data or with SLVERR logs
+RPOISON. A refetched read keeps its tracker, so a full pool and the per-port limits do not hold it
+back. Rejoins take CAM stage 0 one per cycle ahead of new requests, so a burst of them delays a new
+request by at most one cycle per read tracker of the slice (128 cycles). No term of either bound
+names that wait, and the margin of T + 2,000 over a request's own path covers it. Reset empties the
+tables and abandons a second fetch with every other transaction. In the contention bound, the early
+refetch starts a second fetch no later than the pull did (except in the IDO case of row RF-3) and
+adds the pull round trip of row RF-7 after it, so the R term and the double count of a read in
+n_line keep their reasons. The F term does not hold (row RF-6).
+
+Rows RF-1 to RF-7 are the faults that the cases showed, with the fixes and tests the review
+proposed. The protocol models still fetch a stale read again at its pull (README, Known issues), so
+the rules of rows RF-3 and RF-4 are also cases for the pipeline model.
+
+The specification now states the rules (Line transactions, Reads, steps 6 and 7) and the
+microarchitecture the early refetch (Tracker and CAM), which answers row RF-1. Read from the RTL,
+the design already behaves as the proposed fixes of rows RF-2 to RF-5 require. A read fetched again
+while a memory read of its first fetch is outstanding waits in the drain state (RF-2). The early
+decision is not taken in a cycle with a pull answer for the read, such a pull takes the ordinary
+stale branch, and one flag owes the refetch answer (RF-3). The watch is cleared at the refetch and
+set only at allocation, so later marks find nothing (RF-4). The early path requires an OKAY
+response, and the answer pick gives a failed read its error code even when it is stale (RF-5).
+At the ports, top_rf_refetch_spec_drain, top_rf_refetch_once, top_rf_refetch_failed_timeout and
+top_rf_refetch_failed_memory check these rules and pass. The slice tests named in the table and
+top_rf_ido_stale_pull were not written. The IDO case of row RF-3 is met only in part: a pull on
+bhm_dat's judgement finds the read stale and starts its second fetch, so nothing hangs, but the
+early refetch does not start on the class head, which is the likely cause of the long-run misses of
+top_uc4_ro_ido (README, Known issues). Row RF-6 is not fixed and is listed in the known issues. The
+cost of row RF-7 is kept, and the microarchitecture states it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 11 27 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix (proposed)
+     - Covering test (planned)
+   * - RF-1
+     - The design fetches a stale read again as soon as its ordering point has passed (README, Known
+       issues, and row CR-2), but the microarchitecture still describes only the pull that finds the
+       read stale and answers refetch (Tracker and CAM). No document says when the second fetch may
+       start, what a pull gets before, in or after the cycle of the early decision, or what stops a
+       read from being fetched a third time. The reference model and the testbenches cannot take the
+       cases of rows RF-2 to RF-5 from the documents.
+     - specification gap
+     - State the early refetch in Tracker and CAM (read return part) with the rules of rows RF-2 to
+       RF-5, and state in Line transactions, Reads that a second fetch starts after the read's
+       ordering point and happens at most once.
+     - none (the tests of rows RF-2 to RF-5 check the rules once written)
+   * - RF-2
+     - Speculation on. Agent A holds X modified (v1, memory v0). Read R of port 0, whose ordering
+       point has passed, issues SR at cycle 7 and its speculative read with ARID t at cycle 8, which
+       returns at 168. MODIFIED with v1 arrives at 47, the refresh of v1 has its data handshake at
+       about 55, and R leaves X holding v1. Agent B asks for X to write, so the fabric sends an
+       INVALIDATE (rule 3), which is answered MISS after the refresh and marks R. R holds data and
+       its ordering point has passed, so it is fetched again at once. X has no active request, and R
+       issues SR at about 62 with a second speculative read of ARID t while the first is still
+       outstanding. The interface allows one read per ARID. A home node that returned both would
+       give the tracker v0 from the first read as the data of the second fetch. With the second SR
+       answered MISS or CLEAN (B has not stored yet), R returns v0, which the line did not hold
+       after R's ordering point. The drain state of Tracker and CAM covers only a read that has been
+       answered or has failed.
+     - specification gap (data corruption and a memory protocol error if built as described)
+     - A stale read is fetched again only once no memory read of its tracker is outstanding. After
+       MODIFIED it waits for its speculative read to return, as an answered read does in its drain
+       state.
+     - slice_refetch_spec_drain (the case above with memory R 160 cycles after AR and MODIFIED at 40
+       cycles: no second AR of the tracker before the first R, and R returns v1 or B's value), and
+       top_rf_refetch_spec_drain at the ports under the home node model's ARID check
+   * - RF-3
+     - The plan says only that a pull arriving after the early decision waits for the second fetch.
+       A pull can also arrive first or in the same cycle. A strictly ordered port's head passes 40
+       stale reads of one slice within a few cycles, the rejoins are picked one per cycle, and the
+       pulls of the last of them reach the slice before their rejoin is picked. In RO_IDO mode an
+       IDO read that is stale and holds data is pulled once the head of its requester class has
+       passed, while the slice judges it against the port's head, which waits about 1,040 cycles on
+       a write of another class in quarantine. If such a pull is answered refetch and starts the
+       refetch and the early path fires as well, the tracker rejoins its line twice. If the refetch
+       answer clears the mark before the early path looks at it, no second fetch starts and the next
+       pull waits forever. If the pull waits for the early decision, the IDO read waits for writes
+       of another class, which n_order of its contention bound does not count.
+     - specification gap (a hang, two active requests on one line, or a missed contention bound,
+       depending on the choice)
+     - The second fetch starts exactly once, at the first of the early decision and a pull that
+       finds the read stale. The read gets exactly one refetch answer, to the pull that starts the
+       second fetch or to the first pull after it. A pull of an IDO read starts the refetch on
+       bhm_dat's judgement, which is exact for its class.
+     - slice_refetch_pull_offsets (a stale read's pull sent from 8 cycles before to 8 after its
+       early decision, and a burst of 40 stale reads: exactly one second fetch per read, counted as
+       the SRs and memory ARs of its tracker after its first data, one refetch answer per read, and
+       a value of the read's window), and top_rf_ido_stale_pull (the IDO case above against the
+       read's contention bound)
+   * - RF-4
+     - The specification returns a second fetch without a watch, and the R term of the contention
+       bound counts one refetch per read. The microarchitecture marks every fetched read of a line
+       on an INVALIDATE, and every fetched read whose ordering point may be ahead when a write gains
+       the line, with no exception for a second fetch. With the early refetch a read can hold its
+       second fetch, with its refetch answer still owed, for as long as its pull is held back. The
+       root port keeps RREADY low, which AXI allows, so the port's return slots fill and R, stale
+       and past its ordering point, is fetched again and not pulled. Agents store to X every 300
+       cycles and each store's INVALIDATE marks R again. If the early refetch fires on each mark, R
+       fetches X again after every store for as long as RREADY stays low, each time with an SR after
+       which the fabric owes another INVALIDATE. A third fetch also follows when the rejoin clears
+       the passed mark that a tracker keeps until it is used again (README, Known issues), because a
+       write of R's own port that gains X during the second fetch then marks R as if its ordering
+       point were ahead.
+     - specification gap (unbounded wasted fetches, and the one refetch of the R term)
+     - Each read tracker gets a refetched bit, set when the second fetch starts and cleared when the
+       tracker is freed, which blocks every later mark and any further refetch, and the passed mark
+       is kept through the rejoin. The owed refetch answer is a separate bit, cleared by that
+       answer.
+     - slice_refetch_once (the read return held back after an early refetch, with INVALIDATEs and
+       owning writes of the read's own and other ports on its line during and after the second
+       fetch: exactly two fetches and one refetch answer per read, a value of its window, and one
+       REFETCH event per read)
+   * - RF-5
+     - T = 64. Read R of port 1 issues SR to X with its speculative read, gets no answer, and fails
+       with SLVERR and a TIMEOUT record at about cycle 79. Its speculative data returns at 168, and
+       R stays in quarantine until about 1,040. W, an older write of port 1 to X that reached the
+       slice after R, waits through the quarantine as port 1's commit head (as in row CR-2). It then
+       owns X and, if a failed read counts as fetched, marks R, whose ordering point lies behind W.
+       W commits, R's ordering point passes, and R holds data, so the early refetch fires. If the
+       pull is then answered refetch and the next pull takes the second fetch, the device gets OKAY
+       for a line that logged TIMEOUT, although Snoop timeout and quarantine fails the line at the
+       declaration. If the pull gets SLVERR, the second fetch is an SR for a read that is never
+       returned, and when the responder is still silent it holds X in a second quarantine. A read
+       whose memory read returned SLVERR and that is then marked stale meets the same choice. Line
+       transactions, Reads fetches again every read whose watch has fired, and Errors fails these
+       lines, so the specification gives both outcomes.
+     - specification gap (an error answered OKAY, or a wasted fetch that can hold the line in a
+       second quarantine)
+     - A read that has failed by its own timeout or by a memory error is never marked stale and
+       never fetched again, and its pull gets its error code. A stale read with poisoned data keeps
+       the stated rule and is answered refetch.
+     - slice_refetch_failed (the case above, and a memory SLVERR on the first fetch, each followed
+       by an owning write of the read's port and an INVALIDATE: SLVERR or the memory code with one
+       record, and no SR or memory AR of the tracker after the failure)
+   * - RF-6
+     - The quarantine end now leaves the snoop unit on its own output, but the tracker leaves the
+       quarantine only once it has its TIMEOUT result, and that result reaches the tracker only when
+       the snoop unit's event queue has room for its record. The specification (Errors) lets that
+       take 24 cycles for every such result ahead of it. T = 512. A responder stops answering, and
+       40 snoops of slice 0 in consecutive cycles get no answer while the ports and the slice's
+       other units also log records, so the snoop unit gives up an event once in 16 to 24 cycles.
+       The timeouts are declared from 512 cycles after each handshake. At 24 cycles per result the
+       40th TIMEOUT reaches its tracker no earlier than 512 + 39 × 24 = 1,448 cycles after the first
+       handshake, 1,409 after its own, and at 16 cycles per result no earlier than 1,136, 1,097
+       after its own. Both are past the 1,040 cycles by which its quarantine must have ended. A
+       LATE_MOD queued behind such results holds its tracker in the same way, because the results
+       leave in order. The requests waiting on those lines wait longer than the F term of the
+       contention bound, and an inbound snoop to such a line is answered later than its allowance,
+       which counts from the quarantine end. The known issue on row H-3 names only a stalled record
+       channel, and this case needs no stall.
+     - requirement missed (the quarantine end, the F term of the contention bound and the inbound
+       answer allowance)
+     - Take the records off the result path. A TIMEOUT or CLEAN_INV result goes to its tracker
+       without waiting for the error path, and its record waits in a queue with one entry per
+       tracker, as the memory master's read error queue does, so no result waits behind a record.
+       Errors then drops its wait of a snoop result for record room.
+     - snp_quar_end_records (every tracker timed out at T = 512 with the error channel served once
+       in 24 cycles: every TIMEOUT result and every announced LATE_MOD leaves the unit within 15
+       cycles of its quarantine end), and top_rf_timeout_burst (the case above at the ports: the
+       next request of each line snoops within the limit of top_h3_quarantine_end)
+   * - RF-7
+     - A pull that reaches the slice before the second fetch's result waits for that result and is
+       then answered refetch, and bhm_dat pulls the line once more before it gets the data. The old
+       rule made the same extra pull before the second fetch, where it overlapped the fetch. It now
+       follows the fetch and adds a pull round trip through the crossbar and the read buffer to the
+       read's latency. In the case of row CR-2, where many stale reads of a port pass their ordering
+       point at once, every one of them whose pull arrives early pays it.
+     - wasted work
+     - Answer a pull that waited for the second fetch with that fetch's result, and pulse the
+       REFETCH event at the early decision. The change keeps bhm_dat and the counter as they are, so
+       leaving the cost is an acceptable choice if the documents state it.
+     - slice_perf_refetch extended to print the cycles from a second fetch's result to its data
+       answer for pulls that waited, and to check one REFETCH event per refetched read

@@ -449,6 +449,13 @@ A read line is served as follows:
 5. The read is returned when its data is held, it is next in its ID's order, and its ordering
    point has passed (see Ordering). A read whose watch has fired is not returned but fetched again
    from step 1. It keeps its age in the election, and the second fetch is returned without a watch.
+6. A read is fetched again at most once. The second fetch starts after the read's ordering point
+   has passed and no later than the cycle in which the read would otherwise be returned, so it can
+   begin while the read still waits for the earlier reads of its ID. When the memory read of the
+   first fetch is still outstanding, the second fetch waits for its return, so a read never has
+   two memory reads outstanding and its ARID is never reused early.
+7. A read that has failed (a snoop timeout or a memory error, see Errors) is returned with its
+   error code whether or not its watch has fired, and is never fetched again.
 
 The watch fires on an inbound INVALIDATE to the line. It also fires when a bridge write of any port
 gains ownership of the line (a reacquire or a handover included) while the read's ordering point

@@ -365,8 +365,8 @@ bhm_trk holds 192 trackers per slice. Read trackers take indices 0 to 127 and wr
 token. The unit is built from the request pipeline with admission (bhm_trk_adm, its per-port counts
 in bhm_trk_quota), the CAM (bhm_trk_cam), the second search port with the election (bhm_trk_srch,
 bhm_trk_elect), the tracker table (bhm_trk_tbl) with its ordering fields and yield checks
-(bhm_trk_yield), the issue pickers with their output registers (bhm_trk_iss) and the read ready
-report with the pull answer (bhm_trk_rdret).
+(bhm_trk_yield) and its read tracker fields (bhm_trk_tbl_rd), the issue pickers with their output
+registers (bhm_trk_iss) and the read ready report with the pull answer (bhm_trk_rdret).
 
 Requests enter through a three-stage pipeline. In stage 0 a round-robin arbiter picks one of the
 eight queue heads (four ports, read and write) whose port may take a tracker of that kind. A read
@@ -397,6 +397,19 @@ loaded from the table's next state, so they are exact rather than a cycle late. 
 inbound snoops waiting on a tracker is registered from the table registers instead, with the entry
 woken in that cycle masked, so a woken snoop looks its line up one cycle later and the table update
 stays out of the wake arbiter's path.
+
+The table keeps the line state of every tracker (its state, token, waiter set, election, hold and
+inbound wait bits, port, stamp and timeout) and the fields of the write trackers. bhm_trk_tbl_rd
+keeps the fields of the read trackers (fetch results, watch and stale marks, ready and rejoin
+requests, answer code and read table index). From the table registers and the results and picks of
+the cycle it works out the next state of every read and whether the read leaves its line, and the
+table applies that ahead of the snoop issue, the election, the handover and the activation of the
+same cycle. The table then tells bhm_trk_tbl_rd which reads it activates, and whether each one
+fetches from memory without a snoop. Apart from the activation, which bhm_trk_tbl_rd only writes
+into its registers, every input that it takes from the table is a register, so no path crosses
+between the two more than once. The allocation writes the new tracker after the per-entry update,
+which never changes a free tracker, so the allocation path from the request queues ends in the
+table and read field registers and does not pass through the per-entry update.
 
 A second search port serves the other lookups of a line, with the same two CAM stages. In order of
 priority they are: the marking of fetched reads as stale when a write gains ownership, a repeated
@@ -477,6 +490,20 @@ follow the answer slots in bhm_own. A stale read is answered refetch even when i
 under the fatal policy, because that data is never returned and bhm_dat pulls the read again. A
 read that timed out leaves its line at the end of its quarantine whether or not its SLVERR has been
 pulled, because the pull may wait for a write that needs the line.
+
+A stale read whose ordering point has passed is fetched again without waiting for its pull, once it
+holds its data and before its answer is sent. Its watch is cleared, and it rejoins its line at
+once, or after the drain state when the memory read of its first fetch is still outstanding. This
+matters behind a strict port whose head was held by a quarantine, because the port's stale reads
+then refetch side by side, where at their pulls they would refetch one after another in the order
+of their IDs. A per-tracker flag records that the pull is still owed a refetch answer, so a pull
+that finds the read fetched again is answered refetch once the second fetch holds its data, and
+bhm_dat pulls the read again for that data. A pull in the cycle of the decision takes the ordinary
+stale branch instead. The owed answer costs one pull round trip after the second fetch, which the
+refetch at the pull hides. The refetch at a pull and the early refetch share one step, which
+clears the watch and the stale mark. The watch is never set again, so a read is fetched again at most once.
+A read whose response is an error is not refetched early, and the answer pick gives a failed read
+its error code even when it is stale, so a failed read is never fetched again.
 
 Poison counts only in the bytes that a read returns. The read return part keeps each read
 tracker's byte span from its allocation, and when memory or MODIFIED snoop data arrives it reduces

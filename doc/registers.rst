@@ -327,7 +327,7 @@ one cycle adds the number of slices.
    22     0x4B0            INSNP        inbound snoops accepted
    23     0x4B8            RELEASE      releases of owned lines granted
    24     0x4C0            STALL        inbound snoops not answered at once
-   25     0x4C8            REFETCH      reads fetched again after a stale pull
+   25     0x4C8            REFETCH      reads fetched again, counted at their pull
    26     0x4D0            REPLAY       requests replayed into snoop or memory issue
    27     0x4D8            TIMEOUT      snoop timeouts
    32+c   0x500 + 8c       ERR_CODE(c)  error events with code c (c = 1 to 13)

@@ -13,7 +13,10 @@ bhm_snp and bhm_mem together), with their own models of the neighbouring units.
 Every test is one line of ``dv/tb/tests.txt`` or ``dv/unit/<unit>/tests.txt``: a name, a build and
 its plusargs. ``make test TESTS=<glob>`` builds and runs the matching tests with their fixed seeds,
 from a random initial state and with the design's assertions on. A test that gives ``+seed=N`` also
-runs with ``+verilator+seed+N``, which seeds every process of the testbench. A test passes only when it prints
+runs with ``+verilator+seed+N``, which seeds the test sequence and the processes it forks. The
+fabric model, every CPU agent, every home node model and every AXI master draw from generators of
+their own (``bhm_tb_rng``), seeded from ``+seed`` and a fixed stream number, so their draws do not
+depend on the order in which the simulator runs them. A test passes only when it prints
 ``TEST PASSED``. A test that fails and is listed in the README's known issues does not fail the run.
 The mutant table (``dv/mutants/mutants.tsv``) names, for every deliberate one-line fault, the test
 that must catch it.
@@ -198,8 +201,8 @@ At their own seeds in ``make test`` the four acceptance tests pass, each with ex
 record matched. Their longest requests are 2,413 cycles (``top_uc4_strict``), 1,852
 (``top_uc4_ro``), 1,958 against 2,256 (``top_uc4_ro_ido``) and 1,770 (``top_uc4_fatal``). The
 stress tests pass against the contention bound with their longest requests at 2,173, 1,722 and
-1,973 cycles, within the timeout plus 2,000 as well. At ten times their length the acceptance
-tests mostly fail (see Regression).
+1,973 cycles, within the timeout plus 2,000 as well. At ten times their length most runs of the
+current RTL pass, and ``top_uc4_ro_ido`` misses its bound at some seeds (see Regression).
 
 .. list-table::
    :header-rows: 1
@@ -372,6 +375,22 @@ Inbound snoops and same-line service
        exactly one SR, its agent load answered RELEASED and its SR fault taken, and every request
        must meet its contention bound and every inbound answer its allowance. The test prints its
        longest request against the completion bound of 2,064 cycles as well.
+   * - top_h2_nonsnooped_yield
+     - 2, 4
+     - Design review row H-2, the write that skipped its snoop. At a timeout of 64 cycles port 0's
+       head waits for a quarantine in slice 0, and its next three writes skip their snoops and are
+       owned at once: two with NS set in the window that honours NS, on lines of slices 1 and 2,
+       and one in the non-snooped window, on a line of slice 3. A read of port 1 or 3, its ordering
+       point passed, waits for each line. Each write must yield once its read has waited
+       YIELD_LIMIT cycles, so every read is answered at least YIELD_LIMIT cycles after its AR and
+       before its line's write reaches memory. A write that skipped its snoop holds nothing, so
+       each read in the window that honours NS issues exactly one SR, the read in the non-snooped
+       window none, and no write snoops. The SR of the slice 2 line is never answered, so that read
+       gets SLVERR and its write reaches memory no earlier than 1,024 cycles after the SR. Every
+       line is written to memory once, exactly the two timed-out reads get an error, the records
+       match the model, and every request must meet its contention bound, because the two faults
+       in eight requests are above the rate of the completion bound. The test prints its longest
+       request against the completion bound of 2,064 cycles as well.
    * - top_h3_quarantine_end
      - 4
      - Design review row H-3 at the ports. At a timeout of 64 cycles a read's SR gets no answer, or
@@ -600,6 +619,64 @@ landing.
        checked against the completion bound. Every use case 4 test queues one fabric fault of every
        kind ahead of its random phase, as the random fabric fault tests do, so that each kind is
        applied however few SRI and SI snoops the handover leaves.
+
+Refetch rules
+-------------
+
+These tests take the rules of a read fetched again from the interface specification (Line
+transactions, Reads, steps 4 to 7) and check them at the ports. In every round a read of port 0
+is ordered after a write of its own port whose AW has been accepted and whose W beats are held
+back, so its ordering point stays ahead until the test sends the beats. The testbench records the
+R handshakes of every port, the memory ARs and R beats of every slice and the error records read
+back, and fails a memory AR whose ARID is still outstanding. A read's fetches are counted as its
+SRs on the outbound snoop channel of its line, and its memory reads as the ARs of the line. Every
+other check of the top-level tests stays on, with the request watchdog at the completion bound of
+the programmed timeout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 6 60
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_rf_refetch_failed_timeout
+     - 2, 4
+     - At a timeout of 64 cycles the read's SR gets no answer, so the read fails. An agent store
+       to the line sends an inbound INVALIDATE 500 cycles after the SR, inside the quarantine, or
+       1,100 cycles after it, once the quarantine has ended, and the older write is sent after the
+       answer. In a third round the older write is to the read's line and gains it 1,100 cycles
+       after the SR. The read must return SLVERR after the older write was sent, with exactly one
+       SR and one memory read of its line (in the third round the write's SI is the only other
+       snoop), one TIMEOUT record for the line and no REFETCH count.
+   * - top_rf_refetch_failed_memory
+     - 2, 4
+     - The read's SR is answered MISS and its speculative memory read SLVERR. An agent store to the
+       line sends an inbound INVALIDATE 250 cycles after the SR, after the error, or 80 cycles after
+       it, while the memory read is outstanding. In a third round the older write is to the read's
+       line and gains it after the error, and a fourth round repeats the first with DECERR. The
+       read must return the memory's code, with exactly one SR and one memory read of its line, one
+       MEM_SLVERR or MEM_DECERR record for the line and no REFETCH count.
+   * - top_rf_refetch_spec_drain
+     - 2
+     - Design review row RF-2 at the ports, speculation on. An agent holds the line modified, the
+       read's SR is answered MODIFIED after 40 cycles, and its speculative memory read returns
+       after 900 cycles. Another agent's store sends an inbound INVALIDATE 100 cycles after the SR,
+       and the older write is sent 100 cycles later. In the second round that agent writes the line
+       back before the second fetch, so its SR is answered MISS. The read must be fetched exactly
+       twice (two SRs and two memory reads of the line), the second memory read must come no
+       earlier than the return of the first and the second SR only after the older write was
+       sent, and the read must return a value that the reference model allows.
+   * - top_rf_refetch_once
+     - 2
+     - Design review row RF-4 at the ports. The read is answered MISS, an agent store marks it 200
+       cycles after its SR, RREADY of port 0 goes low 50 cycles later, and the older write is sent
+       after another 50 cycles. RREADY stays low for 1,600 cycles. Every 300 cycles an agent
+       stores to the line and writes it back, and the fabric sends an inbound INVALIDATE of its
+       own. In the second round port 1 also writes the line three times meanwhile. The read must
+       be fetched exactly twice (two SRs and two memory reads of the line), return only after RREADY
+       is high again with a value that the reference model allows, and count at most one REFETCH.
+       The test prints whether the second fetch started while RREADY was low.
 
 Tracker occupancy
 -----------------
@@ -1198,8 +1275,8 @@ Contention bound
 Tests that load the block beyond the conditions of the completion bound carry ``+contention`` in
 their row: ``top_inbound_release``, the four random traffic tests, ``top_memory_errors``,
 ``top_fabric_contended_faults``, ``top_fabric_window_answers``, ``top_fabric_poison_forward``,
-``top_fabric_poison_fatal``, ``top_h2_inbound_around_yield`` and the three use case 4 stress
-tests. In them the request watchdog is replaced by a check of every request
+``top_fabric_poison_fatal``, ``top_h2_inbound_around_yield``, ``top_h2_nonsnooped_yield`` and the
+three use case 4 stress tests. In them the request watchdog is replaced by a check of every request
 against its own contention bound L (interface specification, Requests that meet, Contention
 bound). ``top_uc4_contended`` met the completion bound before the contention bound existed and
 keeps the request watchdog. The testbench times every burst as the specification does, a write from the later of its
@@ -1358,6 +1435,13 @@ The contention tests ran at their normal length with::
      - 2,258 of 15,192
      - 1
      - pass
+   * - top_h2_nonsnooped_yield
+     - 1,425
+     - 5,600
+     - 2,064
+     - none over the timeout plus 2,000
+     - 0
+     - pass
    * - top_uc4_contended
      - 2,165
      - 47,448
@@ -1387,15 +1471,45 @@ The contention tests ran at their normal length with::
      - 0
      - pass
 
-Every contention test passes. No request exceeded its contention bound, and no test stopped at the
-bound's watchdog. The bounds are loose at this load: those of the longest requests are 15,192 to
-345,376 cycles. L adds a step C = S + W + 64 for every older write line of the port without its B
+``top_h2_nonsnooped_yield`` was added later and ran alone with ``make test JOBS=1
+TESTS=top_h2_nonsnooped_yield``. Every contention test passes. No request exceeded its contention
+bound, and no test stopped at the bound's watchdog. The bounds are loose at this load: those of the
+longest requests are 5,600 to 345,376 cycles. L adds a step C = S + W + 64 for every older write line of the port without its B
 and for every request counted on the lines, so a request behind the backlog of a strictly ordered
 port gets a bound of many thousands of cycles. In ``top_inbound_release`` the 400-cycle answers to
 the line held back in its first phase carry no fault, so they count in S and raise C for the whole
 test. The checks therefore show that every request completes and that none is stuck, and the
 request closest to its bound used 1 % to 34 % of it. Each test's figures against the timeout plus
 2,000 are given beside them.
+
+Planted fault
+-------------
+
+The failure path of the check was run on a deliberate test fault, which is not in the product. It
+was applied to a copy of the testbench top only: from a chosen cycle to another the design's
+memory B input was held low and the home node saw BREADY low, so the design took every memory
+write response of that time late. The home node still presented each response on time, so M grew
+only where a response waited at the home node behind a held one. With the hold from cycle 0 to
+cycle 100,000, ``top_h2_inbound_around_yield`` stopped at the check of cycle 7,168 with
+"contention bound: 1 requests open past their bound". The request reported was port 0's commit
+head (a write accepted at cycle 120 and started at 121), open after 7,047 cycles against its bound
+of 7,032 (T 64, S 40, M 160, W 904, C 1,008, three requests and a holder on its line, one faulted
+snoop). No other check had failed before it. ``top_h2_nonsnooped_yield``, which writes one line
+per slice, stopped the same way at cycle 3,840, its commit head open after 3,719 cycles against a
+bound of 3,480. With the hold ended at cycle 3,650, between that bound and the next check of open
+requests, the head completed after 3,537 cycles, and the test failed at cycle 3,659 with
+"contention bound: 1 requests took longer than their bound", so the check at completion fails as
+well. In ``top_h2_inbound_around_yield`` the hold ended at cycle 7,150 instead, and the head
+completed after 7,037 cycles and passed. Its slices 2 and 3 each write two lines (a CPU line and
+a device write), so the second response of each waited behind a held one and counted in M, and the
+head's bound at its completion was 12,410 cycles (the terms of that bound were not printed).
+
+A slower fabric or home node cannot show the failure path, because the testbench takes S, M and W
+from what it observes. An outbound snoop answered D cycles later without a fault raises S, and with
+it E and every step C, by D, so the bound grows at least as fast as the delay it must cover. An
+answer later than the timeout without an injected fault makes the slice declare a timeout that the
+reference model does not expect, and at a timeout of 64 cycles only 24 cycles remain above the
+40-cycle round trip. This follows from how the terms are taken and was not run.
 
 Mutants
 =======
@@ -1525,7 +1639,8 @@ Verilator's line and user coverage, runs the test list there (``TESTS='<glob> ..
 and gives every test its own coverage data file. ``dv/coverage_report.py`` then merges the files
 with ``verilator_coverage``, writes the annotated source (``$(BUILD)/cov/coverage/annotated``) and
 a report (``$(BUILD)/cov/coverage/report.txt``) with the line figure of every file of ``rtl/``, its
-branch points, every cover point not hit and every RTL line not reached. The figures come from the
+branch points, every cover point not hit, every RTL line not reached and every branch arm not
+taken, with the instances that missed it. The figures come from the
 coverage data file alone, because ``get_coverage()`` returns 0 under Verilator. The target fails
 when no data file can be read, when the RTL line or branch figure is below 90%, or when a cover
 point is not hit. A test that stops at ``$fatal`` writes no data file, and the report names every test that has
@@ -1597,54 +1712,120 @@ that is not answered at once), which includes the stall on the line at the commi
 separating it. The hand-over bin counts a tracker that leaves its line to its waiters. The
 ownership handover from write to write without a snoop has no bin of its own.
 
+Random draws in the two builds
+------------------------------
+
+Under Verilator, ``$urandom`` in a process without a process object of its own draws from one
+generator shared by the simulation thread. Only the test sequence and the processes it forks have
+such an object. The always blocks of the fabric model, the home node models and the AXI masters,
+and the initial blocks of the eight CPU agents, therefore drew from the shared generator in the
+order in which the scheduler ran them. That order follows Verilator's ordering of the generated
+code, which changes when the cover points are bound in and the coverage counters are added, so the
+coverage build ran other fabric, agent and memory traffic than ``make test`` at the same seed. A
+trace (``+trace``) of ``top_fabric_poison_fatal_one_line`` in the two builds of the testbench
+before the change shows it: at cycle 111 the builds log the AR of port 1 and the AW of port 2 in
+opposite order, and the first inbound snoop of an agent comes at cycle 121 in one build and at
+cycle 134 in the other. The random initial state takes no part, because Verilator derives the
+initial value of every variable from the seed and the variable's own scope and name.
+
+The models now draw from generators of their own (``bhm_tb_rng`` in the testbench package, one
+per model instance and agent), seeded from ``+seed`` and a fixed stream number. The test sequence keeps its own generator, so
+where it does not wait on the traffic it draws the same bursts as before (the four bursts of
+``top_fabric_poison_fatal_one_line`` are logged at the same cycles). Every random test's fabric,
+agent and memory traffic at a given seed differs from that before the change, so the results of earlier runs (the
+Regression tables among them) were drawn with the old streams and cannot be repeated with this
+testbench.
+
+Both builds of this testbench give the same run at one seed. ``top_fabric_random_faults``,
+``top_uc4_strict`` and ``top_fabric_poison_fatal_one_line`` were run in both (``make test`` and
+``make coverage`` with ``TESTS`` naming the three) and their logs are the same except for the
+command line and the run time. Traced, ``top_fabric_poison_fatal_one_line`` logs the same events
+in both builds, and only the order of the lines within cycle 111 differs. The three pass in both
+builds, with the longest request at 1,770 cycles in ``top_fabric_random_faults`` and 1,834 cycles
+in ``top_uc4_strict`` (bound 2,512). The other tests were compared only through the pass or fail
+of the coverage run below, and ``make test`` was not run again on the whole list.
+
+The two failures of the coverage build before the change came from its other traffic:
+
+* ``top_fabric_poison_fatal_one_line`` queues one poison fault on slice 1, which fits only a
+  MODIFIED answer. In the coverage build the agents' stores fell differently, the SR of the line at
+  cycle 411 was answered CLEAN where ``make test``'s build answered MODIFIED, and no later snoop of
+  the line came within the 4,000 cycles that the test waits for its directed faults. The check
+  failed without a fault of the design. The test depends on an agent store making the line
+  MODIFIED before a snoop of slice 1, and at another seed it can fail the same way.
+* ``top_fabric_random_faults`` stopped at the request watchdog at cycle 3,072 on the RTL of the
+  previous round: port 3's read (ID 4, address 0x100018c0, accepted at cycle 369) and three other
+  reads had no response after 2,512 cycles, and the longest completed request took 2,698 cycles.
+  That traffic cannot be drawn again with this testbench, and the run was not traced. The same
+  test at ten times its length stopped at the request watchdog at every seed of ``make regress``
+  (see Regression).
+
 Results
 -------
 
-The whole test list ran with coverage on the current RTL, the five directed tests of the cover
-bins included, with this command at low priority::
+The landed RTL was measured with the testbench described above. At the load of the machine the
+build of the coverage testbench alone took about an hour with optimization, so it was built again
+with ``SIM_OPT=-O0`` (the C++ of the models without optimization, which shortens the build and does
+not change what is simulated), and the list was run in parts into the one build folder, in this
+order::
 
-   nice -n 15 make coverage JOBS=2
+   make coverage JOBS=2 SIM_OPT=-O0 TESTS='top_fabric_poison_fatal_one_line top_fabric_random_faults top_uc4_strict'
+   make coverage JOBS=2 SIM_OPT=-O0 TESTS='csr_* dat_* mem_* ord_* port_* snp_* slice_* trk_*'
+   make coverage JOBS=2 SIM_OPT=-O0 TESTS='<the other top-level tests of dv/tb/tests.txt>'
 
-Of the 220 tests, 202 passed and wrote a data file, and the figures below are those of the 202
-files. The 18 tests that failed stop at ``$fatal`` and wrote none, so what they reach is not
-counted:
-
-* 16 fail as the README's known issues describe them: ``slice_no_ping_pong``, ``slice_same_line``,
-  ``slice_yield_read``, ``snp_quar_end_64``, ``top_c4_yield_quarantine_chain``,
-  ``top_fabric_contended_faults``, ``top_fabric_poison_fatal``, ``top_fabric_poison_forward``,
-  ``top_fabric_window_answers``, ``top_h2_inbound_around_yield``, ``top_inbound_release``,
-  ``top_memory_errors``, ``top_random_calm``, ``top_random_ro``, ``top_random_ro_ido`` and
-  ``top_random_strict``.
-* 2 fail in the coverage build only, and are not known issues: ``top_fabric_random_faults`` stops
-  at the request watchdog at cycle 3,072 (bound 2,512), and ``top_fabric_poison_fatal_one_line``
-  stops at its own check "slice 1: 1 directed faults were never applied" at cycle 4,899. Both
-  passed in ``make test``'s build on the same RTL, run with the reference model's tracking of held
-  CPU lines (see Fabric faults). The target therefore fails on its test status, while the report
-  itself meets every figure.
+The last part, with the last 25 of its tests run beside it by ``dv/run_tests.py --jobs 1
+--coverage``, was stopped when the time for the run ran out, and ``dv/coverage_report.py --build
+build/cov`` (the report step of ``make coverage``) then merged every data file present. The figures
+below are therefore those of a part of the list, not of the whole list, and the target as a whole
+was not run to its end. Of the 225 tests of the list, 175 ran: the 119 unit tests of the csr, dat,
+mem, ord, port, snp and trk folders and 56 top-level tests. 174 passed and wrote a data file.
+``top_c4_yield_quarantine_chain`` failed at the request watchdog at cycle 2,304, as the README's
+known issues describe it, and wrote none. Not run were the 7 crossbar unit tests (``xbar_*``), the 7
+tests of the testbench against the loopback bridge (``env_loop_*``, which reach no RTL) and 36
+top-level tests: ``top_random_strict``, ``top_random_ro``, ``top_random_ro_ido``,
+``top_random_calm``, ``top_memory_errors``, the seven ``top_uc4_*`` tests other than
+``top_uc4_strict``, ``top_perf_write_rate``, ``top_perf_read_latency``,
+``top_fabric_contended_faults``, ``top_fabric_window_answers``, ``top_fabric_window_directed``,
+``top_fabric_poison_forward``, ``top_fabric_poison_fatal``, ``top_r2_writeback_race``,
+``top_poison_stale_fetch``, ``top_poison_fatal_clean_bytes``, ``top_ido_read_write_tail_wrap``,
+``top_bound_read_nonhead_owner``, ``top_bound_four_ports_two_lines``, ``top_occ_reads_memory_held``,
+``top_m6_successor_behind_queued_answer``, ``top_c4_yield_no_snoop``,
+``top_h2_inbound_around_yield``, ``top_isnp_miss_stream``, ``top_inbound_failed_write``,
+``top_inbound_failed_writeback``, ``top_inbound_nonsnooped_write``, ``top_inbound_quarantine_read``,
+``top_ro_si_clean`` and ``top_h3_quarantine_end``. ``top_random_strict``, ``top_random_ro`` and
+``top_m6_successor_behind_queued_answer`` were running when the run was stopped.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - Measured with ``make coverage JOBS=2``
+   * - Measured with ``make coverage`` in parts, as above
      - Result
      - Target
      - Status
    * - RTL lines, assertion code excluded
-     - 3,559 of 3,572 (99.6%)
+     - 3,591 of 3,602 (99.7%)
      - 90%
      - met
    * - RTL branch points, assertion code excluded
-     - 5,798 of 6,036 (96.1%)
+     - 5,689 of 5,942 (95.7%)
      - 90%
      - met
    * - cover points of ``dv/tb/bhm_tb_cover.sv``
-     - 150 of 150 bins
+     - 146 of 150 bins
      - every bin
-     - met
+     - not met in this part of the list
+
+The four bins not hit are the holder ``write_nosnoop`` of ``cg_inbound`` (its point and its two
+crosses with READ and INVALIDATE) and a partial write answered CLEAN in the RO and IDO mode of
+``cg_request``. The directed test written for the ``write_nosnoop`` bins
+(``top_inbound_nonsnooped_write``) and the tests of the RO and IDO mode with random traffic
+(``top_uc4_ro_ido``, ``top_random_ro_ido``) did not run.
 
 Branch points are counted once for every place where a testbench instantiates the module, with
-the copies of a generate loop counted as one, and lines once for the module. Per file:
+the copies of a generate loop counted as one where Verilator names them so, and once for every copy
+that a parameter makes distinct (the slices of bhm_mem and bhm_snp, for example). Lines are counted
+once for the module. Per file:
 
 .. list-table::
    :header-rows: 1
@@ -1658,8 +1839,8 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_csr.sv``
      - 187 of 188
      - 99.5
-     - 75 of 76
-     - 98.7
+     - 74 of 76
+     - 97.4
    * - ``bhm_csr_cnt.sv``
      - 69 of 69
      - 100.0
@@ -1676,15 +1857,15 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 44 of 44
      - 100.0
    * - ``bhm_fifo.sv``
-     - 14 of 14
+     - 16 of 16
      - 100.0
-     - 528 of 540
-     - 97.8
+     - 480 of 490
+     - 98.0
    * - ``bhm_mem.sv``
      - 115 of 115
      - 100.0
-     - 312 of 336
-     - 92.9
+     - 311 of 336
+     - 92.6
    * - ``bhm_mem_ramq.sv``
      - 12 of 12
      - 100.0
@@ -1693,12 +1874,12 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_ord.sv``
      - 189 of 189
      - 100.0
-     - 183 of 190
-     - 96.3
+     - 181 of 190
+     - 95.3
    * - ``bhm_ord_first.sv``
      - 11 of 11
      - 100.0
-     - 6 of 6
+     - 14 of 14
      - 100.0
    * - ``bhm_ord_pick.sv``
      - 26 of 26
@@ -1713,8 +1894,8 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_own.sv``
      - 286 of 286
      - 100.0
-     - 618 of 624
-     - 99.0
+     - 616 of 624
+     - 98.7
    * - ``bhm_own_buf.sv``
      - 157 of 164
      - 95.7
@@ -1733,11 +1914,11 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_port.sv``
      - 24 of 24
      - 100.0
-     - 50 of 50
-     - 100.0
+     - 49 of 50
+     - 98.0
    * - ``bhm_port_ar.sv``
-     - 190 of 192
-     - 99.0
+     - 192 of 192
+     - 100.0
      - 300 of 300
      - 100.0
    * - ``bhm_port_aw.sv``
@@ -1748,8 +1929,8 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_port_b.sv``
      - 88 of 88
      - 100.0
-     - 217 of 220
-     - 98.6
+     - 215 of 220
+     - 97.7
    * - ``bhm_port_r.sv``
      - 38 of 38
      - 100.0
@@ -1758,33 +1939,43 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_port_w.sv``
      - 90 of 90
      - 100.0
-     - 141 of 150
-     - 94.0
+     - 137 of 150
+     - 91.3
    * - ``bhm_ram_1r1w.sv``
      - 6 of 6
      - 100.0
-     - 99 of 104
-     - 95.2
+     - 95 of 100
+     - 95.0
    * - ``bhm_rr_arb.sv``
      - 31 of 31
      - 100.0
-     - 195 of 210
-     - 92.9
+     - 177 of 190
+     - 93.2
    * - ``bhm_slice.sv``
      - 24 of 24
      - 100.0
-     - 43 of 48
-     - 89.6
+     - 41 of 48
+     - 85.4
    * - ``bhm_snp.sv``
-     - 355 of 355
+     - 230 of 230
      - 100.0
-     - 928 of 980
-     - 94.7
+     - 676 of 728
+     - 92.9
+   * - ``bhm_snp_out.sv``
+     - 57 of 57
+     - 100.0
+     - 149 of 154
+     - 96.8
    * - ``bhm_snp_resq.sv``
      - 22 of 22
      - 100.0
      - 40 of 40
      - 100.0
+   * - ``bhm_snp_tmr.sv``
+     - 65 of 65
+     - 100.0
+     - 68 of 72
+     - 94.4
    * - ``bhm_trk.sv``
      - 5 of 5
      - 100.0
@@ -1806,19 +1997,19 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 45 of 60
      - 75.0
    * - ``bhm_trk_iss.sv``
-     - 57 of 57
+     - 58 of 58
      - 100.0
-     - 92 of 96
-     - 95.8
+     - 91 of 96
+     - 94.8
    * - ``bhm_trk_quota.sv``
      - 51 of 51
      - 100.0
      - 40 of 40
      - 100.0
    * - ``bhm_trk_rdret.sv``
-     - 79 of 79
+     - 80 of 80
      - 100.0
-     - 156 of 156
+     - 168 of 168
      - 100.0
    * - ``bhm_trk_srch.sv``
      - 113 of 113
@@ -1826,14 +2017,14 @@ the copies of a generate loop counted as one, and lines once for the module. Per
      - 144 of 144
      - 100.0
    * - ``bhm_trk_tbl.sv``
-     - 450 of 453
-     - 99.3
-     - 354 of 384
-     - 92.2
+     - 478 of 481
+     - 99.4
+     - 382 of 408
+     - 93.6
    * - ``bhm_trk_yield.sv``
-     - 44 of 44
+     - 45 of 45
      - 100.0
-     - 42 of 42
+     - 48 of 48
      - 100.0
    * - ``bhm_win.sv``
      - 17 of 17
@@ -1843,25 +2034,24 @@ the copies of a generate loop counted as one, and lines once for the module. Per
    * - ``bhm_xbar.sv``
      - 80 of 80
      - 100.0
-     - 39 of 40
-     - 97.5
+     - 19 of 20
+     - 95.0
    * - ``bhm_xbar_route.sv``
      - 23 of 23
      - 100.0
-     - 43 of 48
-     - 89.6
+     - 21 of 24
+     - 87.5
 
-The 13 RTL lines not reached are in the same five places as in the previous whole-list run, whose
-reading of the code gave the descriptions below. Their line numbers have moved with later changes,
-and the descriptions were not checked against the current code, because the RTL bodies are not
-read for verification. No test was written for them.
+The 11 RTL lines not reached are listed below. The descriptions come from a reading of the code in
+an earlier round, matched by the line numbers and the shape of each block, and were not checked
+against the landed code, because the RTL bodies are not read for verification. No test was written for them.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Lines
-     - What they do (from the previous run)
+     - What they do (from the earlier reading)
    * - ``bhm_csr.sv`` 390
      - the empty default arm of the register write decode
    * - ``bhm_own_buf.sv`` 267, 268
@@ -1870,146 +2060,56 @@ read for verification. No test was written for them.
    * - ``bhm_own_buf.sv`` 391 to 393, 397, 398
      - the skid register of the memory write output, filled when a new write arrives while the
        output is stalled and drained from there
-   * - ``bhm_port_ar.sv`` 472, 473
-     - the read ordering point taken from the skid register, when the queue, the direct path and
-       the first stage are all empty
-   * - ``bhm_trk_tbl.sv`` 506 to 508
+   * - ``bhm_trk_tbl.sv`` 521 to 523
      - a read waiting for its memory data that still holds its line's token when the data
-       arrives, and hands the line to its waiters then
+       arrives, and hands the line to its waiters then (lines 506 to 508 in the earlier reading)
 
-The 238 branch points not reached are listed one by one, with their arm and the number of
-instances that missed it, at the end of ``$(BUILD)/cov/coverage/report.txt``. By file, with the
-line of each branch:
+The 253 branch points not reached are listed one by one at the end of
+``$(BUILD)/cov/coverage/report.txt``, each with its arm, the number of places that missed it of all
+that hold it, and those places by instance name. They fall into four groups by where they were
+missed. The group says where a test could reach the arm. Why an arm is not taken inside its module
+was not analysed, because that needs the RTL body, and no exclusion was added.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 10 65
+   :widths: 22 8 35 35
 
-   * - File
+   * - Group
      - Points
-     - Lines
-   * - ``bhm_csr.sv``
-     - 1
-     - 303
-   * - ``bhm_csr_cnt.sv``
-     - 2
-     - 128
-   * - ``bhm_fifo.sv``
-     - 12
-     - 24, 28, 39, 40
-   * - ``bhm_mem.sv``
-     - 24
-     - 281, 467, 507, 539, 616, 618, 621
-   * - ``bhm_mem_ramq.sv``
-     - 18
-     - 98, 99
-   * - ``bhm_ord.sv``
-     - 7
-     - 183, 249
-   * - ``bhm_own.sv``
-     - 6
-     - 481, 576, 607, 619, 715
-   * - ``bhm_own_buf.sv``
-     - 22
-     - 260, 264, 358, 391, 397, 408, 410, 414
-   * - ``bhm_own_isnp.sv``
-     - 2
-     - 164, 233
-   * - ``bhm_port_b.sv``
-     - 3
-     - 156
-   * - ``bhm_port_w.sv``
-     - 9
-     - 200, 201, 240
-   * - ``bhm_ram_1r1w.sv``
-     - 5
-     - 28, 34
-   * - ``bhm_rr_arb.sv``
-     - 15
-     - 92
-   * - ``bhm_slice.sv``
-     - 5
-     - 417
-   * - ``bhm_snp.sv``
-     - 52
-     - 327, 367, 382, 460, 461, 507, 524, 530, 532, 544, 556, 558, 583, 619, 659, 730, 750, 753, 882, 886, 961, 963
-   * - ``bhm_trk_elect.sv``
-     - 15
-     - 50, 51, 52, 53, 54
-   * - ``bhm_trk_iss.sv``
-     - 4
-     - 144, 158, 190
-   * - ``bhm_trk_tbl.sv``
-     - 30
-     - 156, 471, 506, 514, 532, 539, 542, 578, 588, 591, 599, 600, 609, 617, 649
-   * - ``bhm_xbar.sv``
-     - 1
-     - 435
-   * - ``bhm_xbar_route.sv``
-     - 5
-     - 129
+     - Files, points and lines
+     - Reason and whether a test can reach it
+   * - Missed in every place
+     - 50
+     - ``bhm_csr_cnt.sv`` 2 (line 128); ``bhm_ord.sv`` 5 (line 183); ``bhm_own_buf.sv`` 12 (lines 264, 391, 397); ``bhm_trk_elect.sv`` 15 (lines 50, 51, 52, 53, 54); ``bhm_trk_iss.sv`` 3 (line 193); ``bhm_trk_tbl.sv`` 9 (lines 159, 521, 622); ``bhm_xbar.sv`` 1 (line 437); ``bhm_xbar_route.sv`` 3 (line 129)
+     - No test in any testbench takes the arm. Whether it can be taken at all is open and needs the
+       designer's reading. The bhm_own_buf and bhm_trk_tbl arms are those of the unreached lines
+       above. The crossbar arms were measured at the top level only, because the crossbar unit
+       tests did not run.
+   * - Missed only in a unit testbench
+     - 66
+     - ``bhm_fifo.sv`` 1 (line 30); ``bhm_mem.sv`` 11 (lines 274, 281, 467, 507, 616, 621); ``bhm_own.sv`` 5 (lines 576, 607, 619, 715); ``bhm_own_buf.sv`` 9 (lines 358, 408, 410, 414); ``bhm_own_isnp.sv`` 2 (lines 164, 233); ``bhm_ram_1r1w.sv`` 5 (lines 28, 34); ``bhm_slice.sv`` 2 (lines 419, 432); ``bhm_snp.sv`` 10 (lines 262, 300, 315, 393, 394, 440, 477, 491, 624, 627); ``bhm_snp_out.sv`` 5 (lines 172, 233, 235); ``bhm_snp_tmr.sv`` 2 (line 111); ``bhm_trk_tbl.sv`` 14 (lines 504, 547, 557, 591, 601, 604, 612, 613, 661, 685, 713)
+     - The top-level tests take the arm, and the unit testbench (mostly the slice testbench, full
+       and reduced) does not drive that case. A unit test can reach it, because the same logic is
+       reached at the top. No test was added for it.
+   * - Missed in some copies of the top level
+     - 73
+     - ``bhm_fifo.sv`` 9 (lines 26, 45, 46); ``bhm_mem.sv`` 9 (line 618); ``bhm_mem_ramq.sv`` 18 (lines 98, 99); ``bhm_ord.sv`` 4 (lines 249, 392); ``bhm_own.sv`` 3 (lines 481, 554); ``bhm_port.sv`` 1 (line 341); ``bhm_port_b.sv`` 1 (line 226); ``bhm_port_w.sv`` 13 (lines 200, 201, 240, 324, 330); ``bhm_rr_arb.sv`` 13 (line 92); ``bhm_snp.sv`` 2 (line 457)
+     - The arm is taken in other copies of the module at the top (another slice or port, or
+       another instance of a shared FIFO, arbiter or RAM queue) but not in these. The directed
+       tests place their case on one port or slice, and some queue instances are never filled by
+       the tests. A test that places the case on the other copies can reach it where the copy's
+       parameters allow it, which was not checked.
+   * - Missed in every copy of the top level
+     - 64
+     - ``bhm_csr.sv`` 2 (lines 256, 303); ``bhm_mem.sv`` 5 (line 539); ``bhm_own_buf.sv`` 1 (line 260); ``bhm_port_b.sv`` 4 (line 156); ``bhm_slice.sv`` 5 (line 426); ``bhm_snp.sv`` 40 (lines 463, 465, 489, 603, 605); ``bhm_snp_tmr.sv`` 2 (line 149); ``bhm_trk_iss.sv`` 2 (lines 152, 166); ``bhm_trk_tbl.sv`` 3 (lines 479, 557)
+     - A unit testbench takes the arm, but no top-level test that ran does (most of these are in
+       the snoop unit). A top-level test can reach it only if the fabric, memory or port models can
+       bring that input to the unit, which was not checked.
 
-The reason each branch arm is not taken was not analysed, because that needs the RTL bodies, and
-no test is named for them. They leave the branch figure above its target.
-
-The 8 bins that the previous whole-list run missed are hit by five directed tests added for them.
-Each test, and what it checks:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - What it checks
-   * - top_inbound_failed_write
-     - A partial or full-line write whose SRI or SI is answered CLEAN, with an agent load or store
-       whose inbound READ or INVALIDATE is sent at each cycle from 6 before to 12 after the CLEAN
-       (76 lines). Then at the 64-cycle timeout, writes whose snoop is never answered, with the
-       inbound snoop sent from 8 cycles before to 28 cycles after the response bound has passed
-       since the snoop (20 lines, 10 at a time). Every answer must be MISS, an answer to a snoop
-       that arrived while the outbound snoop or the quarantine was open must not come before the
-       CLEAN or the response bound, and no line may be written. The model checks the SLVERR, the
-       CLEAN_INV and TIMEOUT records and that memory holds the line's value at every answer.
-   * - top_inbound_failed_writeback
-     - A two-line burst whose first line is answered MODIFIED and whose last beat comes without
-       WLAST, and a timed-out write whose late MODIFIED arrives inside the quarantine, each on one
-       line per slice. The home node holds the write-back of the CPU line for 150 cycles while an
-       agent load or store reaches the line. The answer must be MISS and follow that write's data
-       handshake (and the response bound, for the late answer), the CPU line is written once, the
-       second line of the aborted burst not at all, and the abort logs one WLAST record.
-   * - top_inbound_nonsnooped_write
-     - Port 0's commit head waits 480 cycles for its SRI answer while its next write, with NS set
-       in a window that honours it, owns a line of another slice without a snoop. An agent load
-       and store of that line (after a snooped write of it, so the fabric must snoop the bridge)
-       must be answered MISS while the write waits, and the write must take no snoop and reach
-       memory once, after both answers.
-   * - top_inbound_quarantine_read
-     - An agent load reaches a read and a write whose snoop is never answered (timeout 64) at 100,
-       500 and 1,000 cycles after the snoop, after a completed write of the line so that the load
-       needs an inbound READ. The answer must be MISS, meet the quarantine, and not come before the
-       response bound has passed since the snoop.
-   * - top_ro_si_clean
-     - CLEAN on the SI of full-line writes of port 1 (RO mode) and port 3 (RO and IDO mode), at
-       the commit head and behind a head stalled for 300 cycles, with and without RO set. The line
-       fails and is not written, and the next write of the line snoops again and lands once.
-
-``top_uc4_strict`` passes in the coverage build of the current RTL (longest request 1,711 cycles,
-longest inbound answer 75 cycles against an allowance of 100) and in ``make test`` (1,504 and 72
-cycles, allowance 84). At the same seeds both builds send the same bursts and write lines, but the
-fabric, agent and memory traffic differs (1,543 against 1,499 inbound snoops, and memory errors on
-other transfers), so the coverage build changes the random draws or the random initial state of
-some part of the testbench. Which part was not found. The test also passed in ``make test``'s build
-at ``+verilator+seed`` 2 to 7 with ``+seed=41``, with its longest request between 1,625 and 2,037
-cycles against the bound of 2,512. The watchdog failure of the subset run (cycle 6,144) was seen on
-the RTL of that time, before the write path, crossbar and tracker changes since, and in a build
-made with ``SIM_OPT=-O0``. Neither that RTL nor an ``-O0`` build was run again, so the cause of that
-failure is not known.
-
-In the whole-list run above ``top_uc4_strict`` passed again in the coverage build, with its longest
-request at 2,071 cycles and its longest inbound answer at 62 cycles (allowance 88), so the
-coverage build's traffic also differs between RTL versions. ``top_fabric_random_faults`` and
-``top_fabric_poison_fatal_one_line`` fail in that build (see above), and whether the same
-difference causes it was not examined.
+The 36 top-level tests that did not run may take some of the arms of the last three groups. In
+this run no test failed in the coverage build except ``top_c4_yield_quarantine_chain``, at the
+same cycle as the README's known issue gives for ``make test``. The two failures of the build before
+the change are described under Random draws in the two builds.
 
 Regression
 ==========
@@ -2034,440 +2134,100 @@ length takes about 40,000 cycles.
 Use case 4
 ----------
 
-The four use case 4 acceptance tests ran at exactly one fault per 100 requests (20,032 requests
-and 200 faults per run at ten times their length) with::
+The four use case 4 acceptance tests ran on the RTL before the tracker table split (whose
+behaviour the split keeps, see README, Known issues), which fetches a stale read again as soon as
+its ordering point has passed, and on the testbench before its per-model random generators, with::
 
-   nice -n 10 make regress JOBS=2 SEEDS=20 TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal'
+   make regress TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal' SEEDS=20 JOBS=3
 
-on a machine shared with other jobs. The first runner stopped without a result line after 8 runs,
-and a second one, started in its place, repeated them and was stopped after 12 runs so that the
-remaining runs could go one at a time beside the contention tests. Those were started with the
-runner's own run function and the same commands, one sequence in the runner's order and, once the
-contention tests had ended, a second one from seed 20 downwards, so each log still begins with the
-command that repeats it,
-``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=M +seed=N
-+requests=5000`` with ``+timeout=256`` added for ``top_uc4_ro_ido`` and ``+fatal`` for
-``top_uc4_fatal`` (M is 0 for ``top_uc4_strict`` and 2 for ``top_uc4_ro_ido``, 1 otherwise).
-All 80 runs ended, and 4 of them passed (``top_uc4_strict`` at seed 6, ``top_uc4_ro`` at seed 9,
-``top_uc4_ro_ido`` at seed 13 and ``top_uc4_fatal`` at seed 10). Where the two sequences met, two
-runs were started a second time, and those second starts were stopped, so their first logs stand.
+Every run injects exactly one fault per 100 requests (200 in its 20,032 requests), and its request
+watchdog stays at the snoop timeout plus 2,000 cycles (2,512, or 2,256 for ``top_uc4_ro_ido``). On
+the shared machine a run at ten times its length took 4 to 20 minutes, so the runner was stopped
+after 40 runs had ended. The 40 runs that ended are seeds 1 to 10 of every test. 35 passed, and 5
+failed, all of them runs of ``top_uc4_ro_ido`` (seeds 2, 4, 6, 7 and 9). The runs of seeds 11 to 20
+did not end (three were started and stopped), so use case 4's long-run acceptance is not shown.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 7 26 31 14
+Each table gives every run that ended: its seed, its result, the longest request that completed
+(as the reference model prints it at the end of the run, in cycles) and, for a failing run, the
+first check that failed with the oldest request that the watchdog names. A run that stops at the
+watchdog also fails, at that stop, the end-of-run checks of the requests and held CPU lines still
+in flight, which follow from the stop. The request watchdog looks every 256 cycles, so a request
+that completes a little over the bound between two looks is found by the test's own check of its
+longest request at the end.
 
-   * - Run
-     - Seed
-     - Result
-     - First request reported over the bound
-     - Longest completed request
-   * - ``top_uc4_strict``
-     - 1
-     - longest-request check at the end, cycle 39,448
-     - not named by the check
-     - 2,641
-   * - ``top_uc4_strict``
-     - 2
-     - request watchdog, cycle 4,352
-     - port 2 read, ID 5, 0x20000dc0, accepted at 1,835
-     - 2,541
-   * - ``top_uc4_strict``
-     - 3
-     - request watchdog, cycle 6,912
-     - port 2 read, ID 3, 0x20000500, accepted at 4,347
-     - 2,522
-   * - ``top_uc4_strict``
-     - 4
-     - request watchdog, cycle 9,728
-     - port 0 read, ID 5, 0x1000b0c0, accepted at 7,134
-     - 2,607
-   * - ``top_uc4_strict``
-     - 5
-     - request watchdog, cycle 8,192
-     - port 3 read, ID 2, 0x1000cc00, accepted at 5,576
-     - 2,578
-   * - ``top_uc4_strict``
-     - 6
-     - pass
-     - none
-     - 2,487
-   * - ``top_uc4_strict``
-     - 7
-     - request watchdog, cycle 3,072
-     - port 1 read, ID 4, 0x10006a80, accepted at 428
-     - 2,673
-   * - ``top_uc4_strict``
-     - 8
-     - request watchdog, cycle 33,024
-     - port 1 read, ID 4, 0x20000e80, accepted at 30,408
-     - 2,677
-   * - ``top_uc4_strict``
-     - 9
-     - request watchdog, cycle 5,120
-     - port 2 read, ID 5, 0x1000a0c0, accepted at 2,591
-     - 2,602
-   * - ``top_uc4_strict``
-     - 10
-     - request watchdog, cycle 5,888
-     - port 1 read, ID 1, 0x1000447b, accepted at 3,352
-     - 2,570
-   * - ``top_uc4_strict``
-     - 11
-     - request watchdog, cycle 7,936
-     - port 1 read, ID 1, 0x20000500, accepted at 5,405
-     - 2,523
-   * - ``top_uc4_strict``
-     - 12
-     - request watchdog, cycle 6,912
-     - port 2 read, ID 0, 0x10002000, accepted at 4,318
-     - 2,495
-   * - ``top_uc4_strict``
-     - 13
-     - request watchdog, cycle 8,448
-     - port 3 read, ID 3, 0x1000cc40, accepted at 5,813
-     - 2,502
-   * - ``top_uc4_strict``
-     - 14
-     - request watchdog, cycle 29,184
-     - port 1 read, ID 7, 0x1000d9c0, accepted at 26,613
-     - 2,621
-   * - ``top_uc4_strict``
-     - 15
-     - request watchdog, cycle 5,888
-     - port 0 read, ID 3, 0x20000380, accepted at 3,323
-     - 2,455
-   * - ``top_uc4_strict``
-     - 16
-     - longest-request check at the end, cycle 39,963
-     - not named by the check
-     - 2,575
-   * - ``top_uc4_strict``
-     - 17
-     - request watchdog, cycle 14,080
-     - port 3 read, ID 2, 0x10001bc0, accepted at 11,503
-     - 2,299
-   * - ``top_uc4_strict``
-     - 18
-     - request watchdog, cycle 6,400
-     - port 2 read, ID 6, 0x100062c0, accepted at 3,880
-     - 2,522
-   * - ``top_uc4_strict``
-     - 19
-     - request watchdog, cycle 12,032
-     - port 2 read, ID 1, 0x20000bc0, accepted at 9,492
-     - 2,229
-   * - ``top_uc4_strict``
-     - 20
-     - request watchdog, cycle 22,272
-     - port 2 read, ID 3, 0x1000761c, accepted at 19,674
-     - 2,700
-   * - ``top_uc4_ro``
-     - 1
-     - request watchdog, cycle 2,816
-     - port 2 read, ID 0, 0x20000000, accepted at 297
-     - 2,367
-   * - ``top_uc4_ro``
-     - 2
-     - request watchdog, cycle 3,072
-     - port 2 read, ID 3, 0x1000d580, accepted at 515
-     - 2,559
-   * - ``top_uc4_ro``
-     - 3
-     - request watchdog, cycle 24,576
-     - port 1 read, ID 4, 0x10002e7b, accepted at 22,048
-     - 2,449
-   * - ``top_uc4_ro``
-     - 4
-     - request watchdog, cycle 5,120
-     - port 3 read, ID 3, 0x20000080, accepted at 2,562
-     - 2,560
-   * - ``top_uc4_ro``
-     - 5
-     - request watchdog, cycle 17,664
-     - port 3 read, ID 6, 0x10004c80, accepted at 14,981
-     - 2,712
-   * - ``top_uc4_ro``
-     - 6
-     - request watchdog, cycle 8,704
-     - port 2 read, ID 1, 0x10006440, accepted at 6,136
-     - 2,649
-   * - ``top_uc4_ro``
-     - 7
-     - request watchdog, cycle 3,072
-     - port 1 read, ID 4, 0x10005440, accepted at 465
-     - 2,481
-   * - ``top_uc4_ro``
-     - 8
-     - request watchdog, cycle 12,800
-     - port 0 read, ID 7, 0x10008340, accepted at 10,256
-     - 2,581
-   * - ``top_uc4_ro``
-     - 9
-     - pass
-     - none
-     - 2,510
-   * - ``top_uc4_ro``
-     - 10
-     - request watchdog, cycle 12,800
-     - port 3 read, ID 3, 0x1000bb80, accepted at 10,176
-     - 2,355
-   * - ``top_uc4_ro``
-     - 11
-     - request watchdog, cycle 13,056
-     - port 2 read, ID 2, 0x1000dd00, accepted at 10,493
-     - 2,638
-   * - ``top_uc4_ro``
-     - 12
-     - request watchdog, cycle 7,168
-     - port 3 read, ID 4, 0x1000c880, accepted at 4,595
-     - 2,200
-   * - ``top_uc4_ro``
-     - 13
-     - request watchdog, cycle 13,824
-     - port 0 read, ID 4, 0x10009940, accepted at 11,141
-     - 2,543
-   * - ``top_uc4_ro``
-     - 14
-     - request watchdog, cycle 16,128
-     - port 1 read, ID 0, 0x10003240, accepted at 13,608
-     - 2,641
-   * - ``top_uc4_ro``
-     - 15
-     - request watchdog, cycle 4,352
-     - port 2 read, ID 2, 0x20000200, accepted at 1,784
-     - 2,296
-   * - ``top_uc4_ro``
-     - 16
-     - request watchdog, cycle 15,104
-     - port 2 read, ID 1, 0x20000a80, accepted at 12,573
-     - 2,196
-   * - ``top_uc4_ro``
-     - 17
-     - longest-request check at the end, cycle 38,373
-     - not named by the check
-     - 2,581
-   * - ``top_uc4_ro``
-     - 18
-     - request watchdog, cycle 6,912
-     - port 1 read, ID 4, 0x30008f00, accepted at 4,372
-     - 2,585
-   * - ``top_uc4_ro``
-     - 19
-     - request watchdog, cycle 5,632
-     - port 0 read, ID 3, 0x10000239, accepted at 3,006
-     - 2,469
-   * - ``top_uc4_ro``
-     - 20
-     - request watchdog, cycle 4,864
-     - port 3 read, ID 3, 0x100006c0, accepted at 2,351
-     - 2,435
-   * - ``top_uc4_ro_ido``
-     - 1
-     - request watchdog, cycle 2,816
-     - port 2 read, ID 0, 0x20000080, accepted at 479
-     - 2,258
-   * - ``top_uc4_ro_ido``
-     - 2
-     - request watchdog, cycle 2,816
-     - port 2 read, ID 6, 0x100053c0, accepted at 507
-     - 2,332
-   * - ``top_uc4_ro_ido``
-     - 3
-     - request watchdog, cycle 2,560
-     - port 2 read, ID 4, 0x10001580, accepted at 291
-     - 1,934
-   * - ``top_uc4_ro_ido``
-     - 4
-     - request watchdog, cycle 5,376
-     - port 3 read, ID 5, 0x1000c300, accepted at 3,093
-     - 2,164
-   * - ``top_uc4_ro_ido``
-     - 5
-     - request watchdog, cycle 4,352
-     - port 2 read, ID 7, 0x1000d5c0, accepted at 2,094
-     - 2,392
-   * - ``top_uc4_ro_ido``
-     - 6
-     - request watchdog, cycle 9,984
-     - port 3 read, ID 2, 0x20000740, accepted at 7,611
-     - 2,310
-   * - ``top_uc4_ro_ido``
-     - 7
-     - request watchdog, cycle 2,560
-     - port 1 read, ID 4, 0x1000bac0, accepted at 284
-     - 2,194
-   * - ``top_uc4_ro_ido``
-     - 8
-     - model error, cycle 6,268
-     - agent 6 observed line 0x4001fe without port 1 write #1307, which had to be visible since cycle 6243 because a later write of its port landed
-     - 2,279
-   * - ``top_uc4_ro_ido``
-     - 9
-     - request watchdog, cycle 5,120
-     - port 0 read, ID 1, 0x100062ed, accepted at 2,859
-     - 2,311
-   * - ``top_uc4_ro_ido``
-     - 10
-     - request watchdog, cycle 5,888
-     - port 0 read, ID 4, 0x1000c440, accepted at 3,581
-     - 2,335
-   * - ``top_uc4_ro_ido``
-     - 11
-     - request watchdog, cycle 6,400
-     - port 2 read, ID 2, 0x1000a400, accepted at 4,040
-     - 2,282
-   * - ``top_uc4_ro_ido``
-     - 12
-     - request watchdog, cycle 6,656
-     - port 1 read, ID 1, 0x10008540, accepted at 4,359
-     - 2,365
-   * - ``top_uc4_ro_ido``
-     - 13
-     - pass
-     - none
-     - 2,239
-   * - ``top_uc4_ro_ido``
-     - 14
-     - request watchdog, cycle 11,264
-     - port 2 read, ID 6, 0x20000000, accepted at 8,918
-     - 2,300
-   * - ``top_uc4_ro_ido``
-     - 15
-     - request watchdog, cycle 12,544
-     - port 0 read, ID 2, 0x10004938, accepted at 10,283
-     - 2,336
-   * - ``top_uc4_ro_ido``
-     - 16
-     - request watchdog, cycle 5,120
-     - port 1 read, ID 7, 0x20000e00, accepted at 2,798
-     - 2,275
-   * - ``top_uc4_ro_ido``
-     - 17
-     - request watchdog, cycle 5,632
-     - port 2 read, ID 0, 0x1000c980, accepted at 3,298
-     - 1,956
-   * - ``top_uc4_ro_ido``
-     - 18
-     - request watchdog, cycle 2,560
-     - port 2 read, ID 4, 0x10002c40, accepted at 286
-     - 2,207
-   * - ``top_uc4_ro_ido``
-     - 19
-     - request watchdog, cycle 5,888
-     - port 0 read, ID 2, 0x1000da3f, accepted at 3,466
-     - 2,330
-   * - ``top_uc4_ro_ido``
-     - 20
-     - request watchdog, cycle 2,560
-     - port 3 read, ID 4, 0x10003b40, accepted at 296
-     - 2,284
-   * - ``top_uc4_fatal``
-     - 1
-     - request watchdog, cycle 3,328
-     - port 2 read, ID 0, 0x20000080, accepted at 711
-     - 2,508
-   * - ``top_uc4_fatal``
-     - 2
-     - request watchdog, cycle 3,072
-     - port 2 read, ID 3, 0x1000d580, accepted at 515
-     - 2,447
-   * - ``top_uc4_fatal``
-     - 3
-     - request watchdog, cycle 25,344
-     - port 1 read, ID 0, 0x1000ea60, accepted at 22,740
-     - 2,411
-   * - ``top_uc4_fatal``
-     - 4
-     - request watchdog, cycle 5,120
-     - port 3 read, ID 3, 0x20000080, accepted at 2,518
-     - 2,413
-   * - ``top_uc4_fatal``
-     - 5
-     - request watchdog, cycle 14,848
-     - port 2 read, ID 7, 0x1000d179, accepted at 12,334
-     - 2,583
-   * - ``top_uc4_fatal``
-     - 6
-     - request watchdog, cycle 22,528
-     - port 2 read, ID 0, 0x1000d840, accepted at 19,921
-     - 2,654
-   * - ``top_uc4_fatal``
-     - 7
-     - request watchdog, cycle 8,448
-     - port 2 read, ID 1, 0x100012c0, accepted at 5,927
-     - 2,663
-   * - ``top_uc4_fatal``
-     - 8
-     - request watchdog, cycle 27,648
-     - port 2 read, ID 7, 0x100069bf, accepted at 25,128
-     - 2,618
-   * - ``top_uc4_fatal``
-     - 9
-     - request watchdog, cycle 15,616
-     - port 0 read, ID 3, 0x20000ac0, accepted at 13,052
-     - 2,416
-   * - ``top_uc4_fatal``
-     - 10
-     - pass
-     - none
-     - 2,488
-   * - ``top_uc4_fatal``
-     - 11
-     - request watchdog, cycle 14,848
-     - port 2 read, ID 6, 0x20000d40, accepted at 12,212
-     - 2,699
-   * - ``top_uc4_fatal``
-     - 12
-     - request watchdog, cycle 4,608
-     - port 1 read, ID 6, 0x200001c0, accepted at 1,946
-     - 1,940
-   * - ``top_uc4_fatal``
-     - 13
-     - request watchdog, cycle 6,400
-     - port 3 read, ID 3, 0x200006c0, accepted at 3,851
-     - 2,524
-   * - ``top_uc4_fatal``
-     - 14
-     - request watchdog, cycle 3,072
-     - port 0 read, ID 5, 0x20000480, accepted at 419
-     - 2,157
-   * - ``top_uc4_fatal``
-     - 15
-     - request watchdog, cycle 10,752
-     - port 0 read, ID 3, 0x10000ee2, accepted at 8,162
-     - 2,611
-   * - ``top_uc4_fatal``
-     - 16
-     - request watchdog, cycle 10,496
-     - port 1 read, ID 4, 0x10000240, accepted at 7,983
-     - 2,112
-   * - ``top_uc4_fatal``
-     - 17
-     - request watchdog, cycle 7,424
-     - port 2 read, ID 5, 0x1000cd80, accepted at 4,810
-     - 2,461
-   * - ``top_uc4_fatal``
-     - 18
-     - request watchdog, cycle 9,216
-     - port 3 read, ID 3, 0x1000c398, accepted at 6,695
-     - 2,582
-   * - ``top_uc4_fatal``
-     - 19
-     - request watchdog, cycle 4,352
-     - port 0 read, ID 3, 0x200000c0, accepted at 1,829
-     - 1,997
-   * - ``top_uc4_fatal``
-     - 20
-     - request watchdog, cycle 3,072
-     - port 3 read, ID 3, 0x100021b5, accepted at 514
-     - 2,417
+``top_uc4_strict``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=0 +seed=N +requests=5000``:
 
-Of the 76 failing runs, 72 stopped at the request watchdog on a read. Three ran to their end,
-passed every other check with exactly 200 faults, and failed only the test's own check of its
-longest request: ``top_uc4_strict`` at seeds 1 and 16 (2,641 and 2,575 cycles against 2,512) and
-``top_uc4_ro`` at seed 17 (2,581 cycles). One stopped at a model error (below). Four failures were traced from the
-testbench side, with ``+trace`` on the same build and with the request trace that the testbench
-prints when the watchdog fires. All four show the same case.
+====  ======  ========  ============================================================
+Seed  Result  Longest   First failing check (oldest request named by the watchdog)
+====  ======  ========  ============================================================
+1     pass    1,813
+2     pass    2,003
+3     pass    2,057
+4     pass    1,828
+5     pass    1,793
+6     pass    1,915
+7     pass    2,043
+8     pass    2,103
+9     pass    1,823
+10    pass    1,782
+====  ======  ========  ============================================================
+
+``top_uc4_ro``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=1 +seed=N +requests=5000``:
+
+====  ======  ========  ============================================================
+Seed  Result  Longest   First failing check (oldest request named by the watchdog)
+====  ======  ========  ============================================================
+1     pass    2,051
+2     pass    2,250
+3     pass    1,854
+4     pass    2,054
+5     pass    2,077
+6     pass    1,984
+7     pass    2,352
+8     pass    2,056
+9     pass    2,270
+10    pass    2,055
+====  ======  ========  ============================================================
+
+``top_uc4_ro_ido``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=2 +timeout=256 +seed=N +requests=5000``:
+
+====  ======  ========  ============================================================
+Seed  Result  Longest   First failing check (oldest request named by the watchdog)
+====  ======  ========  ============================================================
+1     pass    2,043
+2     fail    2,177     request watchdog at 2,816: port 2 read, ID 3, 0x200006c0, accepted at 492
+3     pass    1,987
+4     fail    2,334     longest-request check at the end, cycle 33,713: port 1 read, ID 1, 0x20000000, accepted at 16,081
+5     pass    1,824
+6     fail    2,265     longest-request check at the end, cycle 33,951: port 3 read, ID 2, 0x10000040, accepted at 7,102
+7     fail    2,230     request watchdog at 2,816: port 1 read, ID 4, 0x20000dc0, accepted at 326
+8     pass    2,215
+9     fail    2,257     request watchdog at 4,608: port 2 read, ID 5, 0x20000280, accepted at 2,339
+10    pass    1,864
+====  ======  ========  ============================================================
+
+``top_uc4_fatal``, repeated by ``$(BUILD)/sim/tb/sim +verilator+rand+reset+2 +verilator+seed+N +test=uc4 +modes=1 +fatal +seed=N +requests=5000``:
+
+====  ======  ========  ============================================================
+Seed  Result  Longest   First failing check (oldest request named by the watchdog)
+====  ======  ========  ============================================================
+1     pass    2,148
+2     pass    2,019
+3     pass    2,246
+4     pass    1,832
+5     pass    2,046
+6     pass    1,845
+7     pass    2,309
+8     pass    1,702
+9     pass    2,116
+10    pass    2,184
+====  ======  ========  ============================================================
+
+Every failure is in ``top_uc4_ro_ido``, whose bound is 2,256 cycles at its timeout of 256. Each
+was traced from the testbench side, with ``+trace`` on the same build (the port, fabric and
+memory events at the top's ports, which repeat the run exactly) and with the request trace that
+the testbench prints when the watchdog fires. A snoop tag is {generation, tracker}, so the trace
+shows which tracker snooped a line again.
 
 .. list-table:: Traced failures
    :header-rows: 1
@@ -2476,98 +2236,146 @@ prints when the watchdog fires. All four show the same case.
    * - Run
      - Request over the bound
      - What it waited for
-   * - ``top_uc4_ro``, seed 1
-     - port 2 (STRICT) read, ID 0, 0x20000000 (non-snooped window, 2 lines, slice 2 and 3),
-       accepted at 297, no response at 2,816
-     - Another port's SRI of line 0x400352 (slice 0) at cycle 129 takes the directed late-answer
-       fault (answer 821 cycles after the snoop). Port 2's write of ID 0 to 0x1000d440 (4 lines,
-       one of them 0x400352), accepted at 169, waits for the quarantine of that line, issues its
-       SRI at 1,172 and writes memory at 1,231. Port 2's writes accepted from 255 to 292 complete
-       about 1,172 cycles after their AW. The six reads of port 2 with ID 0 accepted from 199 to
-       297 are ordered after the write of 169. They return one after another: at 1,635, 1,964,
-       2,064, 2,402 and 2,633, each read's lines snooped again (for example SR of lines 0x400320
-       to 0x400323 at 1,786 to 1,795, after an SI of every one of them by other ports at 865 to
-       923) only when the read before it of its ID has returned. The 5 directed faults are the
-       only fabric faults before the failure, and 3 memory errors of the random phase come at
-       2,345 to 2,691.
-   * - ``top_uc4_ro_ido``, seed 3 (timeout 256)
-     - port 2 (RO) read, ID 4, 0x10001580, accepted at 291, no response at 2,560
-     - An SR of line 0x4001e7 (slice 3) at cycle 126 takes the directed missing-answer fault.
-       Port 2's write of 0x100079fb (3 lines from 0x4001e7), accepted at 120, without RO, issues
-       its SRI at 1,165 after the quarantine and is answered at 1,256, and port 2's writes
-       accepted before 300 complete about 1,186 cycles after their AW. Port 2's reads of ID 4
-       accepted from 200 to 291 return at 1,515, 1,911, 2,142, 2,207 and 2,223, and the sixth is
-       still open at 2,560 (bound 2,256).
-   * - ``top_uc4_strict``, seed 2
-     - port 2 read, ID 5, 0x20000dc0, accepted at 1,835, no response at 4,352
-     - An SR of line 0x4003c1 (slice 0) at cycle 129 takes the directed late-answer fault (answer
-       at 1,120). Port 2's write of 0x1000f056 (lines 0x4003c1 and 0x4003c2), accepted at 142,
-       waits for the quarantine, issues its SI at 1,168 and is answered at 1,286, and port 2's
-       writes accepted from 144 to 207 complete about 1,145 cycles after their AW. The reads of
-       port 2 with ID 5 then return one after another:
-       accepted at 447 (returned at 2,307), 1,343 (3,142), 1,426 (3,298), 1,627 (3,301), 1,633
-       (3,377) and 1,667 (4,208, 2,541 cycles), and the read of 1,835 is open at 4,352. Reads
-       accepted after the hold ended still wait for the ones ahead of them in their ID.
-   * - ``top_uc4_ro``, seed 3
-     - port 1 (RO) read, ID 4, 0x10005300 (WRAP, 8 lines), accepted at 22,036, open after 2,540
-       cycles at 24,576
-     - An SR of line 0x40025d (slice 1) at cycle 19,877 takes a missing-answer fault of the random
-       phase. Port 1's write of 0x100096c0 (4 lines from 0x40025b), accepted at 20,018, without
-       RO, waits for the quarantine and is answered at 21,014, and port 1's later writes without
-       RO with it (990 to 996 cycles). Port 1 then has 17 reads of ID 4 open, accepted
-       from 20,164 to 22,048, which return one after another from 21,848 to 24,336 at 2 to 663
-       cycles apart. The request's own lines see 4 to 7 outbound snoops each while it waits. 13
-       faults (7 fabric faults and 6 memory errors) fall in the 2,048 cycles before its acceptance
-       and its wait, as the rate allows.
+   * - ``top_uc4_ro_ido``, seed 2
+     - port 2 (RO) read, ID 3, 0x200006c0 (non-snooped, lines 0x80001b to 0x80001d), accepted at
+       492, open after 2,324 cycles at 2,816, and the read of ID 3 at 0x1000d580 accepted at 511
+       behind it
+     - The directed late-answer fault takes an SR of line 0x4003c1 (slice 0) at cycle 129 and
+       answers it at 669, after the timeout. Port 1's full-line write of 0x1000f000 (accepted at
+       127) and port 2's write of 0x1000f056 (lines 0x4003c1 and 0x4003c2, RO clear, accepted at
+       142) wait for the quarantine. Port 1's SI of the line goes out at 1,167 and its line reaches
+       memory at 1,236, and port 2's write then takes the line by handover, writes it at 1,257 and
+       has its B at 1,285. Port 2's later writes without RO complete behind it, so the ordering
+       points of its reads of ID 3 accepted from 150 to 511 pass by 1,287 to 1,485 at the latest.
+       Those nine reads (26 lines) then return one line at a time: the lines of the read of 150 at
+       1,716, 1,764, 1,829 and 1,881, and the reads of 191, 298, 325, 397, 413 and 465 complete at
+       1,883, 1,979, 2,223, 2,244, 2,298 and 2,642. Line 0x4002b4 of the read of 465 takes an
+       inbound INVALIDATE at 2,337, is snooped again by the read's own tracker at 2,393 (MODIFIED,
+       refresh written at 2,465) and returns at 2,624. The non-snooped reads of 325 and 492 give
+       their first beat 178 and 136 cycles after the read ahead of them in ID 3, about one memory
+       round trip, although their ordering points had passed about 600 and 1,160 cycles before their
+       turn.
+   * - ``top_uc4_ro_ido``, seed 7
+     - port 1 (RO_IDO) read, ID 4, 0x20000dc0 (non-snooped, lines 0x800037 to 0x80003a), accepted at
+       326, open after 2,490 cycles at 2,816, and three reads of ID 4 behind it
+     - The directed missing-answer fault takes an SR of line 0x400008 (slice 3) at cycle 128. Port
+       1's write of 0x10000200 (lines 0x400008 to 0x40000a, RO and IDO clear), accepted at 121,
+       waits for the quarantine, issues its SRI at 1,166 and has its B at 1,259, and port 1's later
+       writes without RO or IDO complete behind it. The ordering points of port 1's reads of ID 4
+       accepted from 217 to 464 pass by 1,348 to 1,517. Those reads return at 1,734, 1,809, 1,823,
+       2,274 and 2,545 (the 8-line read of 284 returns its lines from 1,899 to 2,274). The request
+       becomes the oldest of ID 4 at 2,545 and returns three of its four lines at 2,571, 2,686 and
+       2,790.
+   * - ``top_uc4_ro_ido``, seed 4
+     - port 1 (RO_IDO) read, ID 1, 0x20000000 (non-snooped, lines 0x800000 to 0x800003, RO set, IDO
+       clear), accepted at 16,081, returned at 18,415 (2,334 cycles), found by the test's check at
+       its end (cycle 33,713)
+     - No fault delays its ordering point: every older write of port 1 has its B by 16,362. Port 1
+       accepts 73 reads of ID 1 from cycle 11,000 to 18,000 (one every 96 cycles), and they return
+       in AR order. A read spends a median 69 and a mean 115 cycles (up to 603) as the oldest open
+       read of ID 1 before its last beat, longer on average than the gap between arrivals, so the
+       queue of ID 1 grows from about 11,900 and the reads accepted from 13,000 wait 1,013 to 2,334
+       cycles, almost all of it behind older reads of their ID. The request becomes the oldest of ID
+       1 at 18,015 and returns its lines at 18,210, 18,265, 18,290 and 18,415, the first 195 cycles
+       later, although its ordering point had passed about 1,650 cycles before. Port 1's R channel
+       carries 780 beats in the 2,500 cycles from 16,000, so it is not the limit. Other IDs with as
+       many reads in that window reach 1,338 to 2,046 cycles (port 3, ID 5).
+   * - ``top_uc4_ro_ido``, seed 6
+     - port 3 (RO_IDO) read, ID 2, 0x10000040 (line 0x400001), accepted at 7,102, returned at 9,367
+       (2,265 cycles), found by the test's check at its end (cycle 33,951)
+     - No fault delays its ordering point: every older write of port 3 has its B by 7,369. Port 3's
+       reads of ID 2 accepted from cycle 4,500 to 7,240 wait 952 to 2,265 cycles, almost all of it
+       behind older reads of their ID. The read ahead of it, the non-snooped 0x20000740 (4 lines)
+       accepted at 6,958, becomes the oldest of ID 2 at 8,612 and returns its lines at 8,651, 8,768,
+       8,978 and 9,177. Line 0x400001 of the request takes an inbound INVALIDATE at 8,239, about 870
+       cycles after its ordering point, and the request's first beat comes at 9,366, 174 cycles
+       after it becomes the oldest of ID 2 at 9,192. Its own tracker issues no SR of the line after
+       its first fetch at 7,114.
+   * - ``top_uc4_ro_ido``, seed 9
+     - port 2 (RO) read, ID 5, 0x20000280 (non-snooped, line 0x80000a), accepted at 2,339, open
+       after 2,269 cycles at 4,608
+     - No fault delays its ordering point: every older write of port 2 has its B by 2,564. Port 2's
+       reads of ID 5 accepted from 1,302 wait 1,614 to 2,257 cycles (the read of 2,253 completed at
+       4,510 after 2,257 cycles), almost all of it behind older reads of their ID, which return one
+       after another from 2,916 on. The request becomes the oldest of ID 5 at 4,558 and has given no
+       beat by 4,608. This run was traced only this far.
+
+Across the run of seed 4, a read that waited 500 cycles or more before it became the oldest of its
+ID gave its first beat a median 19 cycles later when coherent (90th percentile 80) and 53 cycles
+later when non-snooped (90th percentile 144).
 
 The case, from the interface specification's point of view:
 
-- Stimulus: a write of a port whose line is in quarantine after a faulted snoop of another
-  request (a late or a missing answer, one fault), and several reads of the same port and AXI ID
-  ordered after that write, each fetched before its ordering point and invalidated while it waits
-  (agents' stores and other ports' SI and SRI of its lines).
-- Expected: every request completes within the snoop timeout plus 2,000 cycles (interface
-  specification, Requests that meet, Completion bound), because the faults come at one per 100
-  requests and the fabric, memory and agents keep the conditions of use.
-- Seen: the quarantine holds the port's ordering point for about 1,040 cycles, and afterwards the
-  reads of one ID return one at a time, each fetched again only when it is next for its ID, so the
-  n-th read of the ID waits for about n fetches after the ordering point has passed. With five or
-  more such reads the last one exceeds the bound. The specification (Line transactions, Reads,
-  step 5) fetches a read again only when it would be returned, so the completion bound of use case
-  4 does not hold for such a chain, and either the design (fetch a read again as soon as its watch
-  fires and its ordering point has passed) or the specification's bound has to change.
+- Stimulus: several reads of one port and AXI ID outstanding at once (a busy ID sees a read
+  about every 100 cycles in these tests), held behind a write of their port that waits for a
+  quarantine (seeds 2 and 7), or only by the ordinary traffic of use case 4 (seeds 4, 6 and 9).
+  Every run kept the conditions of the bound: 200 faults in 20,032 requests, outbound snoops
+  answered within 62 cycles, memory R 160 cycles after AR, and eight agents over 1,024 lines.
+- Expected: every request completes within the snoop timeout plus 2,000 cycles, 2,256 at the
+  timeout of 256 (interface specification, Requests that meet, Completion bound).
+- Seen: reads of one ID are returned one after another, and a read that reaches the head of its
+  ID can still take about a memory round trip per line there, although its ordering point passed
+  long before. This is seen for non-snooped reads that were issued before their ordering point
+  and for a read whose watch fired after its ordering point (seed 6), so the fetch again at once
+  is not seen at the ports in those cases. The wait of a read is then the sum of such turns for
+  every older read of its ID. Whether a read was fetched again at its turn or waited for another
+  reason inside the slice cannot be told at the ports.
 
-``top_uc4_ro_ido`` at seed 8 stopped at a reference model error at cycle 6,267. Port 1 (RO_IDO)
-wrote 0x10007ed3 (ID 13, lines 0x4001fb to 0x4001ff, RO and IDO clear, requester class 7) at cycle
-5,697, then 0x10002800 (ID 2, RO and IDO clear, class 0) at 5,707 with a misplaced WLAST, and the
-non-snooped 0x200003c0 (ID 2, IDO set, class 0) at 5,821. The burst of 5,707 was aborted line by
-line, so its lines were counted at their aborts (interface specification, Ordering), the write of
-5,821 then waited for no older write of its class, and its first line reached memory at 6,243.
-Line 0x4001fe of the write of 5,697 was owned and not committed, and an inbound READ at 6,256 was
-answered RELEASED at 6,266 without a write-back, as the specification requires for a granted
-release. The model carried the aborted burst's order (it follows every older write) on to every
-older write of the port and so required the write of 5,697 to be visible, which the specification
-does not. The model now carries the order of a line only while the line can land. With that fix the
-run no longer reports the model error, and it stops at the request watchdog at cycle 6,656 instead
-(a port 2 read of ID 5 at 0x10008580, accepted at 4,206, longest request 2,279 cycles). That run was
-on the RTL before the early refetch of a stale read and was not repeated after it.
+Before the early refetch the same 80 runs were made on the earlier RTL (``nice -n 10 make regress
+JOBS=2 SEEDS=20`` with the same tests, finished run by run with the runner's own run function), and
+4 passed (``top_uc4_strict`` at seed 6, ``top_uc4_ro`` at seed 9, ``top_uc4_ro_ido`` at seed 13
+and ``top_uc4_fatal`` at seed 10). 72 stopped at the request watchdog on a read, three failed only
+the test's own check of the longest request (2,575 to 2,641 cycles against 2,512) and one at a
+reference model error. Every traced failure showed one case: a late or missing answer keeps a line
+in quarantine for about 1,040 cycles, a write of the port waits for it at its commit head, and the
+port's reads of one ID, fetched long before their ordering point and made stale while they wait,
+were fetched again one after another at their turn to be returned. The early refetch was made for
+that case. The passes of ``top_uc4_strict`` at seeds 1 to 3 measured after it (longest requests
+1,716, 1,919 and 2,201 cycles) came from the earlier version of the test, which injected one fault
+per 75 or 76 requests on its own schedule, so they are not runs of the acceptance test.
 
-No other run reported a model error other than the request watchdog's, and no run an inbound
-answer over its allowance, up to its stop. The record and fault count checks at the end ran only
-in the runs that reached it (the passing runs and the three that failed only their longest
-request), and held there.
+``top_uc4_ro_ido`` at seed 8 stopped at a reference model error at cycle 6,267 on the earlier RTL.
+Port 1 (RO_IDO) wrote 0x10007ed3 (ID 13, lines 0x4001fb to 0x4001ff, RO and IDO clear, requester
+class 7) at cycle 5,697, then 0x10002800 (ID 2, RO and IDO clear, class 0) at 5,707 with a
+misplaced WLAST, and the non-snooped 0x200003c0 (ID 2, IDO set, class 0) at 5,821. The burst of
+5,707 was aborted line by line, so its lines were counted at their aborts (interface specification,
+Ordering), the write of 5,821 then waited for no older write of its class, and its first line
+reached memory at 6,243. Line 0x4001fe of the write of 5,697 was owned and not committed, and an
+inbound READ at 6,256 was answered RELEASED at 6,266 without a write-back, as the specification
+requires for a granted release. The model carried the aborted burst's order on to every older write
+of the port and so required the write of 5,697 to be visible, which the specification does not. The
+model now carries the order of a line only while the line can land, and the run then stops at the
+request watchdog at cycle 6,656 (a port 2 read of ID 5 at 0x10008580, accepted at 4,206). On the current RTL the run of seed 8 passes (see the table above).
+
+The same four tests ran again on the design with the tracker table split and the testbench with
+its per-model random generators, so with other traffic at each seed, at seeds 1 to 5::
+
+   make regress TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal' SEEDS=5 JOBS=3
+
+18 of the 20 runs passed. ``top_uc4_ro_ido`` failed at seeds 1 and 2, each at the test's check of
+its longest request at the end of the run (2,271 and 2,298 cycles against 2,256). These two runs
+were not traced.
+
+====================  ======================================  =====================================
+Test                  Longest request, seeds 1 to 5            Result
+====================  ======================================  =====================================
+``top_uc4_strict``    2,040, 2,164, 1,821, 1,784, 1,763         pass at every seed (bound 2,512)
+``top_uc4_ro``        2,194, 2,205, 1,887, 2,303, 1,852         pass at every seed (bound 2,512)
+``top_uc4_ro_ido``    2,271, 2,298, 2,030, 1,989, 2,169         fail at seeds 1 and 2 (bound 2,256)
+``top_uc4_fatal``     2,178, 2,263, 2,236, 2,223, 1,807         pass at every seed (bound 2,512)
+====================  ======================================  =====================================
 
 Write rate
 ----------
 
-``top_perf_write_rate`` ran at seeds 1 to 5 with::
+``top_perf_write_rate`` ran at seeds 1 to 5 on the current RTL with::
 
-   nice -n 10 make regress JOBS=1 SEEDS=5 TESTS='top_perf_write_rate'
+   make regress TESTS='top_perf_write_rate' SEEDS=5 JOBS=2
 
-Seed 1 ran under that runner, which was then stopped to free its slot, and seeds 2 to 5 ran one
-at a time with the runner's run function and the same commands. Every port must accept at least
-0.76 lines per cycle over the 20,000 measured cycles (use case 1). Every seed passes. The lowest
-figure is 0.764 (port 1, seed 5), so the margin depends on the seed.
+beside the use case 4 regression, two of whose runs were held stopped meanwhile so that no more than
+three runs went at a time. Every port must accept at least 0.76 lines per cycle over the 20,000
+measured cycles (use case 1). Every seed passes. The lowest figure is 0.764 (port 1, seed 5), so the
+margin depends on the seed.
 
 .. list-table::
    :header-rows: 1
@@ -2598,6 +2406,8 @@ figure is 0.764 (port 1, seed 5), so the margin depends on the seed.
      - 60
      - pass
 
+The figures are the same as those measured at these seeds on the RTL before the early refetch.
+
 Random traffic and fabric fault rows
 ------------------------------------
 
@@ -2605,8 +2415,8 @@ The twelve rows outside the use case 4 tests (``top_random_strict``, ``top_rando
 ``top_random_ro_ido``, ``top_random_calm``, ``top_memory_errors``, the six ``fab_random`` rows
 ``top_fabric_contended_faults``, ``top_fabric_window_answers``, ``top_fabric_poison_forward``,
 ``top_fabric_poison_fatal``, ``top_fabric_poison_fatal_one_line`` and ``top_fabric_random_faults``,
-and ``top_uc4_contended``) were run on one build of the current RTL and testbench, beside ``make
-coverage``, with these commands::
+and ``top_uc4_contended``) were run on one build of an earlier RTL and testbench, beside ``make
+coverage``, with these commands, and were not run again on the current RTL::
 
    nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_random_strict top_random_ro top_random_ro_ido top_random_calm top_memory_errors top_fabric_contended_faults top_fabric_window_answers top_fabric_poison_forward top_fabric_poison_fatal top_fabric_poison_fatal_one_line'
    nice -n 15 make regress JOBS=1 SEEDS=20 TESTS='top_fabric_random_faults top_uc4_contended'

@@ -74,52 +74,66 @@ targets, with the elaboration beside the others.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.796, 0.798, 0.815 and 0.804 at the test's seed. At seeds 1 to 5, on the RTL before the early refetch, lowest 0.764 | `make test TESTS=top_perf_write_rate`, `make regress TESTS=top_perf_write_rate SEEDS=5` |
+| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.796, 0.798, 0.815 and 0.804 at the test's seed. At seeds 1 to 5 lowest 0.764 (port 1, seed 5) | `make test TESTS=top_perf_write_rate`, `make regress TESTS=top_perf_write_rate SEEDS=5` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 60 | `make test TESTS=top_perf_write_rate` |
-| completion bound under use case 4, one fault per 100 requests | every request within the snoop timeout plus 2,000 cycles | met at the tests' seeds by `top_uc4_strict`, `top_uc4_ro`, `top_uc4_ro_ido` and `top_uc4_fatal`. At ten times length, `top_uc4_strict` meets it at seeds 1 to 3 (longest 2,201 of 2,512 cycles). The other long runs were not repeated on the landed RTL | `make test TESTS='top_uc4_*'`, `make regress TESTS=top_uc4_strict SEEDS=3` |
+| completion bound under use case 4, one fault per 100 requests | every request within the snoop timeout plus 2,000 cycles | met at the tests' seeds by `top_uc4_strict`, `top_uc4_ro`, `top_uc4_ro_ido` and `top_uc4_fatal`. At ten times length `top_uc4_strict`, `top_uc4_ro` and `top_uc4_fatal` pass at every seed run (longest 2,352 of 2,512 cycles) and `top_uc4_ro_ido` misses at 7 of 15 runs (up to 2,490 of 2,256 cycles): seeds 1 to 10 before the tracker table split and the testbench's new generators (35 of 40 pass), seeds 1 to 5 after them (18 of 20 pass). Seeds 11 to 20 not run | `make test TESTS='top_uc4_*'`, `make regress TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal' SEEDS=20` (stopped after seed 10) and `SEEDS=5` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +374.1 ps, bhm_ord +362.1 ps, bhm_dat +146.6 ps, bhm_xbar +38.3 ps, bhm_own +73.6 ps, bhm_snp +26.6 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +626.1 ps. Linked from unit netlists: port group +103.4 ps. Missed: the tracker with its table split (not landed) -264.1 ps at 2,214 endpoints, and the slice linked with it the same. The landed tracker and the whole block have no figure | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
-| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_mem not finished (stopped in detailed routing; setup +451.7 ps, hold +0.9 ps after global routing). bhm_csr not finished (in detailed routing; setup +87.3 ps, hold +28.3 ps after global routing) | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
-| RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.6 % of lines (3,559 of 3,572), 96.1 % of branches (5,798 of 6,036), 150 of 150 cover bins, over the 202 of 220 tests that pass in the coverage build, on the RTL before this round's changes | `make coverage JOBS=2` |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +374.1 ps, bhm_ord +362.1 ps, bhm_dat +146.6 ps, bhm_xbar +38.3 ps, bhm_own +73.6 ps, bhm_snp +26.6 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +626.1 ps. Linked from unit netlists: port group +103.4 ps. Missed: the tracker -73.7 ps at 17 endpoints (-43.1 ps at 4 before its table split), and the whole block, linked with the tracker before the split, -43.1 ps at 16 endpoints, every one inside a tracker | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
+| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_csr passes: 0 DRC violations, setup +99.7 ps (slow) and +872.3 ps (fast), hold +40.5 ps (slow) and +33.6 ps (fast). bhm_mem not finished (an earlier run stopped in detailed routing, setup +451.7 ps and hold +0.9 ps after global routing; this round's run stopped after global placement) | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
+| RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.7 % of lines (3,591 of 3,602), 95.7 % of branches (5,689 of 5,942), 146 of 150 cover bins, over 175 of the 225 tests (174 pass), run in parts on the RTL before the tracker table split. The tests for the four missed bins did not run | `make coverage JOBS=2 SIM_OPT=-O0`, in parts (test plan, Coverage) |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
 
 ## Known issues
 
-- Use case 4 in long runs. A stale read whose ordering point has passed is now fetched again at
-  once rather than at its pull (microarchitecture, Tracker). Before that change the `make regress`
-  runs of `top_uc4_strict`, `top_uc4_ro`, `top_uc4_ro_ido` and `top_uc4_fatal` at ten times their
-  length and exactly one fault per 100 requests passed 4 of 80 (test plan, Regression): 72 stopped
-  at the request watchdog on a read, 3 failed only the test's own check of the longest request
-  (2,575 to 2,641 cycles against 2,512) and one at a model error (next item). Every one traced
-  showed one case: a late or missing answer keeps a line in quarantine for about 1,040 cycles, a
-  write of a strictly ordered port waits for it at its commit head, and the port's reads, fetched
-  long before their ordering point and made stale while they wait, were fetched again one after
-  another at their pulls in the order of their IDs. With the change, `top_uc4_strict` at seeds 1
-  to 3 passes at ten times its length (longest requests 1,716, 1,919 and 2,201 cycles). The other
-  runs of the 80 were not repeated on the landed RTL, so use case 4's long-run acceptance is not
-  shown. The slice testbench now opens the data window of a read fetched again at the start of
-  its second fetch and fails a second fetch that starts before the read's ordering point.
+- Use case 4 in long runs. On the RTL before the tracker table split and the testbench before its
+  per-model random generators, `make regress TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal'
+  SEEDS=20 JOBS=3` was stopped after 40 of its 80 runs (seeds 1 to 10, test plan, Regression), and
+  35 passed. `top_uc4_strict`, `top_uc4_ro` and `top_uc4_fatal` passed at every seed run (longest
+  requests up to 2,103, 2,352 and 2,309 of 2,512 cycles). `top_uc4_ro_ido` (timeout 256, bound
+  2,256 cycles) failed at seeds 2, 4, 6, 7 and 9. Seeds 2, 7 and 9 stopped at the request watchdog
+  on reads open 2,324, 2,490 and 2,269 cycles, and seeds 4 and 6 failed the test's check of its
+  longest request at 2,334 and 2,265 cycles. Each late request is a read waiting behind older reads
+  of its port and AXI ID that were returned one after another, each about one memory round trip
+  after it reached the head of its ID and long after its ordering point: non-snooped reads issued
+  before their ordering point, and a read whose watch fired after that point. At seeds 2 and 7 a
+  write waiting for a quarantine first held the ordering point for about 1,100 cycles. Traced at
+  the ports only. The likely cause, read from the design and not confirmed by a trace inside it:
+  the slice judges the ordering point of an IDO read against its port's head rather than its
+  requester class's head (microarchitecture, Tracker), so under RO_IDO the early refetch of a
+  stale read does not start before bhm_dat pulls the read, and the reads of one ID are fetched
+  again one at a time at their pulls. A fix needs the class heads in the slice, or a stale check
+  from bhm_dat ahead of the pull, and was not built. Seeds 11 to 20 were not run, so use case 4's
+  long-run acceptance is not shown. The earlier passes of `top_uc4_strict` at seeds 1 to 3 came
+  from the previous version of the test, at one fault per 75 requests. On the design with the
+  split and the testbench with the new generators, `make regress` of the same tests with `SEEDS=5`
+  passed 18 of 20 runs, and `top_uc4_ro_ido` failed at seeds 1 and 2 (2,271 and 2,298 cycles, not
+  traced). The slice testbench opens
+  the data window of a read fetched again at the start of its second fetch and fails a second
+  fetch that starts before the read's ordering point.
 - `top_uc4_ro_ido` at ten times its length and seed 8 (`make regress`, test plan, Regression)
   stopped at a reference model error, on the RTL before the early refetch. Traced with the design's
   events, the design was right and the model wrong: it carried the order of an aborted burst on to
   the older writes of its port. The model is fixed, and the run then stops at the request watchdog
-  at cycle 6,656 (a read accepted at 4,206, longest request 2,279 cycles). It was not repeated on
-  the landed RTL.
+  at cycle 6,656 (a read accepted at 4,206, longest request 2,279 cycles). On the current RTL it
+  passes (longest request 2,215 cycles).
 - The completion bound (the snoop timeout plus 2,000 cycles) is not met under agent contention,
   which lies outside its conditions (interface specification, Requests that meet, Completion
   bound). The tests that load the block beyond those conditions (`top_inbound_release`, the four
   random tests, `top_memory_errors`, `top_fabric_contended_faults`, `top_fabric_window_answers`,
-  `top_fabric_poison_forward`, `top_fabric_poison_fatal`, `top_h2_inbound_around_yield` and the
-  use case 4 stress tests) check every request against its own contention bound instead and pass
+  `top_fabric_poison_forward`, `top_fabric_poison_fatal`, `top_h2_inbound_around_yield`,
+  `top_h2_nonsnooped_yield` and the use case 4 stress tests) check every request against its own contention bound instead and pass
   (test plan, Contention bound, `make test`). Measured before the early refetch, their longest
   requests took 1,722 to 5,185 cycles and up to 737 requests per test took longer than the timeout
   plus 2,000. No request took longer than its contention bound. The bounds come to tens or hundreds
   of thousands of cycles, because every older write line of the port without its B and every
   request counted on the lines adds a step of S + W + 64 cycles, so the check shows that no request
-  is stuck rather than a tight latency. The contention check's failure path has not been seen to
-  fire on a planted fault. Where the specification's text leaves a choice the testbench takes the
+  is stuck rather than a tight latency. The check's failure path fires on a deliberate test fault,
+  applied to a copy of the testbench only, that makes the design take its memory B late (test plan,
+  Contention bound, Planted fault): `top_h2_inbound_around_yield` and `top_h2_nonsnooped_yield`
+  stop at the check of open requests, and `top_h2_nonsnooped_yield` fails at the request's
+  completion when the fault ends between its bound and the next check. Where the specification's text leaves a choice the testbench takes the
   smaller bound.
 - `top_c4_yield_quarantine_chain`: the case of design review rows C-4 and H-2, with an agent load
   reaching the slice while the home node holds the refresh of the yielded write's CPU line, so the
@@ -127,7 +141,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   after 2,064 cycles (request watchdog at cycle 2,304). A hand run with `+req_limit=100000`
   passes every other check, each line takes one SR and its fault, and the longest request takes
   2,259 cycles. The design review gives no fix. Row H-2's other case, a yielding write that skipped
-  its own snoop, has no test.
+  its own snoop, is built by `top_h2_nonsnooped_yield` with one faulted line, and it passes
+  (longest request 1,425 cycles).
 - `top_h2_inbound_around_yield` (row H-2) takes 2,258 cycles against the 2,064 of its completion
   bound and passes its contention bound (15,192 cycles).
 - Design review row H-3: quarantine ends leave the snoop unit on their own output and may pass
@@ -137,6 +152,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   TIMEOUT result has arrived, so a TIMEOUT result held in the result queue past the response bound
   by a stalled error record channel delays the line's release. At the top level the error unit
   never stalls (interface specification, Errors), and no slice or top-level test builds that case.
+  The record path delays it without a stall as well (design review row RF-6): each TIMEOUT result
+  may wait 24 cycles for every logging result ahead of it, so with a timeout of 512 and 40 snoops
+  unanswered in consecutive cycles the last result can arrive about 1,750 cycles after its snoop,
+  beyond the 1,040 cycles of the contention bound's F. No test builds that case, and the proposed
+  fix (the quarantine end taking the failure itself, so no result waits for the record path) was
+  not built.
 - A read's passed ordering point was judged afresh every cycle from the port's head, so a read that
   waited while the head ran half the sequence space past it counted as ahead again, made no owner
   yield and snooped instead of taking a held line (the cause of `top_uc4_ro` and `top_uc4_fatal`
@@ -160,34 +181,38 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   fabric rule 7 cannot see when the slice decided an answer, so an answer queued longer than a
   successor's snoop round trip would not be flagged.
 - `top_perf_write_rate` meets 0.76 lines per cycle on every port at seeds 1 to 5 in `make regress`
-  (lowest 0.764, port 1 at seed 5), so the margin depends on the seed. Those seeds ran on the RTL
-  before the early refetch. At its own seed the landed RTL gives the figures of Measured results.
-- Setup at 575 MHz (`syn/results.rst`). The landed tracker has the fixes of both failing groups of
-  its last run (the activation reads the registered snoop flag, the yield check's any-owned
-  reduction ends in a flop, and the read answer pick no longer waits on the error queue's full
-  test), the early refetch and the quarantine end input, and it was not synthesized before the
-  landing. A split of the tracker table that put the read tracker fields into a module of their own
-  missed by 264.1 ps at 2,214 endpoints (`make synth-trk SYNTH_HIERARCHICAL=1`), because the
-  allocation path from the write queue valid input crossed the new boundary twice and hierarchical
-  mapping cannot merge it. That split is not in the design, so bhm_trk_tbl still holds about 700
-  lines of logic, above the house limit of about 600. The own unit takes the release answers
-  (`i_rel_rsp`) in their arrival cycle. The path from there into its inbound snoop answer register
-  meets setup alone and in the linked slice (+73.6 ps) but has no register at the unit boundary.
-  An input register was tried and lowered `top_perf_write_rate` to 0.748 on port 1 at the test's
-  seed, so it is not in the design.
-- The whole block is timed by `make synth`, which links the unit netlists under bhm_top. Linked at
-  about 3.9 million cells, it had reached 11.2 GB after 5 minutes, still linking, and was stopped to
-  keep memory for the other runs, so it has no figure. The port group (+103.4 ps) and the slice
-  (-264.1 ps, with the split tracker above, all 2,214 failing endpoints the tracker's own) were
-  linked instead (`syn/results.rst`, Block timing). The snoop unit's quarantine end outputs were
-  left unconnected in that slice link, so their paths are not timed.
-- Layout: bhm_err passes `syn/pnr_check.py` (`make pnr-err`, 2 hours 22 minutes). `make pnr-mem`
-  did not finish: its first attempt was stopped in detailed routing, in pin access, after 2 hours
-  16 minutes, and its fast-corner hold margin after global routing is +0.9 ps, so the routed
-  layout may miss hold. A second run took it up at detailed routing and was stopped in the first
-  optimization iteration at 40 % with 1,709 violations, at 10.1 GB (`syn/results.rst`). It was not
-  run this round. bhm_csr (`make pnr-csr`) was in detailed routing when the round ended and has
-  no `syn/pnr_check.py` verdict. The reduced slice and the port group were not laid out. The
+  on the current RTL (lowest 0.764, port 1 at seed 5), the same figures as before the early
+  refetch, so the margin depends on the seed.
+- Setup at 575 MHz (`syn/results.rst`). The tracker misses by 73.7 ps at 17 endpoints (`make
+  synth-trk SYNTH_HIERARCHICAL=1`, 333,135 cells), from a read tracker's state through the read
+  answer pick in bhm_trk_rdret back into the read tracker fields. Before its table was split it
+  missed by 43.1 ps at 4 endpoints (329,869 cells) on the same path, ending in the table's pool
+  request, so the split costs 30.6 ps on a path that fails either way, and a fix of that path was
+  not built. The table is split into bhm_trk_tbl (553 lines of logic) and bhm_trk_tbl_rd (291), with
+  the allocation written after the per-entry update. An earlier split that let the allocation cross
+  the new boundary twice missed by 264.1 ps at 2,214 endpoints. The own unit's release answers
+  (`i_rel_rsp`) come from a register in the crossbar through wiring only, so their path into the own
+  unit's inbound answer register starts at a register and meets setup (+73.6 ps, `make synth-own`).
+  A register at the own unit's input as well was tried, alone and with the write freed in the cycle
+  its inbound answer is sent. The register alone gave 0.791, 0.748, 0.786 and 0.790 lines per cycle
+  at the test's seed, and with the early free `make regress TESTS=top_perf_write_rate SEEDS=5`
+  fell below 0.76 at seeds 2, 3 and 5 (lowest 0.720). Each loss came with about twice as many
+  granted releases on one port. It is not in the design. The commit input is registered at the own
+  unit's input.
+- The whole block is timed by `make synth`, which links the unit netlists under bhm_top. Linked
+  (`make synth-link LINK_TOP=top` with `LINK_NETLISTS` naming netlists built earlier) with the
+  tracker before its table split, it misses by 43.1 ps at 16 endpoints, the tracker's 4 in each
+  slice, and every path outside the trackers meets setup (`syn/results.rst`, Block timing). The
+  link took about 10 minutes and 14 GB. It was not repeated with the split tracker. Some of the unit
+  netlists are of RTL a little older than the design's, with the same logic as far as the unit's
+  files go (listed in `syn/results.rst`), and the ordering, read return and snoop units' netlists
+  are from before the FIFO's registered empty flag.
+- Layout: bhm_err and bhm_csr pass `syn/pnr_check.py` (`make pnr-err`, `make pnr-csr`). The
+  bhm_csr routing was taken up from an earlier run's global routing on an identical netlist (`syn/results.rst`).
+  `make pnr-mem` has not finished: an earlier run stopped in detailed routing with a fast-corner
+  hold margin of +0.9 ps after global routing, so the routed layout may miss hold, and this round's
+  run was stopped after global placement for lack of memory, restarted, and stopped again before
+  routing when the round ended. The reduced slice and the port group were not laid out. The
   gate-level reset check (`make gls`) passes on the reduced slice's netlist of an earlier round.
 - The snoop unit's split into bhm_snp, bhm_snp_tmr and bhm_snp_out was proved equivalent to the
   unit it replaced with eqy at the reduced tracker counts (3,110 of 3,110 partitions, with three
@@ -212,8 +237,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   chains longer than two, and programs bhm_msg_v2 and v3 restrict the agents to one line to stay
   under five minutes (see the protocol models document). The rule that a read ahead of its
   ordering point ranks last on a held line (row H-1) is shown safe by the models, not needed,
-  because they have no snoop timeout. The early refetch of a stale read is not in the models, and
-  `make model` was not run this round.
+  because they have no snoop timeout. The early refetch of a stale read is not in the models. On
+  the current models `make model` passes all nine programs (the longest, bhm_msg_v1, 1,411,314
+  states in 162 s at a load average of about 25).
 - The completion bound cannot hold against every fabric the specification allows. The fabric may
   answer any snoop just under the timeout, and a strictly ordered chain of writes on lines whose
   snoops are answered that way waits a multiple of the timeout (interface specification, Requests
@@ -222,7 +248,7 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - A hand run of the top testbench with `+seed=N` alone draws the test sequence and the processes it
   forks from `+verilator+seed`, because `$urandom(seed)` reseeds only Verilator's shared generator.
   The runner adds `+verilator+seed+N`, and the first line of each test's log is the command that
-  repeats the run.
+  repeats the run. The fabric, agent, memory and master models draw from `+seed`.
 - The tracker occupancy tests fill slice 0 only, and count write trackers on the outbound snoop
   channel, because memory writes carry AWID 0 and the interface does not tie a write tracker to its
   memory write. Their exact per-port shares are checked for one arrival order of the ports.
@@ -236,7 +262,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   missed by up to 55 ps before. The reference flop is an arbitrary one, so the input hold margin can
   be optimistic by the tree's skew (about 30 to 40 ps). On bhm_csr after clock tree synthesis, run
   the same way, every input meets hold (+30.4 ps at the slow corner and +24.4 ps at the fast
-  corner). No routed block has been checked yet.
+  corner). On the routed bhm_csr every constrained input bit meets hold at both corners (worst +40.5 ps at
+  the slow corner and +33.6 ps at the fast corner, `make pnr-inputs-csr`).
 - The crossbar keeps each write queue's head and next lines in registers and the rest in two
   register files per port. It maps to 219,598 cells and meets setup by 38.3 ps (`make
   synth-xbar`, with the FIFO's registered empty flag, which now drives the tracker's request
@@ -250,20 +277,22 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   and neither the read return unit nor the class-search change was checked formally. They rest on
   the unit and top-level tests. The ordering unit's generated simulation model grew from 3.2 to 5.4
   MB with the per-group mask decodes.
-- `top_uc4_strict` runs different fabric, agent and memory traffic in the coverage build than in
-  `make test` at the same seed (the same bursts, but 1,543 against 1,499 inbound snoops, and its
-  longest request 1,711 against 1,504 cycles). The coverage build changes the random draws or the
-  random initial state of some part of the testbench, and which part was not found. In the latest
-  whole-list coverage run it passed with its longest request at 2,071 cycles. Its earlier stop at
-  the request watchdog in the coverage build was on older RTL and was not reproduced.
-- `make coverage JOBS=2` on the whole list (220 tests, the RTL and testbench before this round's
-  changes) meets its three figures over the data of the 202 tests that pass. The 18 that fail
-  write no data, so their share is not counted. The target still exits with a failure, because
-  `top_fabric_random_faults` (request watchdog at cycle 3,072) and
-  `top_fabric_poison_fatal_one_line` ("slice 1: 1 directed faults were never applied") fail in
-  the coverage build, although both pass in `make test`. Why was not examined. No reason is given
-  for the 238 branch points not reached (test plan, Coverage). Coverage was not measured again on
-  the landed RTL.
+- The coverage build drew other fabric, agent and memory traffic than `make test` at the same seed,
+  because Verilator's shared generator served the testbench's model and agent blocks in the
+  scheduler's order. The models now draw from generators of their own seeded from `+seed` (test
+  plan, Random draws in the two builds). `top_fabric_random_faults`, `top_uc4_strict` and
+  `top_fabric_poison_fatal_one_line` give the same logs in both builds and pass. Every random
+  test's traffic at a given seed changed with it, so the `make regress` runs listed here, all made
+  with the earlier testbench, cannot be repeated as they were.
+- `make coverage` was not run to its end on the current RTL. 175 of the 225 tests ran
+  (`SIM_OPT=-O0`, in parts, before the tracker table split), giving 99.7 % of lines, 95.7 % of
+  branches and 146 of 150 cover bins. The 7 crossbar unit tests, the 7 `env_loop` tests and 36
+  top-level tests did not run (test plan, Coverage), among them the tests of the four missed bins.
+  No exclusion is used. The line numbers of bhm_trk_tbl in the test plan's coverage lists are those
+  before the split.
+- `top_fabric_poison_fatal_one_line` passes only if an agent store makes its line MODIFIED before a
+  snoop of slice 1, because its directed poison fault fits only a MODIFIED answer. At another seed
+  it can fail its check that every directed fault was applied without a design fault.
 - The group pick of `bhm_ord_pick` and the grouped pick of `bhm_rr_arb` keep their own first-set
   searches, because the versions built on `bhm_ord_first` lost setup slack when synthesized alone:
   `bhm_ord_pick` fell from 715.7 to 624.1 ps (`make synth-ord_pick PD_UNITS=ord_pick`), and the
@@ -275,6 +304,14 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
 - Shared code not yet merged: the crossbar route still works out its skid buffers' next count
   beside the FIFO's own (bhm_fifo computes the same next count for its registered empty flag but
   does not output it), the tracker table writes its free, wake and pool tests inline and again in
-  its assertions (the functions that would serve both were part of the table split above, which
-  is not in the design), and the one-hot select of a picked tracker's line is one function in
+  its assertions (the functions that would serve both were part of an earlier table split,
+  which was not kept), and the one-hot select of a picked tracker's line is one function in
   bhm_trk_iss only, while the other tracker modules keep their own selects at other widths.
+  Giving bhm_fifo an output of its next count would leave 23 instances with an unconnected
+  output, which the lint target flags, so the crossbar route keeps its own count.
+- The tracker table split was proved equivalent with eqy at the reduced tracker counts to the table
+  with the allocation written after its per-entry update (3,156 of 3,156 partitions), and the
+  one-step refetch to the table before it (3,431 of 3,431). The step between them was not proved.
+  It differs only where a tracker allocated in a cycle is also changed by that cycle's update, or a
+  read tracker is in the ownership marking state, and rests on the assertion a_alloc_idle and the
+  tests (the 45 slice and tracker unit tests give the same logs before and after the split).
