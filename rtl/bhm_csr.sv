@@ -46,6 +46,7 @@ module bhm_csr
   localparam int CNT_ERR_OFS = 32;
   localparam int CNT_ERR_IDX = 28;
   localparam int PAGE_HI_W = PAGE_ADDR_W - APB_DATA_W;
+  localparam logic [1:0] DRAIN_SETTLE = 2'd2;
 
   // identification values
   localparam logic [31:0] ID_VALUE = 32'h0042_484D;
@@ -119,6 +120,7 @@ module bhm_csr
   logic                          poison_fatal_r;
   logic                          drain_req_r;
   logic                          drained_r;
+  logic       [             1:0] drain_age_r;
   timeout_t                      timeout_r;
   ord_mode_e  [   NUM_PORTS-1:0] ord_mode_r;
   window_t    [ NUM_WINDOWS-1:0] windows_r;
@@ -393,11 +395,17 @@ module bhm_csr
   end
 
   // drain handshake
+  // a port may still accept a burst in the first cycle of DRAIN_REQ, and its idle bit shows that
+  // burst two cycles later, so the idle bits count only from the third cycle of the request on.
+  // DRAINED then holds until DRAIN_REQ is cleared, because inbound snoops keep slices busy
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drained_r <= 1'b0;
+      drain_age_r <= '0;
+      drained_r   <= 1'b0;
     end else begin
-      drained_r <= drain_req_r && (&i_port_idle) && (&i_slice_idle);
+      drain_age_r <= !drain_req_r ? '0 : drain_age_r + 2'(drain_age_r != DRAIN_SETTLE);
+      drained_r   <= drain_req_r && (drained_r ||
+                     (drain_age_r == DRAIN_SETTLE && (&i_port_idle) && (&i_slice_idle)));
     end
   end
 
@@ -449,6 +457,9 @@ module bhm_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     access_r |-> i_paddr[APB_ADDR_W-1:2] == word_r && i_pwrite == write_r)
   else $error("apb address changed during a transfer");
+  a_drained_ports_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drained_r |-> &i_port_idle)
+  else $error("port busy while drained");
   a_window_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !drained_r |=> $stable(windows_r))
   else $error("window table changed outside the drained state");
