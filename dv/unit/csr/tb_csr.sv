@@ -480,12 +480,13 @@ module tb_csr;
     wr(win_reg(5, 0), 32'h1122_3344, 0, 4'b1010);
     expect_rd(win_reg(5, 0), 32'h11BB_33DD);
 
-    // a port leaving idle ends the drained state
-    port_idle = 4'b1110;
+    // a slice busy with an inbound snoop keeps the drained state
+    slice_idle = 4'b1110;
     idle(2);
-    expect_rd(R_STATUS, 32'h0000_FE00);
-    wr(win_reg(5, 0), 32'h0, 1);
-    port_idle = '1;
+    expect_rd(R_STATUS, 32'h0000_EF01);
+    wr(win_reg(5, 1), 32'h0);
+    expect_rd(win_reg(5, 1), 32'h0);
+    slice_idle = '1;
     idle(2);
 
     // clearing the request ends it too
