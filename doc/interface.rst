@@ -171,7 +171,7 @@ signals carry one poison bit per byte.
    o_m_arsize    out  3      always 6 (64 bytes)
    o_m_arburst   out  2      always INCR
    i_m_rvalid    in   1      read data valid
-   o_m_rready    out  1      read data ready, high in every cycle outside reset
+   o_m_rready    out  1      read data ready, high in every cycle outside reset but the first
    i_m_rid       in   8      RID
    i_m_rdata     in   512    the line
    i_m_rresp     in   2      RRESP
@@ -380,10 +380,15 @@ Outstanding limits
    read lines      256    from the AR handshake to the handshake of the line's last R beat
    ==============  =====  ========================================================================
 
-A burst failed by a check takes a burst entry and, for a read, one read line entry. A port never
-holds more than these numbers. When a table cannot take the next burst, the port holds AWREADY or
-ARREADY low until entries are freed. Burst entries are freed in acceptance order, so a port can
-stall before a table is full. Other ports are not affected.
+A burst failed by a check takes a burst entry and, for a read, one read line entry. The tables are
+filled from the port's input stage, which holds up to two accepted bursts of each direction, and an
+entry is freed when its response enters the port's output registers (a write burst with its B, a
+read burst with its last R beat, a read line when it enters the two-line buffer ahead of the R
+register). A port therefore has at most 67 bursts of each direction outstanding, and at most 256
+write lines and 259 read lines plus the lines of the bursts in its input stage. When a table cannot
+take the next burst, the port holds AWREADY or ARREADY low until entries are freed. Write burst
+entries are freed in acceptance order, so a port can stall before a table is full. Other ports are
+not affected.
 
 Line transactions
 =================
@@ -681,8 +686,9 @@ hold on a line is not used while an inbound snoop to the line is queued, being l
 the active request or answered and not yet sent, and the elected request then snoops (see Requests
 that meet, Hold and handover).
 
-Each slice queues up to 16 inbound snoops. o_isnp_ready is low only while the queue is full and
-during reset. Answers are not returned in the order the snoops arrived.
+Each slice queues up to 16 inbound snoops. o_isnp_ready is low only while the queue is full,
+during reset and in the first cycle after it. Answers are not returned in the order the snoops
+arrived.
 
 An answer that a write gives after a memory data handshake (RELEASED after a write-back or the
 refresh of a released write, MISS after the refresh of a failed or aborted write) is valid no more
@@ -740,9 +746,9 @@ WUSER carries the poison marks of the written bytes. The home node stores a byte
 returns the mark in RUSER when the byte is read. Poisoned bytes reach memory only with their mark.
 
 The home node answers OKAY, SLVERR or DECERR, never EXOKAY. RREADY is high in every cycle outside
-reset, and BREADY can be low. The memory data of a read answered MODIFIED is discarded. An error
-response to such a read is still logged (MEM_SLVERR or MEM_DECERR) but does not change the device
-response, and poison in it is not reported.
+reset but the first, and BREADY can be low. The memory data of a read answered MODIFIED is
+discarded. An error response to such a read is still logged (MEM_SLVERR or MEM_DECERR) but does not
+change the device response, and poison in it is not reported.
 
 Requests that meet
 ==================
@@ -931,8 +937,9 @@ Outcomes
        slice for itself, and no port holds more than 24 write trackers or 64 read trackers of one
        slice, so a stalled port cannot stop the others.
    * - memory writes of one slice
-     - A write that an inbound snoop waits for goes ahead of the slice's other queued writes.
-       Otherwise the order of writes to different lines is free.
+     - A write that an inbound snoop waits for can pass the slice's writes that the memory master
+       has not yet presented on AW, and the writes already presented stay ahead of it. Otherwise
+       the order of writes to different lines is free.
 
 Completion bound
 ----------------
@@ -1189,12 +1196,15 @@ SLVERR or DECERR, its data and poison marks are not used. The record layout, the
 interrupt registers are given in the register map.
 
 Error events wait in small queues at their sources, which stall when full, so no event is lost
-before the record queue. The record queue never holds its sources back. The error unit takes one
-event per cycle, round-robin over the four ports and the four slices, each behind a two-entry
-buffer, and an event that finds 32 records queued is counted in ERR_LOG_OVERFLOW instead. Every port
-and every slice is therefore served at least once in 8 cycles, whether or not software pops the
-queue. A slice passes the events of its tracker, snoop and memory units through one register,
-round-robin, so each of these units gives up an event at least once in 24 cycles. An event at the
+before the record queue. Stray and reserved-code answers cannot be stalled, so the snoop unit counts
+them and records them one at a time after its other events. A fabric that leaves 65,535 or more of
+either kind waiting in one slice is outside this specification. The record queue never holds its
+sources back. The error unit takes one event per cycle, round-robin over the four ports and the
+four slices, each behind a two-entry buffer, and an event that finds 32 records queued is counted
+in ERR_LOG_OVERFLOW instead. Every port and every slice is therefore served at least once in 8
+cycles, whether or not software pops the queue. A slice passes the events of its tracker, snoop
+and memory units through one register, round-robin, so each of these units gives up an event at
+least once in 24 cycles. An event at the
 head of its unit's queue is recorded, or counted as lost, no more than 24 cycles later at a port
 and 48 cycles later in a slice, and every event ahead of it in the same queue adds 8 cycles at a
 port and 24 cycles in a slice. A snoop result that logs a record (TIMEOUT or CLEAN_INV) reaches its
@@ -1216,6 +1226,10 @@ The block is required to meet these figures:
      - Figure
    * - four ports writing strictly ordered 256-byte bursts to distinct lines that miss everywhere
      - at least 0.76 lines per cycle on every port over 20,000 cycles
+   * - four ports reading 256-byte bursts of distinct coherent lines that miss everywhere, with
+       eight AXI IDs and RREADY high, snoops answered MISS 40 cycles after their handshake, memory
+       R 160 cycles after its AR handshake and no memory stall
+     - at least 0.76 lines returned per cycle on every port
    * - idle coherent read miss, speculation on, snoop answered within 40 cycles, memory R 160
        cycles after its AR handshake
      - first R beat within 176 cycles of the AR handshake
@@ -1236,6 +1250,8 @@ Each allowance below extends the 64 cycles of the inbound answer, and they add u
        quarantine)
    * - the slice's memory AW or W channel has valid high and ready low
      - one cycle for every such cycle
+   * - the slice's outbound snoop channel has valid high and i_osnp_ready low
+     - one cycle for every such cycle
    * - an outbound snoop of the same line is answered later than 40 cycles after its handshake
      - one cycle for every cycle beyond 40 of that snoop's answer, for every such snoop whose
        round trip overlaps the wait
@@ -1254,7 +1270,8 @@ Reset abandons every outstanding transaction. The root ports, the fabric and the
 reset with the block, and a reset of the block alone is not supported. Reset returns every
 register to its reset value, clears the counters and the error log, and empties every table. The
 first cycle with i_rst_n high is an ordinary cycle: every interface may present a transfer in it,
-and the block handles it as in any later cycle.
+and the block handles it as in any later cycle, except that o_isnp_ready and o_m_rready rise only in
+the next cycle.
 
 Drain and window changes
 ========================
