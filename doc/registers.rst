@@ -94,15 +94,17 @@ Global control and drain
    =====  ============  ======  =====  ===============================================
 
 SPEC_EN and POISON_FATAL may be written at any time. A request samples them when its port
-accepts it (AW or AR handshake), so a change applies to requests accepted after the write
-completes and never to those already in flight.
+accepts it (AW or AR handshake), so a change applies to requests accepted in or after the cycle in
+which the write completes (PREADY high) and never to those accepted earlier.
 
 .. table:: STATUS (0x014)
 
    =====  ==========  ======  ===============================================================
    Bits   Name        Access  Description
    =====  ==========  ======  ===============================================================
-   0      DRAINED     RO      DRAIN_REQ is set and every port and every slice is idle
+   0      DRAINED     RO      set once every port and every slice is idle while DRAIN_REQ is
+                              set, then held until DRAIN_REQ is cleared whatever SLICE_IDLE
+                              shows
    7:1    reserved    RO
    11:8   PORT_IDLE   RO      bit p: port p has no burst outstanding in either direction
    15:12  SLICE_IDLE  RO      bit s: slice s has no tracker, queue entry or memory access
@@ -113,11 +115,13 @@ completes and never to those already in flight.
 STATUS is not a stored register, so it has no reset value. Out of reset DRAINED reads 0, and
 PORT_IDLE and SLICE_IDLE read all ones once the units have left reset with no traffic.
 
-To change the windows, software sets DRAIN_REQ and polls STATUS until DRAINED reads 1. While
-DRAIN_REQ is set the root ports accept no new AW or AR, and the bursts already accepted run to
-completion. DRAINED then stays 1 until DRAIN_REQ is cleared. Software writes the window
-registers, then clears DRAIN_REQ, after which the ports accept requests again and look them up in
-the new table. DRAINED is updated one cycle after the idle state it reports.
+To change the windows, software sets DRAIN_REQ and polls STATUS until DRAINED reads 1. A port
+can still accept an AW or AR in the cycle in which that write completes and accepts none from the
+next cycle on, and the bursts already accepted run to completion. A burst accepted in that cycle
+shows in PORT_IDLE two cycles later, so the idle bits count toward DRAINED only from the third
+cycle of DRAIN_REQ on. Software writes the window registers, then clears DRAIN_REQ, after which
+the ports accept requests again and look them up in the new table. DRAINED is updated one cycle
+after the idle state it reports.
 
 Snoop timeout
 -------------
@@ -133,7 +137,8 @@ Snoop timeout
 
 A write of a value below 64 or above 512 completes with PSLVERR and leaves the register
 unchanged. The check is made on the value the register would hold after the write, bytes with a
-low strobe included. A request samples CYCLES when its port accepts it.
+low strobe included. A request samples CYCLES when its port accepts it, with the timing given for
+CTRL.
 
 Ordering mode
 -------------
@@ -162,7 +167,8 @@ Ordering mode
    =====  ==========  ===================================================
 
 A write that would leave any field at 3 completes with PSLVERR and leaves the whole register
-unchanged. A request samples the mode of its port when the port accepts it.
+unchanged. A request samples the mode of its port when the port accepts it, with the timing given
+for CTRL.
 
 Address windows
 ---------------
@@ -302,6 +308,9 @@ reading LO and then HI of one counter gives one consistent 48-bit value. A HI re
 follow a LO read of the same counter returns the current bits 47:32, which are not consistent
 with an earlier LO read. Any LO read reloads the holding register.
 
+A counter read includes every event of cycle A − 5 or earlier and no event of cycle A − 2 or
+later, where A is the first access cycle of the read.
+
 Writing 1 to CNT_CTRL.CLEAR (bit 0) sets every counter to zero. Events that occur within two
 cycles of the clear may be counted or lost.
 
@@ -315,15 +324,16 @@ one cycle adds the number of slices.
    =====  ===============  ===========  ========================================================
    4p     0x400 + 32p      P_RD_LINES   lines read by port p (p = 0 to 3), one per line sent to a
                                         slice
-   4p+1   0x408 + 32p      P_WR_LINES   lines written by port p, one per line sent to a slice
+   4p+1   0x408 + 32p      P_WR_LINES   write lines of port p sent to a slice, those of aborted
+                                        bursts included
    4p+2   0x410 + 32p      P_RD_BURSTS  read bursts accepted by port p
    4p+3   0x418 + 32p      P_WR_BURSTS  write bursts accepted by port p
    16     0x480            SNP_SR       SR snoops issued
    17     0x488            SNP_SRI      SRI snoops issued
    18     0x490            SNP_SI       SI snoops issued
-   19     0x498            RSP_MISS     MISS responses received
-   20     0x4A0            RSP_CLEAN    CLEAN responses received
-   21     0x4A8            RSP_MOD      MODIFIED responses received
+   19     0x498            RSP_MISS     MISS responses taken as a snoop's answer
+   20     0x4A0            RSP_CLEAN    CLEAN responses taken as a snoop's answer
+   21     0x4A8            RSP_MOD      MODIFIED responses taken as a snoop's answer
    22     0x4B0            INSNP        inbound snoops accepted
    23     0x4B8            RELEASE      releases of owned lines granted
    24     0x4C0            STALL        inbound snoops not answered at once
@@ -332,6 +342,9 @@ one cycle adds the number of slices.
    27     0x4D8            TIMEOUT      snoop timeouts
    32+c   0x500 + 8c       ERR_CODE(c)  error events with code c (c = 1 to 13)
    =====  ===============  ===========  ========================================================
+
+A snoop's answer is the first response taken for it while it is live, a late one in its quarantine
+included. Stray, duplicate and reserved-code responses are not counted.
 
 Counter indices 28 to 32 are not used, so offsets 0x4E0 to 0x507 hold no register.
 The error counters count every accepted error event, including those lost to a full record
