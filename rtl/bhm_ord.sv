@@ -90,6 +90,7 @@ module bhm_ord
   // range writes
   vec_t                             alloc_range;
   vec_t                             bval_range;
+  vec_t                             bval_live;
   vec_t                             pass_range;
   logic         [BURST_LINES_W-1:0] pass_count;
   logic         [BURST_LINES_W-1:0] pass_count_r;
@@ -347,10 +348,15 @@ module bhm_ord
     grant_sel  = '0;
     for (int s = 0; s < NUM_SLICES; s++) grant_sel |= rel_sel[s];
 
+    // a failed line can be passed and freed before its burst is validated, so the validation
+    // sets only the entries still allocated. the room test of the port keeps a freed entry from
+    // being allocated again until then
+    bval_live        = bval_range & alloc_r;
+
     owned_nxt        = ((owned_r & ~alloc_range) | owned_arrive_r) & ~grant_sel;
     owned_arrive_nxt = owned_arrive & ~grant_sel;
-    valid_nxt        = (valid_r & ~alloc_range) | (i_bval.ok ? bval_range : '0);
-    abort_nxt        = (abort_r & ~alloc_range) | (i_bval.ok ? '0 : bval_range);
+    valid_nxt        = (valid_r & ~alloc_range) | (i_bval.ok ? bval_live : '0);
+    abort_nxt        = (abort_r & ~alloc_range) | (i_bval.ok ? '0 : bval_live);
     sent_nxt         = (sent_r & ~alloc_range) | fire_sel;
     counted_nxt      = (counted_r & ~alloc_range) | count_arrive_r | (fire_counts ? fire_sel : '0);
   end
@@ -557,8 +563,13 @@ module bhm_ord
   else $error("ord window overrun");
   a_bval_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_bval_valid |-> (bval_range & ~alloc_r) == '0 && (bval_range & (valid_r | abort_r)) == '0)
+    i_bval_valid |-> (bval_live & (valid_r | abort_r)) == '0)
   else $error("burst validation for entries not waiting for it");
+  a_bval_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_bval_valid |-> seq_t'(tail_r - i_bval.base) >= seq_t'(i_bval.lines) &&
+                     seq_t'(tail_r - i_bval.base) <= seq_t'(ORD_DEPTH))
+  else $error("burst validation outside the ordering window");
   a_fire_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fire |-> alloc_r[fire_idx] && owned_now[fire_idx] && !sent_r[fire_idx] &&

@@ -401,9 +401,11 @@ module bhm_port
   a_err_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(evt_count) <= ERR_DEPTH)
   else $error("error queue count out of range");
+  // the sampled request is qualified with reset, because after a one-cycle reset $past still
+  // returns the register contents from before it
   a_aw_stall_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_cfg.drain_req
+      i_rst_n && i_cfg.drain_req
   ) |-> !o_awready && !o_arready)
   else $error("new burst accepted while draining");
   a_wline_slice :

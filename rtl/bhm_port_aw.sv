@@ -310,7 +310,7 @@ module bhm_port_aw
   ))
   else $error("error event changed while waiting");
   a_ready_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_drain) |-> !awready_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n && i_drain) |-> !awready_r)
   else $error("aw ready while draining");
 `endif
 

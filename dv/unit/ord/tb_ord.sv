@@ -66,6 +66,16 @@ module tb_ord;
   int stream_hold;
   bit force_alloc;
 
+  // directed bursts of four lines, one at a time, whose leading lines fail before the burst is
+  // validated
+  bit fail_head;
+  int fail_at;
+  int bval_at;
+  int fail_bursts;
+  int fail_pattern;
+  int passed_expected;
+  int passed_seen;
+
   // reference model: one record per window slot, with unbounded sequence numbers
   typedef enum int {
     RULE_ALL,
@@ -310,7 +320,9 @@ module tb_ord;
         m_since[s]   = -1;
         s_state[s]   = S_ACQUIRE;
         s_rel_out[s] = 1'b0;
-        if (stream) begin
+        if (fail_head) begin
+          s_evt_at[s] = cycle + 1 + pick(4);
+        end else if (stream) begin
           s_evt_at[s] = cycle + 2 + j;
           if (stream_hold > 0 && (abs_tail + j) % stream_hold == 0) s_evt_at[s] += 150;
         end else if (!last_alloc_snoop) begin
@@ -321,6 +333,13 @@ module tb_ord;
           s_evt_at[s] = cycle + 1 + pick(own_delay + 1);
         end
         s_fail[s] = last_alloc_snoop && chance(fail_pct);
+
+        // patterns 0 to 2 fail lines 0 to k, which the head passes before the validation, and 3
+        // to 5 fail line 1, 2 or 3 alone behind an owned line 0
+        if (fail_head) begin
+          s_fail[s] = (fail_pattern < 3) ? j <= fail_pattern : j == fail_pattern - 2;
+          if (s_fail[s]) s_evt_at[s] = cycle + fail_at + j;
+        end
       end
       abs_tail += last_alloc_lines;
     end
@@ -328,6 +347,7 @@ module tb_ord;
       for (int j = 0; j < last_bval_lines; j++) begin
         int s;
         s = slot(last_bval_base + j);
+        if (m_abs[s] != last_bval_base + j) continue;
         if (last_bval_ok) m_valid[s] = 1'b1;
         else m_abort[s] = 1'b1;
       end
@@ -442,19 +462,23 @@ module tb_ord;
 
     // new burst
     dut_head = abs_of(heads.head, abs_head);
-    if (lines_issued < lines_total && (stream || force_alloc || chance(60))) begin
+    if (lines_issued < lines_total && (stream || force_alloc || chance(60)) &&
+        !(fail_head && burst_base.size() != 0)) begin
       int lines;
       bit space;
-      lines = stream ? 4 : 1 + pick(max_burst);
+      lines = (stream || fail_head) ? 4 : 1 + pick(max_burst);
       if (lines > lines_total - lines_issued) lines = lines_total - lines_issued;
+
+      // the port keeps the tail within the window of its oldest burst not yet validated
       space = (abs_tail + lines - dut_head) <= ORD_DEPTH;
+      if (burst_base.size() != 0 && abs_tail + lines - burst_base[0] > ORD_DEPTH) space = 1'b0;
       for (int j = 0; j < lines && space; j++) if (m_abs[slot(abs_tail+j)] >= 0) space = 1'b0;
       if (space) begin
         last_alloc       = 1'b1;
         last_alloc_lines = lines;
         last_alloc_rule  = draw_rule(mode, ro, ido);
         last_alloc_class = pick(NUM_CLASSES);
-        last_alloc_snoop = stream || !chance(nosnoop_pct);
+        last_alloc_snoop = stream || fail_head || !chance(nosnoop_pct);
         for (int j = 0; j < lines; j++)
         last_alloc_slice[j] = stream ? (abs_tail + j) % NUM_SLICES : pick(NUM_SLICES);
         alloc_valid    <= 1'b1;
@@ -467,8 +491,16 @@ module tb_ord;
         alloc.snoop    <= last_alloc_snoop;
         burst_base.push_back(abs_tail);
         burst_lines.push_back(lines);
-        burst_at.push_back(cycle + 1 + (stream ? 0 : pick(bval_delay + 1)));
-        burst_ok.push_back(!chance(abort_pct));
+        if (fail_head) begin
+          fail_pattern = fail_bursts % 6;
+          burst_at.push_back(cycle + 1 + bval_at);
+          burst_ok.push_back((fail_bursts / 6) % 2 == 0);
+          if (fail_pattern < 3) passed_expected++;
+          fail_bursts++;
+        end else begin
+          burst_at.push_back(cycle + 1 + (stream ? 0 : pick(bval_delay + 1)));
+          burst_ok.push_back(!chance(abort_pct));
+        end
         lines_issued += lines;
       end
     end
@@ -480,6 +512,7 @@ module tb_ord;
       last_bval_lines = burst_lines.pop_front();
       last_bval_ok    = burst_ok.pop_front();
       void'(burst_at.pop_front());
+      if (dut_head > last_bval_base) passed_seen++;
       bval_valid <= 1'b1;
       bval.base  <= seq_of(last_bval_base);
       bval.lines <= BURST_LINES_W'(last_bval_lines);
@@ -591,6 +624,13 @@ module tb_ord;
     stream = $test$plusargs("stream");
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     if (!$value$plusargs("stream_hold=%d", stream_hold)) stream_hold = 0;
+    fail_head = $test$plusargs("fail_head");
+    if (!$value$plusargs("fail_at=%d", fail_at)) fail_at = 4;
+    if (!$value$plusargs("bval_at=%d", bval_at)) bval_at = 60;
+    fail_bursts     = 0;
+    fail_pattern    = 0;
+    passed_expected = 0;
+    passed_seen     = 0;
 
     for (int s = 0; s < ORD_DEPTH; s++) begin
       m_abs[s]   = -1;
@@ -677,6 +717,11 @@ module tb_ord;
     end
 
     if (commits + aborts + fails < 1) fail("nothing committed");
+    if (fail_head) begin
+      $display("bursts %0d, passed at the head before their validation %0d of %0d expected",
+               fail_bursts, passed_seen, passed_expected);
+      if (passed_seen != passed_expected) fail("bursts passed before validation not as planned");
+    end
     $display(
         "lines %0d commits %0d aborts %0d failed %0d releases granted %0d refused %0d cycles %0d",
         lines_total, commits, aborts, fails, grants, refusals, cycle);

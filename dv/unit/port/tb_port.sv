@@ -312,6 +312,7 @@ module tb_port;
   bit          draining;
   int          drain_cycle;
   int          reset_at;
+  bit          short_reset;
   int          rst_left;
   int          first_cycle;
   int          drain_at;
@@ -1004,10 +1005,13 @@ module tb_port;
     if (bvalid && bready) check_b();
     if (rvalid && rready) check_r();
     if (err_valid && err_ready) check_err();
-    perf_wr_burst += perf.wr_burst;
-    perf_rd_burst += perf.rd_burst;
-    perf_wr_line += perf.wr_line;
-    perf_rd_line += perf.rd_line;
+    // the counters take reset at an edge with reset low, so pulses seen there are not counted
+    if (rst_n) begin
+      perf_wr_burst += perf.wr_burst;
+      perf_rd_burst += perf.rd_burst;
+      perf_wr_line += perf.wr_line;
+      perf_rd_line += perf.rd_line;
+    end
 
     // delivered line
     if (rd_deliver_valid && rd_deliver_ready) begin
@@ -1230,6 +1234,38 @@ module tb_port;
     ord_heads <= '0;
   endtask
 
+  // from the first edge with reset low, every valid and ready output is low
+  task automatic check_quiet_in_reset();
+    if (awready || wready || arready || rd_deliver_ready || bvalid || rvalid || ord_alloc_valid ||
+        ord_bval_valid || wline_valid || rline_valid || rd_alloc_valid || err_valid)
+      fail("port output active in reset");
+  endtask
+
+  // a write, its data and a read presented in the first cycle after reset
+  task automatic first_traffic();
+    int aw_keep = aw_pct;
+    int w_keep = w_pct;
+    int ar_keep = ar_pct;
+    if (aw_q.size() == 0) begin
+      burst_c b = gen_burst(1'b1);
+      aw_q.push_back(b);
+      w_q.push_back(b);
+      gen_writes++;
+    end
+    if (ar_q.size() == 0) begin
+      ar_q.push_back(gen_burst(1'b0));
+      gen_reads++;
+    end
+    gen_traffic();
+    aw_pct = 100;
+    w_pct  = 100;
+    ar_pct = 100;
+    tick();
+    aw_pct = aw_keep;
+    w_pct  = w_keep;
+    ar_pct = ar_keep;
+  endtask
+
   // traffic generation keeps a few requests queued on each channel
   task automatic gen_traffic();
     while ((gen_writes + gen_reads < num_bursts) && (aw_q.size() < 4 || ar_q.size() < 4)) begin
@@ -1284,6 +1320,7 @@ module tb_port;
     mode         = arg("mode", 0);
     full_pct     = arg("full", 50);
     reset_at     = arg("reset_at", 0);
+    short_reset  = 1'(arg("short_reset", 0));
     drain_at     = arg("drain_at", 0);
     drain_len    = arg("drain_len", 2000);
     rst_left     = 0;
@@ -1333,8 +1370,20 @@ module tb_port;
 
     rst_n = 1'b0;
     cycle = 0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    if (short_reset) begin
+      // one reset edge from random state, with a drain request standing in for the register
+      // file's value from before its own reset, and a burst on every channel in the next cycle
+      cfg.drain_req = 1'b1;
+      @(posedge clk);
+      check_quiet_in_reset();
+      rst_n <= 1'b1;
+      cfg.drain_req <= 1'b0;
+      first_cycle = 1;
+      first_traffic();
+    end else begin
+      repeat (4) @(posedge clk);
+      rst_n <= 1'b1;
+    end
 
     // traffic, then drain
     forever begin
@@ -1344,26 +1393,32 @@ module tb_port;
 
       // reset in mid-traffic: nothing active while it lasts, ready in the first cycle after it
       if (rst_left > 0) begin
-        if (awready || wready || arready || rd_deliver_ready || bvalid || rvalid || ord_alloc_valid ||
-            ord_bval_valid || wline_valid || rline_valid || rd_alloc_valid || err_valid)
-          fail("port output active in reset");
+        check_quiet_in_reset();
         rst_left--;
         if (rst_left == 0) begin
           rst_n <= 1'b1;
           first_cycle = cycle + 1;
-          gen_traffic();
-          tick();
+          if (short_reset) begin
+            cfg.drain_req <= 1'b0;
+            first_traffic();
+          end else begin
+            gen_traffic();
+            tick();
+          end
         end
         continue;
       end
       if (reset_at > 0 && cycle == reset_at) begin
         rst_n <= 1'b0;
-        rst_left = 3;
+        rst_left = short_reset ? 1 : 3;
+        if (short_reset) cfg.drain_req <= 1'b1;
         clear_env();
         continue;
       end
       if (cycle == first_cycle && !(awready && wready && arready && rd_deliver_ready))
         fail("port not ready in the first cycle after reset");
+      if (cycle == first_cycle && short_reset && !(awvalid && wvalid && arvalid))
+        fail("tb did not present aw, w and ar in the first cycle after reset");
 
       // drain window in mid-traffic
       if (drain_at > 0 && cycle == drain_at) begin
