@@ -251,6 +251,11 @@ groups of 16 entries starting at the head (bhm_ord_pick). One COMMIT or ABORT le
 head first. A committed snooped write counts at once. A non-snooped write counts when its DONE
 arrives, and a failed one when its FAILED arrives.
 
+A failed line can reach the head and be freed before its burst is validated, so a burst validation
+sets the validated or aborted bit only of entries that are still allocated. A freed entry is not
+allocated again before that validation, because the port reuses a window line only after its burst
+has answered.
+
 Arriving OWNED, DONE and FAILED reports are decoded into entry vectors and registered at the unit
 input, so a report takes part in the commit decisions of the cycle after it arrives. The owner
 (slice and tracker) is written in the cycle of arrival, a cycle before a commit can read it.

@@ -842,6 +842,9 @@ completions, and checks every line, allocation and response against the AXI burs
      - Narrow and unaligned bursts only.
    * - port_reset
      - A reset in mid-traffic and an access in the first cycle after it.
+   * - port_reset_one_cycle
+     - Resets of one cycle, from random state at power-up and in mid-traffic, each with a drain
+       request in the reset cycle and AW, W and AR in the first cycle after it.
    * - port_drain
      - A drain request stops AW and AR, and the port reports idle once empty.
    * - port_ro
@@ -875,6 +878,13 @@ every commit against the mode rules.
      - RO writes passing a stalled head, and releases refused exactly when committed.
    * - ord_reset_traffic
      - A reset in mid-traffic leaves no state behind.
+   * - ord_fail_head_clean
+     - Bursts of four lines whose leading lines fail 4 cycles after allocation and are passed at
+       the head before the burst's validation 60 cycles after allocation, validated or aborted.
+       Bursts with one failed line behind an owned line are mixed in.
+   * - ord_fail_head_timeout
+     - The same with the failures 300 cycles and the validation 360 cycles after allocation, in
+       mixed modes with releases.
    * - ord_ro_stream_held
      - RO writes stream past a head held for 64 cycles.
    * - ord_ido_stream_held
