@@ -773,6 +773,12 @@ Measured targets
      - 2
      - Sixteen idle coherent misses, one at a time over every port and slice. The first R beat must
        come within 176 cycles of AR.
+   * - top_perf_read_rate
+     - 2
+     - Four ports read 256-byte bursts of distinct missing lines over eight IDs, with a new AR
+       queued whenever fewer than five wait, for 6,000 cycles after 1,000 cycles of warm-up. Each
+       port must return at least 0.76 lines per cycle. The test prints the mean AR to first R
+       latency.
 
 Environment checks
 ------------------
@@ -1211,6 +1217,9 @@ Measured targets
    * - top_perf_read_latency
      - first R beat within 176 cycles of AR (use case 2)
      - 176 cycles
+   * - top_perf_read_rate
+     - 0.76 lines per cycle per port (sizing)
+     - 0.76 lines per cycle over 6,000 cycles
    * - top_inbound_release, top_dr9_head_stall
      - inbound answer within 64 cycles (use case 3)
      - 64 cycles

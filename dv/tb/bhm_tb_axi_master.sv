@@ -73,14 +73,29 @@ module bhm_tb_axi_master
   longint b_count;
   longint r_beats;
   longint r_err;
+  longint r_bursts;
   longint rd_lat_max;
   longint rd_lat_last;
+  longint rd_lat_sum;
+  longint rd_lat_count;
   longint ar_time[256][$];
   bit     r_first[256];
   longint last_ar_cycle;
   // cycles a valid waited for ready
   longint aw_wait;
   longint w_wait;
+  longint ar_wait;
+
+  function automatic perf_sample_t sample(bit read);
+    perf_sample_t s;
+    s.lines = read ? r_beats : w_lines;
+    s.bursts = read ? r_bursts : b_count;
+    s.addr_wait = read ? ar_wait : aw_wait;
+    s.data_wait = read ? 0 : w_wait;
+    s.latency_sum = read ? rd_lat_sum : 0;
+    s.latency_count = read ? rd_lat_count : 0;
+    return s;
+  endfunction
 
   function automatic int idle();
     return aw_q.size() == 0 && ar_q.size() == 0 && w_q.size() == 0 && !o_awvalid && !o_arvalid &&
@@ -196,13 +211,17 @@ module bhm_tb_axi_master
         if (r_first[i_rid] && ar_time[i_rid].size() > 0) begin
           rd_lat_last = i_cycle - ar_time[i_rid][0];
           if (rd_lat_last > rd_lat_max) rd_lat_max = rd_lat_last;
+          rd_lat_sum += rd_lat_last;
+          rd_lat_count++;
         end
         r_first[i_rid] = i_rlast;
+        if (i_rlast) r_bursts++;
         if (i_rlast && ar_time[i_rid].size() > 0) void'(ar_time[i_rid].pop_front());
       end
 
       if (o_awvalid && !i_awready) aw_wait++;
       if (o_wvalid && !i_wready) w_wait++;
+      if (o_arvalid && !i_arready) ar_wait++;
 
       // next cycle
       if (!(o_awvalid && !i_awready)) begin

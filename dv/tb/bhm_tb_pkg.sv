@@ -147,6 +147,16 @@ package bhm_tb_pkg;
     bit         last;
   } wbeat_t;
 
+  // running counts of one port's write or read stream, sampled at both ends of a measurement
+  typedef struct {
+    longint lines;
+    longint bursts;
+    longint addr_wait;
+    longint data_wait;
+    longint latency_sum;
+    longint latency_count;
+  } perf_sample_t;
+
   function automatic int user_of(int req_id, bit ro, bit ido, bit ns, bit poison);
     return (int'(poison) << 19) | (int'(ns) << 18) | (int'(ido) << 17) | (int'(ro) << 16) |
            (req_id & 32'hffff);

@@ -113,15 +113,6 @@
     endcase
   endfunction
 
-  function automatic longint wait_cycles(int p, int channel);
-    case (p)
-      0: return channel == 0 ? g_port[0].u_master.aw_wait : g_port[0].u_master.w_wait;
-      1: return channel == 0 ? g_port[1].u_master.aw_wait : g_port[1].u_master.w_wait;
-      2: return channel == 0 ? g_port[2].u_master.aw_wait : g_port[2].u_master.w_wait;
-      default: return channel == 0 ? g_port[3].u_master.aw_wait : g_port[3].u_master.w_wait;
-    endcase
-  endfunction
-
   function automatic longint rd_lat_last(int p);
     case (p)
       0: return g_port[0].u_master.rd_lat_last;
@@ -952,17 +943,67 @@
   endfunction
 `endif
 
+  // line rate of the streaming tests, the requirement's figure for every port
+  localparam real PERF_LINE_RATE = 0.76;
+
+  function automatic perf_sample_t perf_sample(int p, bit read);
+    case (p)
+      0: return g_port[0].u_master.sample(read);
+      1: return g_port[1].u_master.sample(read);
+      2: return g_port[2].u_master.sample(read);
+      default: return g_port[3].u_master.sample(read);
+    endcase
+  endfunction
+
+  function automatic void perf_open(bit read, output perf_sample_t start[NPORT]);
+    for (int p = 0; p < NPORT; p++) start[p] = perf_sample(p, read);
+  endfunction
+
+  // prints each port's figures since perf_open and returns the lowest line rate
+  function automatic real perf_close(bit read, perf_sample_t start[NPORT], longint window);
+    perf_sample_t now;
+    real rate;
+    real lowest = 1.0e9;
+    int lowest_port = 0;
+    longint latency_sum = 0;
+    longint latency_count = 0;
+    for (int p = 0; p < NPORT; p++) begin
+      now = perf_sample(p, read);
+      rate = real'(now.lines - start[p].lines) / real'(window);
+      if (read) begin
+        $display("port %0d: %0d lines returned in %0d cycles, %.3f lines per cycle (target %.2f), %0d bursts completed, ARVALID waited %0d cycles, AR to first R %.1f cycles on average",
+                 p, now.lines - start[p].lines, window, rate, PERF_LINE_RATE,
+                 now.bursts - start[p].bursts, now.addr_wait - start[p].addr_wait,
+                 real'(now.latency_sum - start[p].latency_sum) /
+                 real'(now.latency_count - start[p].latency_count));
+      end else begin
+        $display("port %0d: %0d lines accepted in %0d cycles, %.3f lines per cycle (target %.2f), %0d bursts completed, AWVALID waited %0d cycles, WVALID waited %0d cycles",
+                 p, now.lines - start[p].lines, window, rate, PERF_LINE_RATE,
+                 now.bursts - start[p].bursts, now.addr_wait - start[p].addr_wait,
+                 now.data_wait - start[p].data_wait);
+      end
+      latency_sum += now.latency_sum - start[p].latency_sum;
+      latency_count += now.latency_count - start[p].latency_count;
+      if (rate < lowest) begin
+        lowest = rate;
+        lowest_port = p;
+      end
+    end
+    $display("lowest rate %.3f lines per cycle, port %0d (target %.2f)", lowest, lowest_port,
+             PERF_LINE_RATE);
+    if (read)
+      $display("AR to first R %.1f cycles on average over %0d bursts of the four ports",
+               real'(latency_sum) / real'(latency_count), latency_count);
+    return lowest;
+  endfunction
+
   // four ports stream ordered 256-byte writes to distinct lines while agents check flags
   task automatic t_perf_write();
-    longint start_lines[NPORT];
-    longint start_b[NPORT];
-    longint start_aw[NPORT];
-    longint start_w[NPORT];
+    perf_sample_t start[NPORT];
     longint next_addr[NPORT];
     longint window = 20000;
     longint warm = 2000;
     longint t_start;
-    real rate;
     bit miss = 1'b0;
     for (int p = 0; p < NPORT; p++) next_addr[p] = COH_BASE + 64'h0100_0000 * (p + 1);
     // +no_agents measures the ports alone, for diagnosis only
@@ -987,12 +1028,7 @@
         wp_from = cycle;
         wp_on = 1'b1;
 `endif
-        for (int p = 0; p < NPORT; p++) begin
-          start_lines[p] = w_lines(p);
-          start_b[p] = b_done(p);
-          start_aw[p] = wait_cycles(p, 0);
-          start_w[p] = wait_cycles(p, 1);
-        end
+        perf_open(1'b0, start);
         repeat (window) @(posedge clk);
 `ifndef BHM_TB_NO_PROBE
         wp_on = 1'b0;
@@ -1000,13 +1036,7 @@
 `endif
         $display("agents: %0d flag-after-data loads, %0d inbound snoops, longest answer %0d cycles",
                  u_fabric.agent_ops.sum(), u_fabric.isnp_count, u_fabric.isnp_max);
-        for (int p = 0; p < NPORT; p++) begin
-          rate = real'(w_lines(p) - start_lines[p]) / real'(window);
-          $display("port %0d: %0d lines accepted in %0d cycles, %.3f lines per cycle (target 0.76), %0d bursts completed, AWVALID waited %0d cycles, WVALID waited %0d cycles",
-                   p, w_lines(p) - start_lines[p], window, rate, b_done(p) - start_b[p],
-                   wait_cycles(p, 0) - start_aw[p], wait_cycles(p, 1) - start_w[p]);
-          if (rate < 0.76) miss = 1'b1;
-        end
+        if (perf_close(1'b0, start, window) < PERF_LINE_RATE) miss = 1'b1;
       end
     join
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 0;
@@ -1241,6 +1271,7 @@
   `include "bhm_tb_tests_holders.svh"
   `include "bhm_tb_tests_refetch.svh"
   `include "bhm_tb_tests_nonsnooped.svh"
+  `include "bhm_tb_tests_perf_read.svh"
 
   initial begin
     int seed = 1;
@@ -1274,6 +1305,7 @@
       "reset_traffic": t_reset_traffic();
       "perf_write": t_perf_write();
       "perf_read_latency": t_perf_read_latency();
+      "perf_read": t_perf_read();
       "mem_errors": t_mem_errors();
       "m1": t_m1();
       "r2_nonsnoop_read": t_r2_nonsnoop_read();
