@@ -223,14 +223,20 @@ line is queued or waiting for its entry, the line is sent in its issue cycle wit
 bhm_dat offers, and the entry is taken in the next cycle. This relies on an offered index staying
 offered until it is taken. Every read line carries the first and last byte that its beats
 return in the line (its byte span), worked out once per burst and taken whole for the lines between
-the first and the last. A WRAP burst that comes back to its first line returns the bytes below its
-start address on that second visit. A failed burst takes one local entry and sends nothing. A non-snooped read whose ordering point has
-not passed at issue is sent with its stale flag set. Burst tags come from a 64-entry free list.
+the first and the last. A WRAP burst that starts inside a line of a larger container sends that
+line once, as the first of its lines and with the whole line as its span. Such a burst takes one of
+the R unit's two stash entries when its first line issues, and a third such burst waits at issue
+until an entry is freed. A failed burst takes one local entry and sends nothing. A non-snooped read
+whose ordering point has not passed at issue is sent with its stale flag set. Burst tags come from
+a 64-entry free list.
 
 The R unit takes delivered lines into a two-entry buffer and cuts each into its beats (narrow,
 unaligned and WRAP included). A line delivered into an empty buffer gives its first beat in the
 next cycle. RUSER of a beat is the OR of the poison bits of its active lanes. A
-failed burst answers all its beats from its one entry.
+failed burst answers all its beats from its one entry. A burst that comes back to its start line
+copies that line, with its poison bits and response, into its stash entry when the first beats
+leave it. After the burst's last delivered line, the remaining beats are cut from the stash while
+the next delivered line waits, and the last beat frees the entry.
 
 Error events of the AW side, the gatherer and the AR side are merged round-robin into a small
 queue, which stalls its sources when full.
@@ -775,6 +781,10 @@ Storage
      - flops
    * - write burst table and line map
      - 64 bursts, 256 lines
+     - bhm_port
+     - flops
+   * - read start line stash
+     - 2 x (512 data + 64 poison + 2 response)
      - bhm_port
      - flops
 

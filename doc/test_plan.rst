@@ -846,6 +846,11 @@ completions, and checks every line, allocation and response against the AXI burs
      - A drain request stops AW and AR, and the port reports idle once empty.
    * - port_ro
      - RO mode attributes.
+   * - port_wrap_revisit
+     - WRAP reads of sizes 8 to 32 bytes that start inside a line of a container of 2 to 8 lines,
+       among other reads on 16 IDs. Each read sends exactly one line per line touched, the start
+       line with its whole span, and every beat of the start line returns data of its one
+       delivered line.
 
 Ordering unit (bhm_ord)
 -----------------------

@@ -55,6 +55,8 @@ module bhm_port_ar
     output rstate_t    o_state,
     input  logic       i_tag_free_valid,
     input  burst_tag_t i_tag_free,
+    input  logic       i_stash_free_valid,
+    input  stash_idx_t i_stash_free,
 
     // error event
     output logic     o_err_valid,
@@ -94,6 +96,7 @@ module bhm_port_ar
   ax_req_t                                      r1_req_r;
   logic                                         r1_spec_r;
   logic                                         r1_illegal_r;
+  logic                                         r1_revisit_r;
   logic                                         r1_cross_r;
   page_off_t                                    r1_wrap_mask_r;
   byte_span_t                                   r1_span_r;
@@ -121,6 +124,13 @@ module bhm_port_ar
   burst_tag_t                                   free_wr_r;
   logic         [ FREE_CNT_W-1:0]               free_count_r;
   logic                                         tag_pop;
+
+  // start line stash entries of the r unit
+  logic         [STASH_SLOTS-1:0]               stash_busy_r;
+  logic                                         stash_have;
+  stash_idx_t                                   stash_pick;
+  logic                                         stash_take;
+  logic                                         stash_ok;
 
   // read return allocation
   logic                                         rda_valid_r;
@@ -240,10 +250,11 @@ module bhm_port_ar
   assign r1_wrap_lines = r1_wrap_mask_r[PAGE_OFFSET_W-1:LINE_OFFSET_W];
   assign r1_line_next = (r1_line_r & ~r1_wrap_lines) | ((r1_line_r + 1'b1) & r1_wrap_lines);
   assign r1_tag = r1_first_r ? free_r[free_rd_r] : r1_tag_r;
+  assign stash_ok = !r1_revisit_r || r1_fail || stash_have;
 
   assign issue = r1_valid_r && r1_point_valid_r && (!rda_valid_r || rda_hs) &&
                  (int'(queue_count) + int'(rda_valid_r) < RLINE_DEPTH) &&
-                 (!r1_first_r || (free_count_r != '0 && (!r1_fail || !err_valid_r)));
+                 (!r1_first_r || (free_count_r != '0 && (!r1_fail || !err_valid_r) && stash_ok));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -258,6 +269,7 @@ module bhm_port_ar
       r1_req_r         <= src_req;
       r1_spec_r        <= src_spec;
       r1_illegal_r     <= src_shape.illegal;
+      r1_revisit_r     <= src_shape.revisit;
       r1_cross_r       <= src_shape.cross_4k;
       r1_wrap_mask_r   <= src_shape.wrap_mask;
       r1_span_r        <= src_span;
@@ -266,7 +278,7 @@ module bhm_port_ar
       r1_point_r       <= src_point;
       r1_first_r       <= 1'b1;
       r1_line_r        <= src_req.addr[PAGE_OFFSET_W-1:LINE_OFFSET_W];
-      r1_left_r        <= src_shape.lines + line_count_t'(src_shape.revisit);
+      r1_left_r        <= src_shape.lines;
     end else begin
       if (!r1_point_valid_r && i_alloc_count == r1_seen_r) begin
         r1_point_valid_r <= 1'b1;
@@ -309,9 +321,34 @@ module bhm_port_ar
 
   assign tag_pop = issue && r1_first_r;
 
+  // a burst that revisits its start line takes a stash entry at its first line, and the r unit
+  // frees it with the last beat. the start line is sent once, and its data serves both visits
+  always_comb begin
+    stash_pick = '0;
+    for (int k = STASH_SLOTS - 1; k >= 0; k--) begin
+      if (!stash_busy_r[k]) stash_pick = STASH_W'(k);
+    end
+  end
+
+  assign stash_have = !(&stash_busy_r);
+  assign stash_take = tag_pop && r1_revisit_r && !r1_fail;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_busy_r <= '0;
+    end else begin
+      if (i_stash_free_valid) begin
+        stash_busy_r[i_stash_free] <= 1'b0;
+      end
+      if (stash_take) begin
+        stash_busy_r[stash_pick] <= 1'b1;
+      end
+    end
+  end
+
   // burst state for the r beats
   assign o_state_valid = tag_pop;
-  assign o_state_tag = r1_tag;
+  assign o_state_tag   = r1_tag;
 
   always_comb begin
     o_state           = '0;
@@ -321,6 +358,8 @@ module bhm_port_ar
     o_state.size      = r1_req_r.size;
     o_state.wrap_mask = r1_wrap_mask_r;
     o_state.beats     = beat_count_t'(r1_req_r.len) + 1'b1;
+    o_state.revisit   = r1_revisit_r && !r1_fail;
+    o_state.stash     = stash_pick;
   end
 
   // the line of the issue cycle, sent at once when nothing is queued ahead of it
@@ -518,7 +557,7 @@ module bhm_port_ar
   assign o_rd_wait = rd_wait_r;
   assign o_rd_point = rd_point_r;
   assign o_idle        = !skid_valid_r && !r1_valid_r && !rda_valid_r && queue_empty &&
-                         (free_count_r == FREE_CNT_W'(MAX_BURSTS));
+                         (free_count_r == FREE_CNT_W'(MAX_BURSTS)) && (stash_busy_r == '0);
 
 `ifndef SYNTHESIS
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_credit_check
@@ -552,6 +591,13 @@ module bhm_port_ar
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tag_free_valid |-> int'(free_count_r) < MAX_BURSTS)
   else $error("burst tag returned to a full free list");
+  a_stash_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stash_take |-> !stash_busy_r[stash_pick])
+  else $error("stash entry taken while in use");
+  a_stash_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_stash_free_valid |-> stash_busy_r[i_stash_free])
+  else $error("stash entry freed while not in use");
   a_point_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r1_valid_r && !r1_point_valid_r |-> COUNT_W'(r1_seen_r - i_alloc_count) <= COUNT_W'(3))

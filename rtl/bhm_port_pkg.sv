@@ -7,6 +7,8 @@ package bhm_port_pkg;
   localparam int BEATS_W = AXI_LEN_W + 1;
   localparam int MAX_SIZE = LINE_OFFSET_W;
   localparam int FIXED_BEATS_MAX = 16;
+  localparam int STASH_SLOTS = 2;
+  localparam int STASH_W = $clog2(STASH_SLOTS);
 
   typedef logic [PAGE_OFFSET_W-1:0] page_off_t;
   typedef logic [PAGE_LINE_W-1:0] page_line_t;
@@ -15,6 +17,7 @@ package bhm_port_pkg;
   typedef logic [BURST_TAG_W-1:0] burst_tag_t;
   typedef logic [BURST_LINES_W-1:0] line_count_t;
   typedef logic [BEATS_W-1:0] beat_count_t;
+  typedef logic [STASH_W-1:0] stash_idx_t;
 
   // request as taken at the handshake, with the modes sampled there
   typedef struct packed {
@@ -30,8 +33,8 @@ package bhm_port_pkg;
     timeout_t              timeout;
   } ax_req_t;
 
-  // burst shape; a wrap that starts inside a line comes back to it with its last beats,
-  // so its beats visit lines + revisit lines
+  // burst shape; a wrap that starts inside a line of a larger container comes back to that
+  // line with its last beats (revisit)
   typedef struct packed {
     logic        illegal;
     logic        cross_4k;
@@ -83,7 +86,8 @@ package bhm_port_pkg;
     rline_t             line;
   } rline_entry_t;
 
-  // R beat state of one read burst
+  // R beat state of one read burst. a revisit burst keeps its start line in a stash entry for
+  // the beats after the wrap
   typedef struct packed {
     axi_id_t               id;
     logic                  failed;
@@ -91,6 +95,8 @@ package bhm_port_pkg;
     logic [AXI_SIZE_W-1:0] size;
     page_off_t             wrap_mask;
     beat_count_t           beats;
+    logic                  revisit;
+    stash_idx_t            stash;
   } rstate_t;
 
   // byte lanes of a beat at offset within a line
@@ -173,8 +179,8 @@ package bhm_port_pkg;
     return shape;
   endfunction
 
-  // first byte of the first line and last byte of the last line that a read burst returns. a
-  // wrap container larger than a line ends on the byte before its start, in the line it began in
+  // first byte of the first line and last byte of the last line that a read burst returns. every
+  // line of a wrap container larger than a line is returned whole
   function automatic byte_span_t burst_span(logic [LINE_OFFSET_W-1:0] start,
                                             logic [AXI_LEN_W-1:0] len, logic [AXI_SIZE_W-1:0] size,
                                             logic [1:0] burst);
@@ -193,7 +199,8 @@ package bhm_port_pkg;
       end
       BURST_WRAP: begin
         if (total > BURST_BYTES_W'(LINE_BYTES)) begin
-          span.hi = start - 1'b1;
+          span.lo = '0;
+          span.hi = '1;
         end else begin
           span.lo = start & ~extent;
           span.hi = start | extent;

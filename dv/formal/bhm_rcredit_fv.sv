@@ -35,50 +35,71 @@ module bhm_rcredit_fv
     end
   end
 
+  // stash entries come back after any delay
+  logic                         state_valid;
+  rstate_t                      state;
+  logic       [STASH_SLOTS-1:0] stash_held_r;
+  logic                         stash_free_valid;
+  stash_idx_t                   stash_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stash_held_r <= '0;
+    end else begin
+      if (stash_free_valid) stash_held_r[stash_free] <= 1'b0;
+      if (state_valid && state.revisit) stash_held_r[state.stash] <= 1'b1;
+    end
+  end
+
+  assign stash_free       = stash_idx_t'(i_stim[12+:STASH_W]);
+  assign stash_free_valid = i_stim[3] && stash_held_r[stash_free];
+
   // no writes outstanding, so every read passes its ordering point at once. burst tags are not
   // returned, and the reset that comes every few thousand cycles gives them back
   bhm_port_ar u_port_ar (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_windows       (i_stim[512+:$bits(window_t)*NUM_WINDOWS]),
-      .i_mode          (ord_mode_e'(i_stim[4+:2] % 3)),
-      .i_spec_en       (i_stim[6]),
-      .i_poison_fatal  (i_stim[7]),
-      .i_timeout       (timeout_t'(i_stim[16+:$bits(timeout_t)])),
-      .i_drain         (1'b0),
-      .i_arvalid       (i_stim[0]),
-      .o_arready       (),
-      .i_arid          (i_stim[32+:AXI_ID_W]),
-      .i_araddr        (i_stim[64+:ADDR_W]),
-      .i_arlen         (i_stim[128+:AXI_LEN_W] & 8'h0f),
-      .i_arsize        (i_stim[136+:AXI_SIZE_W]),
-      .i_arburst       (i_stim[140+:2]),
-      .i_arlock        (i_stim[142]),
-      .i_aruser        (i_stim[160+:AXUSER_W]),
-      .i_aw_hs         (1'b0),
-      .i_aw_hs_count   ('0),
-      .i_alloc_count   ('0),
-      .i_tail          ('0),
-      .i_heads         ('0),
-      .o_rd_wait       (),
-      .o_rd_point      (),
-      .i_rd_alloc_ready(offer_r),
-      .i_rd_alloc_idx  (offer_idx_r),
-      .o_rd_alloc_valid(alloc_valid),
-      .o_rd_alloc      (),
-      .o_rline_valid   (rline_valid),
-      .o_rline_slice   (rline_slice),
-      .o_rline         (),
-      .i_rline_credit  (credit),
-      .o_state_valid   (),
-      .o_state_tag     (),
-      .o_state         (),
-      .i_tag_free_valid(1'b0),
-      .i_tag_free      ('0),
-      .o_err_valid     (),
-      .i_err_ready     (i_stim[2]),
-      .o_err           (),
-      .o_idle          ()
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_windows         (i_stim[512+:$bits(window_t)*NUM_WINDOWS]),
+      .i_mode            (ord_mode_e'(i_stim[4+:2] % 3)),
+      .i_spec_en         (i_stim[6]),
+      .i_poison_fatal    (i_stim[7]),
+      .i_timeout         (timeout_t'(i_stim[16+:$bits(timeout_t)])),
+      .i_drain           (1'b0),
+      .i_arvalid         (i_stim[0]),
+      .o_arready         (),
+      .i_arid            (i_stim[32+:AXI_ID_W]),
+      .i_araddr          (i_stim[64+:ADDR_W]),
+      .i_arlen           (i_stim[128+:AXI_LEN_W] & 8'h0f),
+      .i_arsize          (i_stim[136+:AXI_SIZE_W]),
+      .i_arburst         (i_stim[140+:2]),
+      .i_arlock          (i_stim[142]),
+      .i_aruser          (i_stim[160+:AXUSER_W]),
+      .i_aw_hs           (1'b0),
+      .i_aw_hs_count     ('0),
+      .i_alloc_count     ('0),
+      .i_tail            ('0),
+      .i_heads           ('0),
+      .o_rd_wait         (),
+      .o_rd_point        (),
+      .i_rd_alloc_ready  (offer_r),
+      .i_rd_alloc_idx    (offer_idx_r),
+      .o_rd_alloc_valid  (alloc_valid),
+      .o_rd_alloc        (),
+      .o_rline_valid     (rline_valid),
+      .o_rline_slice     (rline_slice),
+      .o_rline           (),
+      .i_rline_credit    (credit),
+      .o_state_valid     (state_valid),
+      .o_state_tag       (),
+      .o_state           (state),
+      .i_tag_free_valid  (1'b0),
+      .i_tag_free        ('0),
+      .i_stash_free_valid(stash_free_valid),
+      .i_stash_free      (stash_free),
+      .o_err_valid       (),
+      .i_err_ready       (i_stim[2]),
+      .o_err             (),
+      .o_idle            ()
   );
 
   logic [NUM_SLICES-1:0]       arrive;

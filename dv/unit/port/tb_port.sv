@@ -48,7 +48,8 @@ module tb_port;
     int                      line_last_beat[$];
     logic            [511:0] line_data     [$];
     logic            [ 63:0] line_strb     [$];
-    int                      visit_of_beat [$];
+    int                      line_of_beat  [$];
+    bit                      revisit;
 
     // write data as driven
     logic            [511:0] wdata         [$];
@@ -78,7 +79,7 @@ module tb_port;
 
   class entry_c;
     burst_c              b;
-    int                  visit;
+    int                  line_num;
     int unsigned         idx;
     bit                  local_only;
     bit                  lined;
@@ -300,6 +301,8 @@ module tb_port;
   int          n_b;
   int          n_rlast;
   int          n_err;
+  int          n_revisit;
+  int          exp_rlines;
   int          perf_wr_burst;
   int          perf_rd_burst;
   int          perf_wr_line;
@@ -436,7 +439,6 @@ module tb_port;
     bit illegal;
     bit crosses;
     int w;
-    int n_lines;
     longint unsigned lines_seen[$];
     int last_touch[$];
     logic [511:0] ldata[$];
@@ -474,7 +476,8 @@ module tb_port;
     b.line_last_beat.delete();
     b.line_data.delete();
     b.line_strb.delete();
-    b.visit_of_beat.delete();
+    b.line_of_beat.delete();
+    b.revisit = 1'b0;
     if (illegal) return;
 
     // beat addresses and byte lanes
@@ -495,17 +498,22 @@ module tb_port;
       b.upper.push_back(int'(an_aligned % BUS_BYTES + nb - 1));
     end
 
-    // read visits: a new one whenever the beat leaves the line of the previous beat
-    n_lines = 0;
-    for (int n = 0; n <= int'(b.len); n++) begin
-      line = b.beat_addr[n] >> 6;
-      if (n == 0 || line != (b.beat_addr[n-1] >> 6)) begin
-        if (!b.is_write) b.line_addr.push_back(line);
-        n_lines++;
+    // read lines in the order of their first beat; a wrap that comes back to its start line
+    // reads it from the same line transaction
+    if (!b.is_write) begin
+      for (int n = 0; n <= int'(b.len); n++) begin
+        int slot = -1;
+        line = b.beat_addr[n] >> 6;
+        for (int i = 0; i < b.line_addr.size(); i++) if (b.line_addr[i] == line) slot = i;
+        if (slot < 0) begin
+          b.line_addr.push_back(line);
+          slot = b.line_addr.size() - 1;
+        end
+        b.line_of_beat.push_back(slot);
       end
-      b.visit_of_beat.push_back(n_lines - 1);
+      b.revisit = b.line_of_beat[b.len] == 0 && b.line_addr.size() > 1;
+      return;
     end
-    if (!b.is_write) return;
 
     // write lines: bytes merged in beat order, each line sent after its last beat
     for (int n = 0; n <= int'(b.len); n++) begin
@@ -611,6 +619,17 @@ module tb_port;
         end
         default: ;
       endcase
+      // a wrap that starts inside a line of a larger container and comes back to it
+      if (test_name == "wrap" && !is_write && want == INJ_NONE && chance(60)) begin
+        b.burst = 2;
+        b.lock  = 1'b0;
+        b.size  = $urandom_range(5, 3);
+        if (b.size == 3) b.len = 15;
+        else if (b.size == 4) b.len = chance(50) ? 7 : 15;
+        else b.len = (1 << $urandom_range(4, 2)) - 1;
+        b.addr = (b.addr >> b.size) << b.size;
+        if (b.addr % 64 == 0) b.addr += 64'd1 << b.size;
+      end
       if (is_write) begin
         b.wdata.delete();
         b.wstrb.delete();
@@ -771,13 +790,16 @@ module tb_port;
         fail("rd_alloc of a failed read");
     end else begin
       if (rd_alloc.local_only || rd_alloc.resp != RESP_OKAY) fail("rd_alloc of a good read");
+      if (k == b.line_addr.size() - 1 && !rd_alloc.last)
+        fail($sformatf("read at %h takes more line entries than the %0d lines it touches", b.addr,
+                       b.line_addr.size()));
       if (rd_alloc.last != (k == b.line_addr.size() - 1)) fail("rd_alloc last flag");
     end
     if (idx_busy[rd_alloc.rd_idx]) fail("rd_alloc index in use");
     idx_busy[rd_alloc.rd_idx] = 1'b1;
     e = new();
     e.b = b;
-    e.visit = k;
+    e.line_num = k;
     e.idx = rd_alloc.rd_idx;
     e.local_only = rd_alloc.local_only;
     e.lined = 1'b0;
@@ -801,15 +823,15 @@ module tb_port;
     e = idx_map[int'(rline.rd_idx)];
     b = e.b;
     if (e.local_only || e.lined) fail("rline for a local or already sent entry");
-    if (e.visit != b.rline_count) fail("rline out of line order");
+    if (e.line_num != b.rline_count) fail("rline out of line order");
     b.rline_count++;
     if (rline.port != PORT_W'(PORT)) fail("rline port");
-    if (longint'(rline.addr) != b.line_addr[e.visit])
-      fail($sformatf("rline addr %h, expected %h", rline.addr, b.line_addr[e.visit]));
+    if (longint'(rline.addr) != b.line_addr[e.line_num])
+      fail($sformatf("rline addr %h, expected %h", rline.addr, b.line_addr[e.line_num]));
     if (rline.snoop != b.snoop || rline.spec != cfg.spec_en || rline.poison_fatal != cfg.poison_fatal ||
         rline.timeout != cfg.timeout)
       fail("rline attributes");
-    if (int'(rline_slice) != ref_slice(b.line_addr[e.visit])) fail("rline slice");
+    if (int'(rline_slice) != ref_slice(b.line_addr[e.line_num])) fail("rline slice");
     if (r_inflight[rline_slice] >= XQ_DEPTH) fail("rline sent without a credit");
     if (!rline.snoop && head_hist.size() >= 3) begin
       bit ido_read = mode == ORD_RO_IDO && b.ido;
@@ -824,7 +846,7 @@ module tb_port;
     if (rline.snoop && rline.stale) fail("snooped read marked stale");
     lanes = '0;
     for (int n = 0; n <= int'(b.len); n++) begin
-      if (b.visit_of_beat[n] == e.visit) begin
+      if (b.line_of_beat[n] == e.line_num) begin
         for (int lane = b.lower[n]; lane <= b.upper[n]; lane++) lanes[lane] = 1'b1;
       end
     end
@@ -839,7 +861,7 @@ module tb_port;
     e.resp = (u < 95) ? RESP_OKAY : (u < 98) ? RESP_SLVERR : RESP_DECERR;
     e.data = (e.resp == RESP_OKAY) ? rand_line() : '0;
     e.pois = (e.resp == RESP_OKAY && chance(10)) ? rand_mask() : '0;
-    if (e.visit == 0) begin
+    if (e.line_num == 0) begin
       lat = cycle - b.hs_cycle;
       if (lat > max_rline_lat) max_rline_lat = lat;
     end
@@ -893,7 +915,7 @@ module tb_port;
     if (slot < 0) fail($sformatf("R for id %0d with no read outstanding", rid));
     b = rd_out[slot];
     n = b.beats_out;
-    v = b.fail ? 0 : b.visit_of_beat[n];
+    v = b.fail ? 0 : b.line_of_beat[n];
     if (v >= b.vdata.size()) fail("R beat before its line was delivered");
     if (n == 0 && b.vcycle[0] >= 0 && cycle - b.vcycle[0] > max_r_lat)
       max_r_lat = cycle - b.vcycle[0];
@@ -914,6 +936,7 @@ module tb_port;
     if (rlast) begin
       rd_out.delete(slot);
       n_rlast++;
+      if (b.revisit && !b.fail) n_revisit++;
     end
   endtask
 
@@ -977,6 +1000,7 @@ module tb_port;
       b.hs_cycle = cycle;
       b.point = ref_tail;
       if (b.fail) b.line_addr = '{0};
+      else exp_rlines += b.line_addr.size();
       exp_rda.push_back(b);
       rd_out.push_back(b);
       if (b.code != ERR_NONE) exp_err.push_back(make_evt(b, b.code));
@@ -1017,7 +1041,7 @@ module tb_port;
       b.vresp.push_back(dlv_cur.resp);
       b.vcycle.push_back(rvalid ? -1 : cycle);
       idx_busy[dlv_cur.idx] = 1'b0;
-      if (b.fail || dlv_cur.visit == b.line_addr.size() - 1) tag_live[b.tag] = 1'b0;
+      if (b.fail || dlv_cur.line_num == b.line_addr.size() - 1) tag_live[b.tag] = 1'b0;
       idx_map.delete(int'(dlv_cur.idx));
       for (int i = 0; i < rd_entries.size(); i++) begin
         if (rd_entries[i] == dlv_cur) begin
@@ -1104,7 +1128,7 @@ module tb_port;
         rd_deliver_valid  <= 1'b1;
         rd_deliver.rd_idx <= RD_IDX_W'(e.idx);
         rd_deliver.burst  <= BURST_TAG_W'(e.b.tag);
-        rd_deliver.last   <= e.b.fail || e.visit == e.b.line_addr.size() - 1;
+        rd_deliver.last   <= e.b.fail || e.line_num == e.b.line_addr.size() - 1;
         rd_deliver.resp   <= e.resp;
         rd_deliver.poison <= e.pois;
         rd_deliver.data   <= e.data;
@@ -1212,6 +1236,7 @@ module tb_port;
     n_ar = 0;
     n_wline = 0;
     n_rline = 0;
+    exp_rlines = 0;
     perf_wr_burst = 0;
     perf_rd_burst = 0;
     perf_wr_line = 0;
@@ -1319,6 +1344,8 @@ module tb_port;
     ord_tail = 0;
     head = 0;
     stream_first = -1;
+    n_revisit = 0;
+    exp_rlines = 0;
     stream_last = 0;
     stream_lines = 0;
     max_rline_lat = 0;
@@ -1399,6 +1426,12 @@ module tb_port;
       fail("expected port outputs never came");
     if (perf_wr_burst != n_aw || perf_rd_burst != n_ar || perf_wr_line != n_wline || perf_rd_line != n_rline)
       fail("performance pulses do not match the traffic");
+    if (n_rline != exp_rlines)
+      fail($sformatf("%0d read lines sent for reads that touch %0d lines", n_rline, exp_rlines));
+    if (test_name == "wrap") begin
+      $display("%0d of %0d reads came back to their start line", n_revisit, n_ar);
+      if (n_revisit < n_ar / 4) fail("too few wrap reads that come back to their start line");
+    end
     if (test_name == "stream") begin
       real rate;
       rate = real'(stream_lines) / real'(stream_last - stream_first + 1);
