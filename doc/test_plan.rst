@@ -2798,7 +2798,7 @@ The simulation half is one Verilator testbench (``dv/formal/bhm_fv_tb.sv``) that
 at the sizes of its proofs, all driven by the same random stimulus. It applies a reset in about one
 cycle of 2,000 and runs 200,000 cycles on each of the seeds 1, 2 and 3 with the unit's own
 assertions on. A run passes when it prints ``TEST PASSED`` and reports no error. The credit
-wrappers also print the number of lines sent (99,176 writes and 1,267 reads with seed 1, the reads
+wrappers also print the number of lines sent (99,176 writes and 1,266 reads with seed 1, the reads
 being limited by the burst tags). The inbound snoop queue wrapper draws its environment at every
 reset, so about half of the cycles run under the bounded environment and check the answer bound.
 
