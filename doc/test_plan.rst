@@ -855,6 +855,11 @@ completions, and checks every line, allocation and response against the AXI burs
      - A drain request stops AW and AR, and the port reports idle once empty.
    * - port_ro
      - RO mode attributes.
+   * - port_wrap_revisit
+     - WRAP reads of sizes 8 to 32 bytes that start inside a line of a container of 2 to 8 lines,
+       among other reads on 16 IDs. Each read sends exactly one line per line touched, the start
+       line with its whole span, and every beat of the start line returns data of its one
+       delivered line.
 
 Ordering unit (bhm_ord)
 -----------------------
@@ -2812,7 +2817,7 @@ The simulation half is one Verilator testbench (``dv/formal/bhm_fv_tb.sv``) that
 at the sizes of its proofs, all driven by the same random stimulus. It applies a reset in about one
 cycle of 2,000 and runs 200,000 cycles on each of the seeds 1, 2 and 3 with the unit's own
 assertions on. A run passes when it prints ``TEST PASSED`` and reports no error. The credit
-wrappers also print the number of lines sent (99,176 writes and 1,267 reads with seed 1, the reads
+wrappers also print the number of lines sent (99,176 writes and 1,266 reads with seed 1, the reads
 being limited by the burst tags). The inbound snoop queue wrapper draws its environment at every
 reset, so about half of the cycles run under the bounded environment and check the answer bound.
 
