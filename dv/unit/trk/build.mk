@@ -9,14 +9,14 @@ slice_small_TOP    := tb_slice
 slice_small_SRCS   := $(SLICE_CORE_SRCS) dv/unit/trk/tb_slice.sv
 slice_small_CSRCS  :=
 slice_small_VFLAGS := -Idv/unit/trk -GRD_TRK=16 -GWR_TRK=8
-slice_small_DEPS   := dv/unit/trk/tb_slice_tests.svh
+slice_small_DEPS   := dv/unit/trk/tb_slice_tests.svh dv/unit/trk/tb_slice_perf.svh
 
 BUILDS += slice_full
 slice_full_TOP    := tb_slice
 slice_full_SRCS   := $(SLICE_CORE_SRCS) dv/unit/trk/tb_slice.sv
 slice_full_CSRCS  :=
 slice_full_VFLAGS := -Idv/unit/trk -GRD_TRK=128 -GWR_TRK=64
-slice_full_DEPS   := dv/unit/trk/tb_slice_tests.svh
+slice_full_DEPS   := dv/unit/trk/tb_slice_tests.svh dv/unit/trk/tb_slice_perf.svh
 
 BUILDS += quota
 quota_TOP    := tb_quota

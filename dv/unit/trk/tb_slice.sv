@@ -209,6 +209,9 @@ module tb_slice;
   // stalls of the error record channel and of each port's pulls
   bit err_hold = 1'b0;
   bit pull_hold[NUM_PORTS];
+  // pulls a port keeps outstanding at most, as its return slots allow, or 0 for no limit
+  int pull_slots = 0;
+  int pulls_out[NUM_PORTS];
 
   // line values: the coherent value, memory, and the cpu cache of one agent group
   line_data_t exp_d [line_addr_t];
@@ -333,6 +336,7 @@ module tb_slice;
   rd_t rd     [NUM_PORTS][RD_LINES];
   int  rd_tail[NUM_PORTS];
   int  rd_done_count;
+  int  rd_done_port[NUM_PORTS];
   int  rd_total;
   int  refetch_count;
   int  second_count;
@@ -951,6 +955,7 @@ module tb_slice;
         p = int'(pdata.port);
         s = int'(pdata.rd_idx);
         if (rd[p][s].st != RD_PULLING || rd[p][s].t_pull < 0) fail("answer without its pull");
+        pulls_out[p]--;
         if (pdata.refetch) begin
           rd[p][s].st = RD_PLACED;
           rd[p][s].refetches++;
@@ -989,6 +994,7 @@ module tb_slice;
             rd_err_count++;
             rd[p][s].st = RD_DONE;
             rd_done_count++;
+            rd_done_port[p]++;
           end else begin
             line_addr_t a;
             int t0;
@@ -1009,6 +1015,7 @@ module tb_slice;
             end
             rd[p][s].st = RD_DONE;
             rd_done_count++;
+            rd_done_port[p]++;
           end
         end
       end
@@ -1020,12 +1027,14 @@ module tb_slice;
         picked = 1'b0;
         for (int p = 0; p < NUM_PORTS && !picked; p++) begin
           for (int k = 0; k < RD_LINES && !picked; k++) begin
-            if (rd[p][k].st == RD_PLACED && wr_head[p] >= rd[p][k].point && !pull_hold[p]) begin
+            if (rd[p][k].st == RD_PLACED && wr_head[p] >= rd[p][k].point && !pull_hold[p] &&
+                (pull_slots == 0 || pulls_out[p] < pull_slots)) begin
               picked          = 1'b1;
               pull_port       = p;
               pull_serial     = k;
               rd[p][k].st     = RD_PULLING;
               rd[p][k].t_pull = -1;
+              pulls_out[p]++;
               pull_valid  <= 1'b1;
               pull.port   <= PORT_W'(p);
               pull.rd_idx <= RD_IDX_W'(k);
@@ -1206,6 +1215,7 @@ module tb_slice;
     void'($value$plusargs("tmo=%d", req_tmo));
     void'($value$plusargs("rerr_pct=%d", rerr_pct));
     void'($value$plusargs("wpoison_pct=%d", wpoison_pct));
+    void'($value$plusargs("pull_slots=%d", pull_slots));
     trace = $test$plusargs("trace");
     seed_dummy        = $urandom;
     first_ar_cyc      = -1;

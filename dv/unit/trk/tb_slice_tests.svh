@@ -1426,6 +1426,7 @@ task automatic run_test();
     "random":    t_random();
     "races":     t_races();
     "rate":      t_rate();
+    "read_rate": t_read_rate();
     "fail_free": t_fail_free();
     "release_count": t_release_count();
     "stale_own": t_stale_own();
