@@ -19,7 +19,6 @@ module bhm_own_buf
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     i_keep_valid,
     input  logic      [RD_TRK_W-1:0] i_keep_r,
-    output logic                     o_rbuf_busy,
 
     // memory writes
     input  logic     i_cmd_valid,
@@ -129,7 +128,7 @@ module bhm_own_buf
   end
 
   // memory data skid; snoop data has the write port, and a newer snoop line kills a
-  // queued memory line of the same tracker
+  // queued memory line of the same tracker. the live flag clears at the pop
   keep_t            skid_r      [SKID];
   logic  [SKID-1:0] skid_live_r;
   logic [SKID_W:0] skid_wp_r, skid_rp_r;
@@ -167,15 +166,14 @@ module bhm_own_buf
       skid_wp_r   <= '0;
       skid_rp_r   <= '0;
       skid_live_r <= '0;
-      o_rbuf_busy <= 1'b0;
     end else begin
       for (int k = 0; k < SKID; k++) begin
         if (snp_data && snp_rd && skid_r[k].r == RD_TRK_W'(i_snp_rsp.trk)) skid_live_r[k] <= 1'b0;
       end
+      if (skid_pop) skid_live_r[skid_rp_r[SKID_W-1:0]] <= 1'b0;
       if (skid_push) skid_live_r[skid_wp_r[SKID_W-1:0]] <= 1'b1;
       skid_wp_r   <= skid_wp_r + (SKID_W + 1)'(skid_push);
       skid_rp_r   <= skid_rp_r + (SKID_W + 1)'(skid_pop);
-      o_rbuf_busy <= !skid_empty || skid_push || keep_now || i_mrd_rsp_valid;
     end
   end
 
@@ -183,32 +181,55 @@ module bhm_own_buf
     if (skid_push) skid_r[skid_wp_r[SKID_W-1:0]] <= mrd_r;
   end
 
-  // pull answers: two slots, taken from a small command queue or directly from the memory data.
-  // the tracker's credits keep at most two answers in flight, so both slots can fill in one cycle
-  logic    pd_empty;
-  logic    pd_take;
-  logic    pd_read;
+  // pull answers: every answer in flight has a credit in the tracker, and the output register
+  // with the answer queue behind it holds them all, so neither the command queue nor the
+  // direct answers need a room check. the queue keeps its lines and their tags in two arrays,
+  // which keeps each of them under the flop limit
+  localparam int ANS_DEPTH = PD_SLOTS - 1;
+  localparam int ANS_W = $clog2(ANS_DEPTH);
+
+  typedef struct packed {
+    logic [PORT_W-1:0]   port;
+    logic [RD_IDX_W-1:0] rd_idx;
+    logic                refetch;
+    axi_resp_e           resp;
+  } ans_tag_t;
+
+  typedef struct packed {
+    line_mask_t poison;
+    line_data_t data;
+  } ans_line_t;
+
+  logic                   pd_empty;
+  logic                   pd_take;
+  logic                   pd_read;
+  logic                   pd_pending;
+  logic                   rbuf_first;
   // direct answers bypass the queue, so its direct flag is always clear
   /* verilator lint_off UNUSEDSIGNAL */
-  pd_cmd_t pd_head;
+  pd_cmd_t                pd_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    p2_v_r;
-  logic    [PORT_W-1:0]   p2_port_r;
+  logic                   p2_v_r;
+  logic    [  PORT_W-1:0] p2_port_r;
   logic    [RD_IDX_W-1:0] p2_rd_idx_r;
-  logic    p2_refetch_r;
-  axi_resp_e p2_resp_r;
-  logic    p2_read_r;
-  logic    dir_v;
-  pdata_t  dir_new;
-  logic    po_sk_v_r;
-  pdata_t  po_sk_r;
-  pdata_t  po_new;
-  logic    po_hs;
-  logic [2:0] po_used;
-  logic    out_v_nxt;
-  pdata_t  out_nxt;
-  logic    sk_v_nxt;
-  pdata_t  sk_nxt;
+  logic                   p2_refetch_r;
+  axi_resp_e              p2_resp_r;
+  logic                   p2_read_r;
+  logic                   dir_v;
+  pdata_t                 dir_new;
+  pdata_t                 po_new;
+  logic                   po_hs;
+  logic                   po_load;
+  ans_tag_t               ans_tag_r   [ANS_DEPTH];
+  ans_line_t              ans_line_r  [ANS_DEPTH];
+  logic    [   ANS_W-1:0] ans_wp_r;
+  logic    [   ANS_W-1:0] ans_rp_r;
+  logic    [     ANS_W:0] ans_count_r;
+  logic                   ans_pop;
+  logic    [         1:0] ans_push;
+  pdata_t                 ans_first;
+  pdata_t                 ans_second;
+  logic    [   ANS_W-1:0] ans_wp_nxt;
 
   bhm_fifo #(
       .WIDTH($bits(pd_cmd_t)),
@@ -229,11 +250,20 @@ module bhm_own_buf
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // the queue head waits while the memory data of its read is still on its way into the read
+  // buffer, in the keep register or the skid
+  always_comb begin
+    pd_pending = mrd_v_r && mrd_r.r == pd_head.r;
+    for (int k = 0; k < SKID; k++) begin
+      if (skid_live_r[k] && skid_r[k].r == pd_head.r) pd_pending = 1'b1;
+    end
+  end
+
+  assign pd_take = !pd_empty && !pd_pending && !(pd_read && rbuf_first);
+  assign pd_read = !pd_head.refetch && pd_head.resp == RESP_OKAY;
   assign dir_v   = i_pd_valid && i_pd.direct;
   assign po_hs   = o_pdata_valid && i_pdata_ready;
-  assign po_used = 3'(o_pdata_valid) + 3'(po_sk_v_r) + 3'(p2_v_r) + 3'(dir_v) - 3'(po_hs);
-  assign pd_take = !pd_empty && po_used < 3'd2;
-  assign pd_read = !pd_head.refetch && pd_head.resp == RESP_OKAY;
+  assign po_load = !o_pdata_valid || po_hs;
 
   always_comb begin
     po_new.port    = p2_port_r;
@@ -251,54 +281,36 @@ module bhm_own_buf
     dir_new.data    = (!i_pd.refetch && i_pd.resp == RESP_OKAY) ? mrd_r.data : '0;
   end
 
-  // the two slots in age order: what stays, then the read buffer answer, then the direct one
+  // up to two answers arrive in a cycle, the read buffer one and the direct one. the output
+  // register takes the oldest queued answer, else the first arrival, and the rest is queued
+  assign ans_wp_nxt = ANS_W'((int'(ans_wp_r) + 1) % ANS_DEPTH);
+
   always_comb begin
-    out_v_nxt = 1'b0;
-    out_nxt   = o_pdata;
-    sk_v_nxt  = 1'b0;
-    sk_nxt    = po_sk_r;
-    if (o_pdata_valid && !po_hs) begin
-      out_v_nxt = 1'b1;
-    end
-    if (po_sk_v_r) begin
-      if (!out_v_nxt) begin
-        out_v_nxt = 1'b1;
-        out_nxt   = po_sk_r;
-      end else begin
-        sk_v_nxt = 1'b1;
-      end
-    end
-    if (p2_v_r) begin
-      if (!out_v_nxt) begin
-        out_v_nxt = 1'b1;
-        out_nxt   = po_new;
-      end else begin
-        sk_v_nxt = 1'b1;
-        sk_nxt   = po_new;
-      end
-    end
-    if (dir_v) begin
-      if (!out_v_nxt) begin
-        out_v_nxt = 1'b1;
-        out_nxt   = dir_new;
-      end else begin
-        sk_v_nxt = 1'b1;
-        sk_nxt   = dir_new;
-      end
+    ans_first  = p2_v_r ? po_new : dir_new;
+    ans_second = dir_new;
+    ans_pop    = po_load && ans_count_r != '0;
+    ans_push   = 2'(p2_v_r) + 2'(dir_v);
+    if (po_load && ans_count_r == '0 && ans_push != '0) begin
+      ans_push  = ans_push - 2'd1;
+      ans_first = dir_new;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p2_v_r        <= 1'b0;
-      po_sk_v_r     <= 1'b0;
       o_pdata_valid <= 1'b0;
       o_pd_credit   <= 1'b0;
+      ans_wp_r      <= '0;
+      ans_rp_r      <= '0;
+      ans_count_r   <= '0;
     end else begin
-      p2_v_r        <= pd_take;
-      o_pd_credit   <= po_hs;
-      o_pdata_valid <= out_v_nxt;
-      po_sk_v_r     <= sk_v_nxt;
+      p2_v_r      <= pd_take;
+      o_pd_credit <= po_hs;
+      if (po_load) o_pdata_valid <= ans_count_r != '0 || p2_v_r || dir_v;
+      ans_wp_r <= ANS_W'((int'(ans_wp_r) + int'(ans_push)) % ANS_DEPTH);
+      if (ans_pop) ans_rp_r <= ANS_W'((int'(ans_rp_r) + 1) % ANS_DEPTH);
+      ans_count_r <= ans_count_r + (ANS_W + 1)'(ans_push) - (ANS_W + 1)'(ans_pop);
     end
   end
 
@@ -308,11 +320,23 @@ module bhm_own_buf
     p2_refetch_r <= pd_head.refetch;
     p2_resp_r    <= pd_head.resp;
     p2_read_r    <= pd_read;
-    o_pdata      <= out_nxt;
-    po_sk_r      <= sk_nxt;
+    if (po_load) begin
+      if (ans_count_r != '0) o_pdata <= {ans_tag_r[ans_rp_r], ans_line_r[ans_rp_r]};
+      else if (p2_v_r) o_pdata <= po_new;
+      else if (dir_v) o_pdata <= dir_new;
+    end
+    if (ans_push != '0) begin
+      ans_tag_r[ans_wp_r]  <= {ans_first.port, ans_first.rd_idx, ans_first.refetch, ans_first.resp};
+      ans_line_r[ans_wp_r] <= {ans_first.poison, ans_first.data};
+    end
+    if (ans_push == 2'd2) begin
+      ans_tag_r[ans_wp_nxt]  <= {ans_second.port, ans_second.rd_idx, ans_second.refetch,
+                                 ans_second.resp};
+      ans_line_r[ans_wp_nxt] <= {ans_second.poison, ans_second.data};
+    end
   end
 
-  // memory writes: two slots, the read buffer port goes to pull answers first
+  // memory writes: two slots
   logic             m2_v_r;
   mwr_cmd_t         m2_cmd_r;
   logic             mo_sk_v_r;
@@ -326,14 +350,17 @@ module bhm_own_buf
 
   assign mo_hs       = o_mwr_valid && i_mwr_ready;
   assign mo_used     = 2'(o_mwr_valid) + 2'(mo_sk_v_r) + 2'(m2_v_r) - 2'(mo_hs);
-  assign o_cmd_ready = mo_used < 2'd2 && !(i_rbuf_cmd && pd_take && pd_read);
+  // a refresh write takes the read buffer port ahead of the answers, because a read answered
+  // from memory data and an inbound snoop both wait for its data handshake
+  assign o_cmd_ready = mo_used < 2'd2;
+  assign rbuf_first  = i_rbuf_cmd && o_cmd_ready;
   assign cmd_take    = i_cmd_valid && o_cmd_ready;
 
   // a read buffer command is always a registered one, so its address bypasses the command mux
   // and keeps the commit pick off the register file address
   always_comb begin
-    rb_re    = (pd_take && pd_read) || (i_rbuf_cmd && o_cmd_ready);
-    rb_raddr = (pd_take && pd_read) ? RD_AW'(pd_head.r) : RD_AW'(i_rbuf_trk);
+    rb_re    = (pd_take && pd_read) || rbuf_first;
+    rb_raddr = rbuf_first ? RD_AW'(i_rbuf_trk) : RD_AW'(pd_head.r);
     wb_re    = cmd_take && i_cmd.src == MSRC_WBUF;
     wb_raddr = WR_AW'(i_cmd.trk - trk_idx_t'(RD_TRK));
     fb_re    = cmd_take && (i_cmd.src == MSRC_FBUF || (i_cmd.src == MSRC_WBUF && i_cmd.held));
@@ -397,7 +424,7 @@ module bhm_own_buf
       end else if (m2_v_r) begin
         mo_sk_v_r <= 1'b1;
       end
-      o_idle <= !m2_v_r && !mo_sk_v_r && !o_mwr_valid && !p2_v_r && !po_sk_v_r &&
+      o_idle <= !m2_v_r && !mo_sk_v_r && !o_mwr_valid && !p2_v_r && ans_count_r == '0 &&
                 !o_pdata_valid && pd_empty && skid_empty && !mrd_v_r;
     end
   end
@@ -442,9 +469,8 @@ module bhm_own_buf
   else $error("pull answer queue overflow");
   a_answer_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_pdata_valid && !po_hs && po_sk_v_r && (p2_v_r || dir_v)) && !(p2_v_r && dir_v &&
-      ((o_pdata_valid && !po_hs) || po_sk_v_r)))
-  else $error("pull answer slots overflow");
+    int'(ans_count_r) + int'(ans_push) - int'(ans_pop) <= ANS_DEPTH)
+  else $error("pull answer queue overflow");
   a_rbuf_cmd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cmd_valid && i_cmd.src == MSRC_RBUF |-> i_rbuf_cmd && i_rbuf_trk == i_cmd.trk)

@@ -139,7 +139,6 @@ module bhm_slice
   logic                                     pd_valid;
   bhm_trk_pkg::pd_cmd_t                     pd;
   logic                                     pd_credit;
-  logic                                     rbuf_busy;
   logic                                     ilk_valid;
   logic                                     ilk_ready;
   bhm_trk_pkg::ilk_req_t                    ilk;
@@ -218,7 +217,6 @@ module bhm_slice
       .o_pd_valid        (pd_valid),
       .o_pd              (pd),
       .i_pd_credit       (pd_credit),
-      .i_rbuf_busy       (rbuf_busy),
       .i_ilk_valid       (ilk_valid),
       .o_ilk_ready       (ilk_ready),
       .i_ilk             (ilk),
@@ -257,7 +255,6 @@ module bhm_slice
       .i_pd_valid     (pd_valid),
       .i_pd           (pd),
       .o_pd_credit    (pd_credit),
-      .o_rbuf_busy    (rbuf_busy),
       .o_ilk_valid    (ilk_valid),
       .i_ilk_ready    (ilk_ready),
       .o_ilk          (ilk),

@@ -67,7 +67,6 @@ module bhm_trk
     output logic                     o_pd_valid,
     output pd_cmd_t                  o_pd,
     input  logic                     i_pd_credit,
-    input  logic                     i_rbuf_busy,
 
     // inbound snoop lookups
     input  logic                         i_ilk_valid,
@@ -542,7 +541,6 @@ module bhm_trk
       .o_pd_valid     (o_pd_valid),
       .o_pd           (o_pd),
       .i_pd_credit    (i_pd_credit),
-      .i_rbuf_busy    (i_rbuf_busy),
       .o_err_valid    (o_err_valid),
       .i_err_ready    (i_err_ready),
       .o_err          (o_err),

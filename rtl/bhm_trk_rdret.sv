@@ -53,7 +53,6 @@ module bhm_trk_rdret
     output logic    o_pd_valid,
     output pd_cmd_t o_pd,
     input  logic    i_pd_credit,
-    input  logic    i_rbuf_busy,
 
     // poison events
     output logic     o_err_valid,
@@ -63,12 +62,23 @@ module bhm_trk_rdret
     output logic     o_busy
 );
 
+  localparam int CRED_W = $clog2(PD_SLOTS + 1);
+
   // the one-hot grants are not needed where the index is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [  RD_TRK-1:0] place_grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [    RI_W-1:0] ans_pick;
   logic       [  RD_TRK-1:0] ans_grant;
+
+  // picked answer, registered ahead of its issue
+  logic                      pick_v_r;
+  logic       [    RI_W-1:0] pick_r;
+  logic       [  RD_TRK-1:0] pick_hot_r;
+  logic                      pick_live;
+  logic                      pick_err;
+  logic                      pick_free;
+  logic                      pick_load;
 
   // placement and waiting pulls
   logic       [  RD_TRK-1:0] placed_r;
@@ -99,7 +109,7 @@ module bhm_trk_rdret
   logic                      direct;
   logic       [    RI_W-1:0] direct_r;
   logic                      direct_clean;
-  logic       [         1:0] pd_cred_r;
+  logic       [  CRED_W-1:0] pd_cred_r;
   logic                      pull_ready_r;
 
   // poison events
@@ -175,9 +185,12 @@ module bhm_trk_rdret
              i_mrd_rsp.resp == RESP_OKAY && direct_clean && pd_cred_r != '0;
   end
 
-  // other answers wait until no memory data is on its way into the read buffer. a poisoned
-  // read stands back while the error queue is full, so the queue test stays off the grant
-  assign ans_req = i_rrdy_pend & pull_wait_r & ~(err_full ? ans_err : '0);
+  // other answers are picked one cycle ahead of their issue, which keeps the round-robin pick off
+  // the path back into the table. the read in the pick register is masked from the next pick,
+  // and the issue reads the tracker's fields again, so a mark or an early refetch in between is
+  // seen. a poisoned read stands back while the error queue is full
+  assign ans_req = i_rrdy_pend & pull_wait_r & ~(pick_v_r ? pick_hot_r : '0) &
+                   ~(err_full ? ans_err : '0);
 
   bhm_rr_arb #(
       .N(RD_TRK)
@@ -185,13 +198,13 @@ module bhm_trk_rdret
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (ans_req),
-      .i_advance  (ans_load),
+      .i_advance  (pick_load),
       .o_grant    (ans_grant),
       .o_grant_idx(ans_pick),
       .o_valid    (ans_pick_v)
   );
 
-  // answer of every read worked out ahead of the pick, so the grant only selects
+  // answer of every read worked out ahead of the issue, so the pick only selects
   always_comb begin
     for (int i = 0; i < RD_TRK; i++) begin
       ans_refetch[i] = i_ready[i] && i_resp[i] == RESP_OKAY && i_stale[i];
@@ -201,17 +214,38 @@ module bhm_trk_rdret
   end
 
   always_comb begin
-    ans_refetch_any = (ans_grant & ans_refetch) != '0;
-    ans_err_any     = (ans_grant & ans_err) != '0;
+    ans_refetch_any = (pick_hot_r & ans_refetch) != '0;
+    ans_err_any     = (pick_hot_r & ans_err) != '0;
     ans_resp_bits   = '0;
     for (int i = 0; i < RD_TRK; i++) begin
-      ans_resp_bits |= !ans_grant[i] ? 2'b00 :
+      ans_resp_bits |= !pick_hot_r[i] ? 2'b00 :
                        ans_err[i] && i_poison_fatal[i] ? 2'(RESP_SLVERR) : 2'(i_resp[i]);
     end
     ans_resp = axi_resp_e'(ans_resp_bits);
   end
 
-  assign ans_load = ans_pick_v && !direct && pd_cred_r != '0 && !i_rbuf_busy;
+  // a direct answer goes first, because its data is there in this cycle only
+  assign pick_live = pick_v_r && (pick_hot_r & i_rrdy_pend & pull_wait_r) != '0;
+  assign pick_err  = ans_err_any;
+  assign ans_load  = pick_live && !direct && pd_cred_r != '0 &&
+                     !(pick_err && err_full);
+  assign pick_free = !pick_v_r || ans_load || !pick_live;
+  assign pick_load = pick_free && ans_pick_v;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_v_r <= 1'b0;
+    end else if (pick_free) begin
+      pick_v_r <= ans_pick_v;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_load) begin
+      pick_r     <= ans_pick;
+      pick_hot_r <= ans_grant;
+    end
+  end
 
   // the table sees an answer as the result delivered and, for a ready read, its pull taken
   always_comb begin
@@ -219,11 +253,11 @@ module bhm_trk_rdret
     direct_onehot[direct_r] = 1'b1;
   end
 
-  assign sel         = direct ? direct_onehot : ans_grant;
+  assign sel         = direct ? direct_onehot : pick_hot_r;
   assign rrdy_load   = direct || ans_load;
   assign o_rrdy_sel  = rrdy_load ? sel : '0;
   assign o_rrdy_fail = direct ? '0 : o_rrdy_sel & ~ans_okay;
-  assign o_pull_sel  = direct ? direct_onehot : ans_load ? ans_grant & i_ready & ans_okay : '0;
+  assign o_pull_sel  = direct ? direct_onehot : ans_load ? pick_hot_r & i_ready & ans_okay : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -241,11 +275,11 @@ module bhm_trk_rdret
   always_comb begin
     err_in       = '0;
     err_in.code  = ERR_RPOISON;
-    err_in.fatal = (ans_grant & i_poison_fatal) != '0;
+    err_in.fatal = (pick_hot_r & i_poison_fatal) != '0;
     err_in.src   = ESRC_SLICE;
     err_in.unit  = 2'(SLICE);
     for (int i = 0; i < RD_TRK; i++) begin
-      err_in.addr |= ans_grant[i] ? {i_key[i], LINE_OFFSET_W'(0)} : '0;
+      err_in.addr |= pick_hot_r[i] ? {i_key[i], LINE_OFFSET_W'(0)} : '0;
     end
   end
 
@@ -290,7 +324,7 @@ module bhm_trk_rdret
   end
 
   always_ff @(posedge i_clk) begin
-    o_pd.r       <= RD_TRK_W'(direct ? direct_r : ans_pick);
+    o_pd.r       <= RD_TRK_W'(direct ? direct_r : pick_r);
     o_pd.port    <= sel_port;
     o_pd.rd_idx  <= sel_rd_idx;
     o_pd.refetch <= !direct && ans_refetch_any;
@@ -301,16 +335,16 @@ module bhm_trk_rdret
   // answer credits follow the answer slots in bhm_own
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pd_cred_r    <= 2'(PD_SLOTS);
+      pd_cred_r    <= CRED_W'(PD_SLOTS);
       pull_ready_r <= 1'b0;
     end else begin
-      pd_cred_r    <= pd_cred_r - 2'(direct || ans_load) + 2'(i_pd_credit);
+      pd_cred_r    <= pd_cred_r - CRED_W'(direct || ans_load) + CRED_W'(i_pd_credit);
       pull_ready_r <= 1'b1;
     end
   end
 
   assign o_pull_ready = pull_ready_r;
-  assign o_busy = !err_empty || o_place_valid || o_pd_valid;
+  assign o_busy = !err_empty || o_place_valid || o_pd_valid || pick_v_r;
 
 `ifndef SYNTHESIS
   a_pull_placed :
@@ -321,14 +355,21 @@ module bhm_trk_rdret
   else $error("pull of a read that is not placed, or pulled twice");
   a_answer_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ans_load |-> (ans_grant & i_rrdy_pend & pull_wait_r) != '0)
+    ans_load |-> $onehot(pick_hot_r) && (pick_hot_r & i_rrdy_pend & pull_wait_r) != '0)
   else $error("pull answered before its result");
+  a_pick_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_v_r |-> pick_hot_r[pick_r])
+  else $error("picked answer index differs from its grant");
+  a_pick_direct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    direct && pick_live |-> pick_r != direct_r)
+  else $error("one read answered directly and from the pick");
   axi_resp_e ans_resp_chk;
 
   always_comb begin
-    ans_resp_chk = i_resp[ans_pick];
-    if (i_poisoned[ans_pick] && i_resp[ans_pick] == RESP_OKAY && !ans_refetch[ans_pick] &&
-        i_poison_fatal[ans_pick]) begin
+    ans_resp_chk = i_resp[pick_r];
+    if (i_poisoned[pick_r] && i_resp[pick_r] == RESP_OKAY && !ans_refetch[pick_r] &&
+        i_poison_fatal[pick_r]) begin
       ans_resp_chk = RESP_SLVERR;
     end
   end
@@ -336,7 +377,10 @@ module bhm_trk_rdret
   a_answer_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_pick_v |-> $onehot(
       ans_grant
-  ) && ans_grant[ans_pick] && ans_resp == ans_resp_chk)
+  ) && ans_grant[ans_pick])
+  else $error("answer grant differs from its index");
+  a_answer_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_load |-> ans_resp == ans_resp_chk)
   else $error("answer fields selected from the wrong read");
   a_err_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_push |-> !err_full)
@@ -358,7 +402,7 @@ module bhm_trk_rdret
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> i_alloc_bytes.lo <= i_alloc_bytes.hi)
   else $error("read allocated with an empty byte span");
   a_pd_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pd_cred_r <= 2'(PD_SLOTS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pd_cred_r <= CRED_W'(PD_SLOTS))
   else $error("pull credits out of range");
 `endif
 
