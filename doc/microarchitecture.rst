@@ -276,9 +276,12 @@ The slices report where each line is placed (slice and tracker) when the line ta
 line is pulled when it is at the front of its ID's list, its ordering point has passed, it has been
 placed, and a return buffer slot is free. Its data need not have arrived, because the slice holds a
 pull until the line's result is there. The pull stage takes the next line of the last pulled burst
-first and then a two-stage pick over the table. The return buffer has 16 line slots in a RAM, and
+first and then a two-stage pick over the table. The return buffer has 128 line slots in a RAM, and
 the last free slot is kept for a line that is next to deliver. A pull that waits in its slice holds
-its slot, so at most 16 lines of a port are pulled ahead of their data.
+its slot. Because a line is pulled soon after placement, a slot is held for about a memory round
+trip, and 128 slots carry 0.76 lines per cycle over the 168 cycles from pull to dispatch. Each line
+keeps the index of its slot, and the free slot count is a register, so no slot search lies on the
+pull or dispatch path.
 
 Pulled answers are registered at the unit input, so the slot lookup of an answer starts from a
 register. A dispatch stage moves one line per cycle into a two-line output queue in per-ID order,
@@ -484,9 +487,16 @@ and takes one pull per cycle. A pull marks its tracker, and the read is answered
 there, in one step with its watch: data, refetch when the read is stale, or an error code (SLVERR
 for poison under the fatal policy and for timeouts, the memory code for memory errors). A pull that
 waits when the memory data of its read arrives is answered from that data in the same cycle (a
-direct answer), unless the read is stale or failed. The other answers are picked round-robin and
-read the read buffer, so they wait while memory data is on its way into it. Two answer credits
-follow the answer slots in bhm_own. A stale read is answered refetch even when its data is poisoned
+direct answer), unless the read is stale or failed. The other answers are picked round-robin one
+cycle ahead of their issue, which keeps the 128-way pick off the path back into the tracker
+fields. The picked read is masked from the next pick, and its answer is worked out again from the
+tracker fields in the issue cycle, so a stale mark or an early refetch in between is seen. A direct
+answer goes ahead of a picked one in the same cycle. At most one answer is issued per cycle.
+
+Answers are sent under eight credits, one per answer place in bhm_own. A credit returns in the
+cycle after its answer's handshake on the crossbar and can be used in the cycle after that, five
+cycles after its answer was issued, so eight credits carry one answer per cycle with three cycles
+of output stall to spare. A stale read is answered refetch even when its data is poisoned
 under the fatal policy, because that data is never returned and bhm_dat pulls the read again. A
 read that timed out leaves its line at the end of its quarantine whether or not its SLVERR has been
 pulled, because the pull may wait for a write that needs the line.
@@ -549,10 +559,17 @@ registered before it addresses the buffers, to keep the 64-way pick out of the b
 commits from bhm_ord are registered at the unit input. When no write-back waits and the command
 register is empty, the write-back of a registered COMMIT reads the write buffer in that cycle,
 picked among the four ports alone, so the input register costs no cycle. A direct write-back never
-reads the read buffer, so the read buffer address is taken from the command register alone. Pull
-answers and memory writes each have two output slots. A direct pull answer takes the memory data
-from the register in which it waits for the keep decision, and enters the answer slots in that
-cycle without a read buffer access.
+reads the read buffer, so the read buffer address is taken from the command register alone.
+Memory writes have two output slots.
+
+Pull answers other than direct ones wait in a command queue of eight entries and read the read
+buffer in order, one per cycle. The head waits only while the memory data of its own read is in
+the keep register or the skid, and a refresh write takes the read buffer port first, because a
+read answered from memory data and an inbound snoop wait for its data handshake. A direct answer
+takes the memory data from the register in which it waits for the keep decision, without a read
+buffer access. Up to two answers arrive in a cycle, and they enter the output register or the
+seven-entry answer queue behind it. Those eight places cover every credit, so neither path checks
+for room. The queue keeps lines and tags in separate arrays, each under 4,096 bits.
 
 The inbound snoop queue (bhm_own_isnp) holds 16 entries, and its ready is registered from the free
 count. Each entry is looked up in the CAM and gets one of three results. MISS is answered in the
@@ -766,7 +783,7 @@ Storage
      - bhm_dat
      - flops
    * - return buffer
-     - 16 x (512 data + 64 poison)
+     - 128 x (512 data + 64 poison)
      - bhm_dat
      - RAM wrapper
    * - (slice, port) request queues

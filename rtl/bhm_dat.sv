@@ -28,8 +28,9 @@ module bhm_dat
     output rd_deliver_t o_deliver
 );
 
-  localparam int SLOTS = 16;
+  localparam int SLOTS = 128;
   localparam int SLOT_W = $clog2(SLOTS);
+  localparam int FREE_W = $clog2(SLOTS + 1);
   localparam int BUF_W = STRB_W + DATA_W;
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int SWEEP_LANES = 64;
@@ -127,8 +128,10 @@ module bhm_dat
 
   // return buffer slots
   logic        [       SLOTS-1:0]              slot_busy_r;
-  idx_t        [       SLOTS-1:0]              slot_line_r;
   logic        [       SLOTS-1:0]              slot_busy_nxt;
+  logic        [      SLOT_W-1:0]              slot_of_r      [RD_LINES];
+  logic        [      FREE_W-1:0]              slot_free_r;
+  logic        [      FREE_W-1:0]              slot_free_nxt;
   logic                                        slot_one;
   logic                                        slot_two;
   logic        [      SLOT_W-1:0]              slot_pick;
@@ -166,7 +169,6 @@ module bhm_dat
   logic                                        pdata_refetch;
   idx_t                                        pdata_idx;
   logic        [      SLOT_W-1:0]              pdata_slot;
-  logic        [       SLOTS-1:0]              pdata_hot;
 
   // dispatch stage
   vec_t                                        disp_ok;
@@ -186,9 +188,8 @@ module bhm_dat
   logic                                        disp_has_next;
   idx_t                                        disp_next;
   logic        [      SLOT_W-1:0]              disp_slot;
-  logic        [       SLOTS-1:0]              disp_hot;
-  logic        [       SLOTS-1:0]              dchain_hot;
-  logic        [       SLOTS-1:0]              dcand_hot;
+  logic        [      SLOT_W-1:0]              dchain_slot;
+  logic        [      SLOT_W-1:0]              dcand_slot;
   logic                                        disp_now;
   logic        [PICK_GROUP_W-1:0]              dpick_start_r;
 
@@ -226,22 +227,6 @@ module bhm_dat
                                          logic [CLASS_W-1:0] class_id);
     return !seq_before(heads.head, point) ||
         (ido && !seq_before(heads.class_head[class_id], point));
-  endfunction
-
-  // the slot holding a line, one-hot among the busy slots
-  function automatic logic [SLOTS-1:0] slot_hit(idx_t line);
-    logic [SLOTS-1:0] hit;
-    for (int k = 0; k < SLOTS; k++) hit[k] = slot_busy_r[k] && slot_line_r[k] == line;
-    return hit;
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] slot_index(logic [SLOTS-1:0] hit);
-    logic [SLOT_W-1:0] slot;
-    slot = '0;
-    for (int k = 0; k < SLOTS; k++) begin
-      if (hit[k]) slot |= SLOT_W'(k);
-    end
-    return slot;
   endfunction
 
   // free line supply: every index once after reset, then the lines returned at delivery
@@ -301,25 +286,15 @@ module bhm_dat
   assign free_fire = o_deliver_valid && i_deliver_ready;
   assign free_idx  = o_deliver.rd_idx;
 
-  // return buffer slots, the last free one kept for a line that is next to deliver. one and two
-  // free slots are found by a tree rather than a count, to keep them off the pull path
+  // return buffer slots, the last free one kept for a line that is next to deliver. the free
+  // count is a register, which keeps the slot search off the pull path
   always_comb begin
-    logic [SLOTS-1:0] free_one;
-    logic [SLOTS-1:0] free_two;
     slot_pick = '0;
     for (int k = SLOTS - 1; k >= 0; k--) begin
       if (!slot_busy_r[k]) slot_pick = SLOT_W'(k);
     end
-    free_one = ~slot_busy_r;
-    free_two = '0;
-    for (int width = 1; width < SLOTS; width *= 2) begin
-      for (int k = 0; k + width < SLOTS; k += 2 * width) begin
-        free_two[k] = free_two[k] || free_two[k+width] || (free_one[k] && free_one[k+width]);
-        free_one[k] = free_one[k] || free_one[k+width];
-      end
-    end
-    slot_one = free_one[0];
-    slot_two = free_two[0];
+    slot_one = slot_free_r != '0;
+    slot_two = slot_free_r > FREE_W'(1);
     for (int i = 0; i < RD_LINES; i++) begin
       slot_ok[i] = slot_two || (slot_one && dfront_r[i]);
     end
@@ -374,7 +349,7 @@ module bhm_dat
   );
 
   // pulled data. the answer is registered before the slot lookup, which keeps the crossbar
-  // output off the slot compare
+  // output off the slot index
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pdata_v_r <= 1'b0;
@@ -389,8 +364,7 @@ module bhm_dat
 
   always_comb begin
     pdata_idx     = pdata_r.rd_idx;
-    pdata_hot     = slot_hit(pdata_idx);
-    pdata_slot    = slot_index(pdata_hot);
+    pdata_slot    = slot_of_r[pdata_idx];
     pdata_refetch = pdata_v_r && pdata_r.refetch;
     pdata_data    = pdata_v_r && !pdata_r.refetch;
   end
@@ -419,14 +393,13 @@ module bhm_dat
     disp_ram = (dchain_go && !zero_r[dchain_idx_r]) || (dcand_go && !zero_r[dcand_idx]);
 
     // the slots of both candidates are looked up before the choice, which keeps the deliver
-    // ready input off the slot compare
-    dchain_hot = slot_hit(dchain_idx_r);
-    dcand_hot = slot_hit(dcand_idx);
-    disp_hot = dchain_go ? dchain_hot : dcand_hot;
+    // ready input off the slot index
+    dchain_slot = slot_of_r[dchain_idx_r];
+    dcand_slot = slot_of_r[dcand_idx];
 
     disp_has_next = has_next_r[disp_idx];
     disp_next = next_r[disp_idx];
-    disp_slot = slot_index(disp_hot);
+    disp_slot = dchain_go ? dchain_slot : dcand_slot;
     disp_now = disp && !disp_ram;
     ram_wr = pdata_data && !bypass_disp;
   end
@@ -522,8 +495,10 @@ module bhm_dat
 
     slot_busy_nxt = slot_busy_r;
     if (pact && pact_pull) slot_busy_nxt[slot_pick] = 1'b1;
-    if (pdata_refetch || bypass_disp) slot_busy_nxt &= ~pdata_hot;
-    if (disp_ram) slot_busy_nxt &= ~disp_hot;
+    if (pdata_refetch || bypass_disp) slot_busy_nxt[pdata_slot] = 1'b0;
+    if (disp_ram) slot_busy_nxt[disp_slot] = 1'b0;
+    slot_free_nxt = slot_free_r - FREE_W'(pact && pact_pull) +
+                    FREE_W'(pdata_refetch || bypass_disp) + FREE_W'(disp_ram);
   end
 
   always_ff @(posedge i_clk) begin
@@ -542,6 +517,7 @@ module bhm_dat
       has_next_r     <= '0;
       id_live_r      <= '0;
       slot_busy_r    <= '0;
+      slot_free_r    <= FREE_W'(SLOTS);
       chain_valid_r  <= 1'b0;
       dchain_valid_r <= 1'b0;
       sweep_r        <= '0;
@@ -562,6 +538,7 @@ module bhm_dat
       has_next_r     <= has_next_nxt;
       id_live_r      <= id_live_nxt;
       slot_busy_r    <= slot_busy_nxt;
+      slot_free_r    <= slot_free_nxt;
       chain_valid_r  <= pact && pact_front && pact_has_next;
       dchain_valid_r <= disp && disp_has_next;
       sweep_r        <= sweep_r + 1'b1;
@@ -571,7 +548,7 @@ module bhm_dat
   end
 
   always_ff @(posedge i_clk) begin
-    if (pact && pact_pull) slot_line_r[slot_pick] <= pact_idx;
+    if (pact && pact_pull) slot_of_r[pact_idx] <= slot_pick;
     chain_idx_r  <= pact_next;
     dchain_idx_r <= disp_next;
     if (alloc_fire) begin
@@ -755,12 +732,25 @@ module bhm_dat
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pact && pact_pull |-> !slot_busy_r[slot_pick])
   else $error("pull without a free return slot");
+  // line of every busy slot, for the checks
+  idx_t slot_line_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    if (pact && pact_pull) slot_line_r[slot_pick] <= pact_idx;
+  end
+
   a_pdata_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pdata_v_r |-> $onehot(pdata_hot))
-  else $error("pulled line answered without exactly one return slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pdata_v_r |-> slot_busy_r[pdata_slot] && slot_line_r[pdata_slot] == pdata_idx)
+  else $error("pulled line answered without its return slot");
   a_disp_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_ram |-> $onehot(disp_hot))
-  else $error("line dispatched from the buffer without exactly one return slot");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    disp_ram |-> slot_busy_r[disp_slot] && slot_line_r[disp_slot] == disp_idx)
+  else $error("line dispatched from the buffer without its return slot");
+  a_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(slot_free_r) + $countones(slot_busy_r) == SLOTS)
+  else $error("return slot count differs from the busy slots");
   a_deliver_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     disp |-> dfront_r[disp_idx] && !ddone_r[disp_idx])
