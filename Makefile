@@ -210,6 +210,69 @@ gls: pd-flow
 	vvp -n $(PD)/gls_$(GLS_BLOCK)/sim | tee $(PD)/gls_$(GLS_BLOCK)/sim.log
 	grep -q "^TEST PASSED" $(PD)/gls_$(GLS_BLOCK)/sim.log
 
+# top-level tests of dv/tb/tests.txt with the memory masters, the error unit and the register unit
+# as their synthesized netlists on the ASAP7 cell models, and every RAM wrapper of the RTL units on
+# the register file tiles. the memory master is synthesized once for each SLICE value (slice 0 is
+# the mem block that is laid out), and its netlists are renamed apart for syn/bhm_gls_mem.sv
+GLS_TOP_TESTS ?= top_random_strict
+GLS_GATE      := mem_slice0 mem_slice1 mem_slice2 mem_slice3 err csr
+gls_block      = $(if $(filter mem_slice0,$(1)),mem,$(1))
+
+tb_gls_TOP    := bhm_tb
+tb_gls_SRCS    = $(filter-out rtl/bhm_mem.sv rtl/bhm_err.sv rtl/bhm_csr.sv,$(RTL_SRCS)) \
+                 syn/bhm_gls_mem.sv $(foreach u,$(GLS_GATE),$(PD)/gls_top/bhm_$(u).v) \
+                 $(wildcard syn/models/fakeregfile_*.v) $(GLS_CELLS) $(tb_BENCH)
+tb_gls_DEPS   := $(tb_DEPS)
+tb_gls_CSRCS  := $(tb_CSRCS)
+tb_gls_VFLAGS := -Idv/tb +define+BHM_ASAP7_MACROS -Wno-PINNOTFOUND
+tb_gls_JOBS   := $(JOBS)
+$(eval $(call SIM_RULE,tb_gls))
+
+# the memory master's unit tests on the same netlists
+GLS_MEM_TESTS ?= $(shell awk '$$2 == "mem" { print $$1 }' dv/unit/mem/tests.txt)
+mem_gls_TOP    := tb_mem
+mem_gls_SRCS    = rtl/bhm_pkg.sv syn/bhm_gls_mem.sv \
+                  $(foreach u,$(filter mem_%,$(GLS_GATE)),$(PD)/gls_top/bhm_$(u).v) \
+                  $(wildcard syn/models/fakeregfile_*.v) $(GLS_CELLS) dv/unit/mem/tb_mem.sv
+mem_gls_VFLAGS := -Wno-PINNOTFOUND
+$(eval $(call SIM_RULE,mem_gls))
+
+.PHONY: gls-netlists gls-top gls-mem sim-tb_gls sim-mem_gls
+
+# runs tests $(2) of list $(1), rows of build $(3), on simulation build $(4), with the seeds that
+# dv/run_tests.py gives them and its pass rule
+define GLS_RUN
+	for t in $(2); do \
+	  grep -qE "^$$t\s+$(3)\s" $(1) || { echo "$$t: no such test of build $(3)"; exit 1; }; \
+	  args=$$(awk -v t=$$t '$$1 == t && $$2 == "$(3)" { $$1 = $$2 = ""; print }' $(1) | xargs); \
+	  seed=$$(echo " $$args " | sed -n 's/.* +seed=\([0-9]*\) .*/\1/p'); \
+	  case " $$args " in *" +verilator+seed+"*) ;; *) args="+verilator+seed+$${seed:-1} $$args";; esac; \
+	  log=$(PD)/gls_top/$$t.log; \
+	  echo "$(BUILD)/sim/$(4)/sim +verilator+rand+reset+2 $$args" > $$log; \
+	  $(BUILD)/sim/$(4)/sim +verilator+rand+reset+2 $$args >> $$log 2>&1 || { tail -n 20 $$log; exit 1; }; \
+	  grep -q "^TEST PASSED" $$log && ! grep -qE "^TEST FAILED|%Error|Assertion failed" $$log \
+	    || { tail -n 20 $$log; exit 1; }; \
+	  echo "PASS $$t on $(4)"; \
+	done
+endef
+
+gls-netlists: pd-flow
+	$(foreach u,$(GLS_GATE),$(PD_FLOW) BHM_BLOCK=$(call gls_block,$(u)) \
+	  $(call pd_results,$(call gls_block,$(u)))/1_2_yosys.v &&) true
+	mkdir -p $(PD)/gls_top
+	$(foreach u,$(GLS_GATE),sed '/^module /s/^module bhm_mem\b/module bhm_$(u)/' \
+	  $(call pd_results,$(call gls_block,$(u)))/1_2_yosys.v > $(PD)/gls_top/bhm_$(u).new && \
+	  { cmp -s $(PD)/gls_top/bhm_$(u).new $(PD)/gls_top/bhm_$(u).v || \
+	    mv $(PD)/gls_top/bhm_$(u).new $(PD)/gls_top/bhm_$(u).v; } &&) rm -f $(PD)/gls_top/*.new
+
+gls-top: gls-netlists
+	$(MAKE) --no-print-directory sim-tb_gls
+	$(call GLS_RUN,dv/tb/tests.txt,$(GLS_TOP_TESTS),tb,tb_gls)
+
+gls-mem: gls-netlists
+	$(MAKE) --no-print-directory sim-mem_gls
+	$(call GLS_RUN,dv/unit/mem/tests.txt,$(GLS_MEM_TESTS),mem,mem_gls)
+
 # mutants: deliberate one-line faults listed in dv/mutants/mutants.tsv, each applied to a copy of
 # the committed repository and run against its test; a unit's rows run once its own tests pass
 MUTANT_UNITS := csr dat mem ord port snp trk xbar

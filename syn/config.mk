@@ -1,8 +1,8 @@
 # one configuration for every block, picked with BHM_BLOCK: slice is one slice at reduced tracker
-# counts for layout, slice_full the same at full size, rr_arb the round-robin arbiter at the
-# width of the tracker's snoop issue pick, glue_<name> is bhm_<name> with every unit left as a
-# black box, and any other name (top, port_group, trk, xbar, ...) is the module bhm_<name> at its
-# default size
+# counts for layout, slice_full the same at full size, mem_slice<n> the memory master of slice n,
+# rr_arb the round-robin arbiter at the width of the tracker's snoop issue pick, glue_<name> is
+# bhm_<name> with every unit left as a black box, and any other name (top, port_group, trk, xbar,
+# ...) is the module bhm_<name> at its default size
 BHM_BLOCK ?= slice
 BHM_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -13,6 +13,9 @@ ifeq ($(BHM_BLOCK),slice)
   export VERILOG_TOP_PARAMS = RD_TRK 16 WR_TRK 8
 else ifeq ($(BHM_BLOCK),slice_full)
   export DESIGN_NAME = bhm_slice
+else ifneq ($(filter mem_slice%,$(BHM_BLOCK)),)
+  export DESIGN_NAME = bhm_mem
+  export VERILOG_TOP_PARAMS = SLICE $(BHM_BLOCK:mem_slice%=%)
 else ifeq ($(BHM_BLOCK),rr_arb)
   export DESIGN_NAME = bhm_rr_arb
   export VERILOG_TOP_PARAMS = N 192
