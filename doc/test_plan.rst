@@ -134,6 +134,30 @@ Writes, reads and attributes
    * - top_counters
      - 5
      - The line, burst, snoop, response and inbound counters read the counts of known traffic.
+   * - top_wrap_read_one_line
+     - 2
+     - WRAP reads whose container is larger than a line and starts inside one of its lines, so that
+       line is touched by the first beats and again after the wrap: 8 beats of 16 bytes at 0x30, 16
+       beats of 8 bytes at 0x38 and 4 beats of 32 bytes at 0x20 of a 128-byte container, and 8
+       beats of 32 bytes at 0xA0 and 16 beats of 16 bytes at 0x50 of a 256-byte container. Port 1
+       reads, and port 2 writes the whole split line 0 to 6 cycles after the AR, on lines that miss
+       everywhere. P_RD_LINES(1) must advance by the number of lines of the container, every other
+       line must take exactly one SR, the split line no more SRs than one plus the reads fetched
+       again (REFETCH) and all of them from one tracker (the tracker index of the snoop tag). Every
+       byte of the split line in both groups of beats must come from one value of the line, without
+       or with the whole write. The reference model checks each group on its own.
+   * - top_drained_sticky
+     - 5
+     - CTRL is written 0x5 and STATUS polled until DRAINED reads 1. The fabric then sends an inbound
+       READ, and in a second series an INVALIDATE, to an idle line of each slice in turn, and
+       WIN_BASE_LO(5) is written 0 to 9 cycles after the snoop's handshake. Every such write must
+       complete without PSLVERR and read back, and STATUS must show DRAINED after it and after the
+       answer. In one more round of each kind STATUS is read back to back across the snoop and must
+       show DRAINED every time. Once DRAIN_REQ is cleared DRAINED must read 0 and a window write must
+       get PSLVERR. Then every port is fed four-line writes and reads, so that AW and AR are
+       presented in every cycle, and DRAIN_REQ is set at 16 different points of that traffic. When
+       DRAINED reads 1, every burst accepted by any port must have had its B or last R, no AW or AR
+       handshake may follow in the next 40 cycles, and DRAINED must still read 1.
 
 Errors and reset
 ----------------
@@ -160,6 +184,15 @@ Errors and reset
      - A reset in the middle of random traffic with backpressure, then traffic from the first cycle
        after reset. Registers return to their reset values and every request after the reset is
        checked.
+   * - top_reset_one_cycle_1 to top_reset_one_cycle_6
+     - 4
+     - From the random power-up state of six seeds, i_rst_n is low for exactly one rising edge and
+       every port presents an AW and an AR in the first cycle with i_rst_n high. The window table is
+       at its reset value, so each request must be answered DECERR with one DECODE record. The
+       windows are then programmed and checked traffic runs on every port. The same reset of one
+       edge and the same requests follow from the drained state, with DRAIN_REQ set before the
+       reset, and STATUS must then show DRAINED 0. Checked traffic runs again, and every record is
+       matched to the model.
 
 Use case 4
 ----------
@@ -563,6 +596,16 @@ landing.
      - Each fault kind once, each on a line of its own: CLEAN to an SRI and an SI, no answer to an SR,
        an SRI and an SI, MODIFIED without data on an SR and an SI, poisoned CPU lines on an SR and an
        SRI, and a stray response and a stray data beat on every slice.
+   * - top_fail_before_validation
+     - 4
+     - At a timeout of 64 cycles port 0 writes four lines (AWLEN 3, AWSIZE 6) with random partial
+       strobes and holds its last W beat. The SRI of line 0, 1 or 2, or its SI when that line is
+       written whole, is answered CLEAN or not at all, and the last beat is sent once the line has
+       failed, 60 cycles after the snoop's handshake for CLEAN and 360 cycles after it for the
+       missing answer. Each of the 12 cases must get B SLVERR and exactly one record, CLEAN_INV or
+       TIMEOUT with the failed line's slice and address. The failed line must not be written and
+       every other line must be written once. Agent loads of the four lines then check memory
+       against the model.
    * - top_fabric_random_faults
      - 4
      - 150 requests per port over 256 lines with every fault kind at one or two per 1,000 snoops,

@@ -1241,6 +1241,7 @@
   `include "bhm_tb_tests_holders.svh"
   `include "bhm_tb_tests_refetch.svh"
   `include "bhm_tb_tests_nonsnooped.svh"
+  `include "bhm_tb_tests_bugs.svh"
 
   initial begin
     int seed = 1;
@@ -1254,6 +1255,8 @@
     $display("test %s seed %0d", test_name, seed);
     // exploration only: run past the design's own assertions to see what the model reports
     if ($test$plusargs("rtl_assert_off")) $assertoff(0, u_dut);
+    // leaves reset after one edge of its own, from the power-up state
+    if (test_name == "reset_one_cycle") t_reset_one_cycle();
     rst_n = 1'b0;
     repeat (10) @(negedge clk);
     rst_n = 1'b1;
@@ -1340,6 +1343,9 @@
       "refetch_spec_drain": t_refetch_spec_drain();
       "refetch_once": t_refetch_once();
       "h2_nonsnooped_yield": t_h2_nonsnooped_yield();
+      "wrap_read_one_line": t_wrap_read_one_line();
+      "drained_sticky": t_drained_sticky();
+      "fail_before_validation": t_fail_before_validation();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
