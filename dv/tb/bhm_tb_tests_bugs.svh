@@ -100,7 +100,7 @@
     int groups = 0;
     int old_bytes = 0;
     int new_bytes = 0;
-    longint previous = -1;
+    longint previous = -2;
     bit [511:0] new_data;
     string what = $sformatf("WRAP %0d x %0d bytes at %h, line %h written %0d cycles after the AR",
                             beats, 1 << size, start, x, delay);
