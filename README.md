@@ -68,19 +68,23 @@ targets, with the elaboration beside the others.
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, first-set search, window decode, tracker quota, port credits and inbound snoop queue (with its answer bound), and the same properties in Verilator, `FV_JOBS` (6) checks at a time |
 | `make model` | the Murphi models under rumur (not in CI) |
 | `make synth`, `make synth-<block>` | synthesis of every distinct unit at full size and setup timing of the block linked from their netlists (`make synth-link`, `LINK_TOP=top`, `slice` or `port_group`), or synthesis and timing of one block, on ASAP7 (not in CI) |
-| `make pnr`, `make gls` | layout of bhm_err, bhm_mem and bhm_csr at full size, of the reduced slice and of one port group, and the gate-level reset check (not in CI) |
+| `make pnr` | layout of bhm_err, bhm_mem and bhm_csr at full size, of the reduced slice and of one port group (not in CI) |
+| `make gls` | gate-level reset check of one synthesized block in Icarus (`GLS_BLOCK=slice`, the reduced slice, or `port_group`): every flop starts unknown, every request valid is held low and data inputs stay unknown, and every control output must be known in each of the 200 cycles after reset. No request is sent (not in CI) |
+| `make gls-top` | top-level tests of `dv/tb/tests.txt` (`GLS_TOP_TESTS`, default `top_random_strict`) with the four memory masters, the error unit and the register unit as their synthesized netlists on the ASAP7 cell models, the other units as RTL with every RAM wrapper on the register file tile models, checked by the reference model (not in CI) |
+| `make gls-mem` | the memory master's unit tests on the same netlists and models as `make gls-top` (not in CI) |
 
 ## Measured results
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.796, 0.798, 0.815 and 0.804 at the test's seed. At seeds 1 to 5 lowest 0.764 (port 1, seed 5) | `make test TESTS=top_perf_write_rate`, `make regress TESTS=top_perf_write_rate SEEDS=5` |
+| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.794, 0.780, 0.787 and 0.806 at the test's seed. At seeds 1 to 5, on RTL of an earlier round, lowest 0.764 (port 1, seed 5) | `make test TESTS=top_perf_write_rate`, `make regress TESTS=top_perf_write_rate SEEDS=5` |
+| read rate per port, four ports, 256-byte bursts of lines that miss everywhere | at least 0.76 lines per cycle | missed: 0.332, 0.321, 0.323 and 0.325 at the test's seed | `make test TESTS=top_perf_read_rate` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 60 | `make test TESTS=top_perf_write_rate` |
 | completion bound under use case 4, one fault per 100 requests | every request within the snoop timeout plus 2,000 cycles | met at the tests' seeds by `top_uc4_strict`, `top_uc4_ro`, `top_uc4_ro_ido` and `top_uc4_fatal`. At ten times length `top_uc4_strict`, `top_uc4_ro` and `top_uc4_fatal` pass at every seed run (longest 2,352 of 2,512 cycles) and `top_uc4_ro_ido` misses at 7 of 15 runs (up to 2,490 of 2,256 cycles): seeds 1 to 10 before the tracker table split and the testbench's new generators (35 of 40 pass), seeds 1 to 5 after them (18 of 20 pass). Seeds 11 to 20 not run | `make test TESTS='top_uc4_*'`, `make regress TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal' SEEDS=20` (stopped after seed 10) and `SEEDS=5` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +374.1 ps, bhm_ord +362.1 ps, bhm_dat +146.6 ps, bhm_xbar +38.3 ps, bhm_own +73.6 ps, bhm_snp +26.6 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +626.1 ps. Linked from unit netlists: port group +103.4 ps. Missed: the tracker -73.7 ps at 17 endpoints (-43.1 ps at 4 before its table split), and the whole block, linked with the tracker before the split, -43.1 ps at 16 endpoints, every one inside a tracker | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
-| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_csr passes: 0 DRC violations, setup +99.7 ps (slow) and +872.3 ps (fast), hold +40.5 ps (slow) and +33.6 ps (fast). bhm_mem not finished (an earlier run stopped in detailed routing, setup +451.7 ps and hold +0.9 ps after global routing; this round's run stopped after global placement) | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +374.1 ps, bhm_ord +362.1 ps, bhm_dat +146.6 ps, bhm_xbar +38.3 ps, bhm_own +73.6 ps, bhm_snp +26.6 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +607.6 ps. The bhm_port and bhm_ord figures are of the RTL before the WRAP start line stash and the validation mask of entries still allocated, and were not taken again. Linked from unit netlists: port group +103.4 ps. Missed: the tracker -73.7 ps at 17 endpoints (-43.1 ps at 4 before its table split), and the whole block, linked with the tracker before the split, -43.1 ps at 16 endpoints, every one inside a tracker | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
+| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_csr passed on the RTL before the DRAINED hold (0 DRC violations, setup +99.7 ps (slow) and +872.3 ps (fast), hold +40.5 ps (slow) and +33.6 ps (fast)). On the current RTL its layout reached detailed routing (setup +74.5 ps after global routing, no hold violation left by the flow's repair) and was stopped in pin access, so the current register unit has no routed figure. bhm_mem not finished (an earlier run stopped in detailed routing, setup +451.7 ps and hold +0.9 ps after global routing; this round's run stopped after global placement) | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
 | RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.7 % of lines (3,591 of 3,602), 95.7 % of branches (5,689 of 5,942), 146 of 150 cover bins, over 175 of the 225 tests (174 pass), run in parts on the RTL before the tracker table split. The tests for the four missed bins did not run | `make coverage JOBS=2 SIM_OPT=-O0`, in parts (test plan, Coverage) |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
@@ -207,13 +211,18 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   netlists are of RTL a little older than the design's, with the same logic as far as the unit's
   files go (listed in `syn/results.rst`), and the ordering, read return and snoop units' netlists
   are from before the FIFO's registered empty flag.
-- Layout: bhm_err and bhm_csr pass `syn/pnr_check.py` (`make pnr-err`, `make pnr-csr`). The
-  bhm_csr routing was taken up from an earlier run's global routing on an identical netlist (`syn/results.rst`).
+- Layout: bhm_err passes `syn/pnr_check.py` (`make pnr-err`). bhm_csr passed it on the RTL before
+  the DRAINED hold, with its routing taken up from an earlier run's global routing on an identical
+  netlist (`syn/results.rst`). `make pnr-csr` on the current RTL (20,770 cells after synthesis) was
+  stopped in the router's pin access, at a load average of about 40, so the register unit as it is
+  now has no routed layout and no sign-off at either corner. After clock tree synthesis its setup
+  slack was +126.2 ps and after global routing +74.5 ps, with no hold violation left by the flow.
   `make pnr-mem` has not finished: an earlier run stopped in detailed routing with a fast-corner
   hold margin of +0.9 ps after global routing, so the routed layout may miss hold, and this round's
   run was stopped after global placement for lack of memory, restarted, and stopped again before
   routing when the round ended. The reduced slice and the port group were not laid out. The
-  gate-level reset check (`make gls`) passes on the reduced slice's netlist of an earlier round.
+  gate-level reset check (`make gls`) passes on the reduced slice's netlist of an earlier round,
+  and was not run on a netlist of the current RTL.
 - The snoop unit's split into bhm_snp, bhm_snp_tmr and bhm_snp_out was proved equivalent to the
   unit it replaced with eqy at the reduced tracker counts (3,110 of 3,110 partitions, with three
   internal nets left unmatched). At full size 1,140 of 5,843 partitions were proved when the run
@@ -315,3 +324,36 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   It differs only where a tracker allocated in a cycle is also changed by that cycle's update, or a
   read tracker is in the ownership marking state, and rests on the assertion a_alloc_idle and the
   tests (the 45 slice and tracker unit tests give the same logs before and after the split).
+- `top_perf_read_rate`: device reads run below the 0.76 lines per cycle that the block is sized
+  for (0.321 to 0.332 lines per cycle at the test's seed, AR to first R 438 cycles on average). Every read completes and every line matches the model.
+  A slice answers about one pull every three cycles. The read answer path has two credits
+  around a loop of about six registers, answers from the read buffer wait while memory data is on
+  its way into it, and each port has 16 return slots, so the read trackers fill and admission stalls.
+- No test has run on a synthesized netlist. `make gls-top` (the four memory masters, the error
+  unit and the register unit as netlists on the ASAP7 cell models, the rest RTL on the register file
+  tile models) and `make gls-mem` are written, but their Verilator builds did not finish in the time
+  there was, so the release check of one top-level test on the synthesized netlist is not met.
+- The register file tiles of the RAM wrapper run in the unit tests of the memory master, the snoop
+  unit and the crossbar (`mem_tiles_*`, `snp_tiles_*`, `xbar_tiles_*`, in `make test`). The tile
+  models hold their output while read enable is low and return the old contents for a read of an
+  entry written at the same edge. The platform's Liberty does not state either, so both are
+  assumptions. Only the memory master was shown not to depend on them (its tile tests pass with
+  both returning random data). The own unit's line buffers and the read return unit never ran on
+  tiles in `make test`.
+- A WRAP read that comes back to its start line replays that line from one of two stash entries per
+  port. A third such burst waits at issue until an entry is free and holds back the later ARs of its
+  port, so back-to-back reads of that shape run at about two per read latency. No figure is
+  specified for them.
+- The contention bound counts at most eight writes of a slice ahead of a write that an inbound
+  snoop waits for. Read from the memory master's queues, up to nine can be ahead (two urgent
+  queued, two in the buffer read, three issued and two ordinary writes issued while the registered
+  ready lags), and a stream of waited-for writes can keep passing an ordinary write. Not run.
+- The inbound answer table of the interface specification has no row for a line whose outbound
+  snoop has been handed to the snoop unit and has not yet had its handshake. The design waits for
+  that snoop, as for an outstanding one.
+- `top_drained_sticky` was not run on the RTL before the DRAINED hold, so it is not shown to fail
+  there. The reference model checks each group of R beats of a WRAP line on its own, so a torn
+  line is caught by `top_wrap_read_one_line`'s own comparison of the two groups, not by the model.
+  The ordering unit tests build failures of a prefix of a burst's lines only, because a single
+  failed line behind an owned older line of its burst is not passed at the head before the
+  validation.
