@@ -241,7 +241,7 @@ Inbound snoops and same-line service
      - 3
      - Agents load and store twelve lines that the bridge owns behind a commit head stalled for 400
        cycles, and then eight agents contend for 16 lines that the four ports keep writing. Every
-       answer within 64 cycles, every value checked.
+       value is checked, and every answer against the limit given under Measured targets.
    * - top_p2_cam_back_to_back
      - 1, 2
      - All four ports send requests to one line in the same cycles, so back-to-back requests meet
@@ -490,7 +490,7 @@ The rows of the design review are covered as listed there. These tests build the
    * - top_dr9_head_stall
      - 3
      - A commit head stalled for 210 cycles behind 120 owned lines, whose backlog eight agents
-       snoop. Every answer within 64 cycles.
+       snoop. Every answer is checked against the limit given under Measured targets.
 
 Fabric faults
 -------------
@@ -1213,7 +1213,11 @@ Measured targets
      - 176 cycles
    * - top_inbound_release, top_dr9_head_stall
      - inbound answer within 64 cycles (use case 3)
-     - 64 cycles
+     - 64 cycles from the handshake for every answer. Neither test stalls memory or the outbound
+       snoop channel or injects a fault, so the only allowance that can apply is that of an
+       outbound snoop of the line answered after more than 40 cycles, and only the stalled head's
+       snoop (400 and 210 cycles) is answered that late. Both tests print the count of answers
+       whose allowance was above 64 cycles.
    * - every top-level test without ``+contention``
      - completion within the snoop timeout plus 2,000 cycles (use case 4)
      - 2,512 cycles
@@ -1250,7 +1254,7 @@ Inbound answer allowance
 
 The fabric model times every inbound snoop from its handshake to the cycle in which its answer is
 valid, and checks it against an allowance that it computes from what it observes at the slice's
-fabric and memory channels. The allowance is 64 cycles, extended in three cases:
+fabric and memory channels. The allowance is 64 cycles, extended in four cases:
 
 * When the line's active request is in quarantine at any time between the handshake and the
   answer, the answer may come up to 64 cycles after the quarantine ends. The model takes that end
@@ -1260,9 +1264,16 @@ fabric and memory channels. The allowance is 64 cycles, extended in three cases:
   more than TIMEOUT cycles after its handshake, or never came.
 * Every cycle between the handshake and the answer in which the slice's memory AW or W channel
   has valid high and ready low adds one cycle.
+* Every cycle between the handshake and the answer in which the slice's outbound snoop channel has
+  valid high and i_osnp_ready low adds one cycle.
 * Every cycle by which an outbound snoop to the same line, overlapping the wait, was answered after
   more than 40 cycles adds one cycle. A snoop still unanswered at the inbound answer counts up to
   that answer.
+
+The home node model holds AWREADY or WREADY low only in the stalls that a test sets (a percentage
+of cycles, or W held back for one line), and otherwise accepts W in the cycle of its AW or ahead of
+it. The fabric model likewise holds i_osnp_ready low only at the rate a test sets. Stall cycles
+therefore extend the allowance only in tests that stall the channel.
 
 The check is on in every test. Each test prints its count of inbound snoops, the count answered
 after more than 64 cycles, its longest answer with the allowance of that answer, and the count over

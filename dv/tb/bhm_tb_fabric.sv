@@ -80,6 +80,7 @@ module bhm_tb_fabric
     longint t_req;
     longint t_valid;
     longint wait0;
+    longint osnp_wait0;
     bit     settled;
   } isnp_t;
 
@@ -108,8 +109,9 @@ module bhm_tb_fabric
   longint   slow_line = -1;
   int       slow_latency = 0;
   int       isnp_limit = 64;
-  // inbound answers that wait on a quarantine, a memory channel held low or an outbound snoop
-  // answered after more than SNP_NOMINAL cycles get the allowance of allowance()
+  // inbound answers that wait on a quarantine, a memory channel or outbound snoop channel held
+  // low, or an outbound snoop answered after more than SNP_NOMINAL cycles get the allowance of
+  // allowance()
   localparam int SNP_NOMINAL = 40;
   localparam int QUARANTINE_SLACK = 16;
   // a new SI or SRI of a line that was owned at an inbound handshake must wait for that answer
@@ -184,6 +186,7 @@ module bhm_tb_fabric
   longint   isnp_over;
   longint   isnp_max_allow;
   longint   isnp_quarantined;
+  longint   isnp_extended;
   longint   release_order_checked;
   // fabric rule 7: answers with an outbound snoop of their line sent after their handshake, and
   // those of them sent while that snoop was still unanswered
@@ -200,7 +203,9 @@ module bhm_tb_fabric
   longint   line_recs[longint][$];
   longint   next_rec;
   longint   mem_wait_count[NSLICE];
+  longint   osnp_wait_count[NSLICE];
   longint   mw_line_q[NSLICE][$];
+  longint   mw_aw_time_q[NSLICE][$];
   longint   mw_time_q[NSLICE][$];
   longint   mem_w_time[longint];
   longint   mem_w_count[longint];
@@ -534,10 +539,12 @@ module bhm_tb_fabric
 
   // cycles allowed from the handshake of an inbound snoop to its answer at t_ans: 64, extended to
   // 64 after the end of a quarantine met by the wait, plus every cycle with the slice's memory AW
-  // or W held, plus every cycle by which an overlapping outbound answer of the line exceeded 40
+  // or W held, plus every cycle with its outbound snoop held, plus every cycle by which an
+  // overlapping outbound answer of the line exceeded 40. The home node model and this model hold a
+  // ready low only where a test sets a stall, so only those stalls are counted
   function automatic longint allowance(int s, isnp_t e, longint t_ans, output bit quarantine);
     longint q_end = -1;
-    longint extra = mem_wait_count[s] - e.wait0;
+    longint extra = mem_wait_count[s] - e.wait0 + osnp_wait_count[s] - e.osnp_wait0;
     quarantine = 1'b0;
     if (line_recs.exists(e.line))
       foreach (line_recs[e.line][i]) begin
@@ -715,6 +722,7 @@ module bhm_tb_fabric
         outstanding[s].delete();
         for (int t = 0; t < 256; t++) answered[s][t] = 1'b0;
         mw_line_q[s].delete();
+        mw_aw_time_q[s].delete();
         mw_time_q[s].delete();
         for (int t = 0; t < 256; t++) mr_open[s][t] = 1'b0;
       end
@@ -726,11 +734,15 @@ module bhm_tb_fabric
       for (int s = 0; s < NSLICE; s++) begin
         // memory channels
         if (i_mem_wait[s]) mem_wait_count[s]++;
-        if (i_mem_aw[s]) mw_line_q[s].push_back(longint'(i_mem_awaddr[s] >> 6));
+        if (i_osnp_valid[s] && !o_osnp_ready[s]) osnp_wait_count[s]++;
+        if (i_mem_aw[s]) begin
+          mw_line_q[s].push_back(longint'(i_mem_awaddr[s] >> 6));
+          mw_aw_time_q[s].push_back(i_cycle);
+        end
         if (i_mem_w[s]) mw_time_q[s].push_back(i_cycle);
         while (mw_line_q[s].size() > 0 && mw_time_q[s].size() > 0) begin
           automatic longint line = mw_line_q[s].pop_front();
-          mem_w_time[line] = mw_time_q[s].pop_front();
+          mem_w_time[line] = max2(mw_aw_time_q[s].pop_front(), mw_time_q[s].pop_front());
           mem_w_times[line].push_back(mem_w_time[line]);
           mem_w_count[line] = mem_writes_of(line) + 1;
         end
@@ -812,6 +824,7 @@ module bhm_tb_fabric
                      iq[s][0].inv ? "INVALIDATE" : "READ", iq[s][0].line, iq[s][0].tag);
           outstanding[s][iq[s][0].tag].t_valid = i_cycle;
           outstanding[s][iq[s][0].tag].wait0 = mem_wait_count[s];
+          outstanding[s][iq[s][0].tag].osnp_wait0 = osnp_wait_count[s];
           outstanding[s][iq[s][0].tag].settled = line_settled(iq[s][0].line);
           isnp_times[iq[s][0].line].push_back(i_cycle);
           void'(iq[s].pop_front());
@@ -895,6 +908,7 @@ module bhm_tb_fabric
         automatic longint allow = allowance(s, outstanding[s][t], i_cycle - 1, quarantine);
         isnp_count++;
         if (quarantine) isnp_quarantined++;
+        if (allow > isnp_limit) isnp_extended++;
         if (lat > isnp_max) begin
           isnp_max = lat;
           isnp_max_allow = allow;

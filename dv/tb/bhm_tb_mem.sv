@@ -54,6 +54,12 @@ module bhm_tb_mem
     longint     t_req;
   } mrsp_t;
 
+  typedef struct {
+    bit [511:0] data;
+    bit [63:0]  strb;
+    bit [63:0]  user;
+  } wbeat_t;
+
   int     rd_latency = 160;
   int     rd_jitter = 0;
   int     b_latency = 20;
@@ -61,7 +67,8 @@ module bhm_tb_mem
   int     aw_stall = 0;
   int     w_stall = 0;
   int     ar_stall = 0;
-  // W held back while this line is addressed, for as long as hold_w is set
+  // W held back while this line is addressed, for as long as hold_w is set. WREADY then waits for
+  // the AW of the next W, because the line of a W ahead of its AW is not known
   bit     hold_w = 1'b0;
   longint hold_line = -1;
   // R and B answers held back while set, the requests still accepted
@@ -87,6 +94,7 @@ module bhm_tb_mem
   longint err_log_line[$];
 
   mrsp_t  aw_q[$];
+  wbeat_t w_q[$];
   mrsp_t  b_q[$];
   mrsp_t  r_q[$];
   int     r_cur;
@@ -122,6 +130,7 @@ module bhm_tb_mem
       o_arready <= 1'b0;
       o_rvalid  <= 1'b0;
       aw_q.delete();
+      w_q.delete();
       b_q.delete();
       r_q.delete();
       rready_seen = 1'b0;
@@ -137,11 +146,21 @@ module bhm_tb_mem
         aw_q.push_back(m);
       end
       if (i_wvalid && o_wready) begin
-        automatic mrsp_t m = aw_q.pop_front();
-        writes++;
+        wbeat_t w;
         if (!i_wlast) m_fail($sformatf("slice %0d memory W without WLAST", SLICE));
-        m_mem_write(SLICE, m.line, i_wdata, longint'(i_wstrb), longint'(i_wuser));
-        if (trace) $display("%0d slice %0d memory write line %h strobes %h", i_cycle, SLICE, m.line, i_wstrb);
+        w.data = i_wdata;
+        w.strb = i_wstrb;
+        w.user = i_wuser;
+        w_q.push_back(w);
+      end
+
+      // a write takes effect at the later of its AW and W handshakes
+      while (aw_q.size() > 0 && w_q.size() > 0) begin
+        automatic mrsp_t m = aw_q.pop_front();
+        automatic wbeat_t w = w_q.pop_front();
+        writes++;
+        m_mem_write(SLICE, m.line, w.data, longint'(w.strb), longint'(w.user));
+        if (trace) $display("%0d slice %0d memory write line %h strobes %h", i_cycle, SLICE, m.line, w.strb);
         m.due = i_cycle + b_latency;
         m.t_req = i_cycle;
         m.resp = (wr_err_every > 0 && writes % wr_err_every == 0) ? err_code : 0;
@@ -200,7 +219,7 @@ module bhm_tb_mem
       if (!i_rready && rready_seen) m_fail($sformatf("slice %0d memory RREADY low outside reset", SLICE));
       rready_seen = 1'b1;
       o_awready <= !chance(aw_stall);
-      o_wready  <= aw_q.size() > 0 && !chance(w_stall) && !(hold_w && aw_q[0].line == hold_line);
+      o_wready  <= !chance(w_stall) && !(hold_w && (aw_q.size() == 0 || aw_q[0].line == hold_line));
       o_arready <= !chance(ar_stall);
       if (!(o_bvalid && !i_bready)) begin
         if (!hold_b && b_q.size() > 0 && b_q[0].due <= i_cycle + 1) begin

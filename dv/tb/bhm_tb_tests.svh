@@ -1204,6 +1204,8 @@
     end
     wait_quiet();
     for (int n = 0; n < 8; n++) u_fabric.agent_op(n, coh_line(940 + n), OP_LOAD);
+    $display("inbound answers with an allowance above %0d cycles: %0d", u_fabric.isnp_limit,
+             u_fabric.isnp_extended);
     pass();
   endtask
 
@@ -1228,6 +1230,8 @@
     wait_quiet();
     $display("backlog snooped: %0d inbound snoops, longest answer %0d cycles", u_fabric.isnp_count,
              u_fabric.isnp_max);
+    $display("inbound answers with an allowance above %0d cycles: %0d", u_fabric.isnp_limit,
+             u_fabric.isnp_extended);
     pass();
   endtask
 
