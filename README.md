@@ -325,7 +325,10 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   read tracker is in the ownership marking state, and rests on the assertion a_alloc_idle and the
   tests (the 45 slice and tracker unit tests give the same logs before and after the split).
 - `top_perf_read_rate`: device reads run below the 0.76 lines per cycle that the block is sized
-  for (0.321 to 0.332 lines per cycle at the test's seed, AR to first R 438 cycles on average). Every read completes and every line matches the model.
+  for (0.321 to 0.332 lines per cycle at the test's seed, AR to first R 438 cycles on average).
+- `slice_read_rate`: one slice read by four ports answers 0.751 lines per cycle against the 0.76
+  that each slice must carry. With the 160-cycle memory round trip a read tracker is held about
+  170 cycles, and 128 trackers carry about 0.75 lines per cycle at that hold time. Every read completes and every line matches the model.
   A slice answers about one pull every three cycles. The read answer path has two credits
   around a loop of about six registers, answers from the read buffer wait while memory data is on
   its way into it, and each port has 16 return slots, so the read trackers fill and admission stalls.
