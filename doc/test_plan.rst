@@ -1284,7 +1284,8 @@ Measured targets
        snoop channel or injects a fault, so the only allowance that can apply is that of an
        outbound snoop of the line answered after more than 40 cycles, and only the stalled head's
        snoop (400 and 210 cycles) is answered that late. Both tests print the count of answers
-       whose allowance was above 64 cycles.
+       whose allowance was above 64 cycles. The longest answers are 63 and 49 cycles (``make test
+       TESTS='top_inbound_release top_dr9_head_stall'``).
    * - every top-level test without ``+contention``
      - completion within the snoop timeout plus 2,000 cycles (use case 4)
      - 2,512 cycles

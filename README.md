@@ -77,10 +77,11 @@ targets, with the elaboration beside the others.
 
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
-| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | 0.794, 0.780, 0.787 and 0.806 at the test's seed. At seeds 1 to 5, on RTL of an earlier round, lowest 0.764 (port 1, seed 5) | `make test TESTS=top_perf_write_rate`, `make regress TESTS=top_perf_write_rate SEEDS=5` |
+| write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | missed: 0.742, 0.767, 0.774 and 0.784 at the test's seed, with a home node that never holds AWREADY or WREADY low. With a home node that held W for a cycle behind its AW, 0.794, 0.780, 0.787 and 0.806 at the same seed, and at seeds 1 to 5, on RTL of an earlier round, lowest 0.764 (port 1, seed 5) | `make test TESTS=top_perf_write_rate`, `make regress TESTS=top_perf_write_rate SEEDS=5` |
 | read rate per port, four ports, 256-byte bursts of lines that miss everywhere | at least 0.76 lines per cycle | missed: 0.332, 0.321, 0.323 and 0.325 at the test's seed | `make test TESTS=top_perf_read_rate` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
-| inbound snoop answer under the write streams | at most 64 cycles | longest 60 | `make test TESTS=top_perf_write_rate` |
+| inbound snoop answer, use case 3 (eight agents contending, no memory or snoop channel stall) | at most 64 cycles | longest 63 (`top_inbound_release`) and 49 (`top_dr9_head_stall`) | `make test TESTS='top_inbound_release top_dr9_head_stall'` |
+| inbound snoop answer under the write streams | at most 64 cycles | longest 59 | `make test TESTS=top_perf_write_rate` |
 | completion bound under use case 4, one fault per 100 requests | every request within the snoop timeout plus 2,000 cycles | met at the tests' seeds by `top_uc4_strict`, `top_uc4_ro`, `top_uc4_ro_ido` and `top_uc4_fatal`. At ten times length `top_uc4_strict`, `top_uc4_ro` and `top_uc4_fatal` pass at every seed run (longest 2,352 of 2,512 cycles) and `top_uc4_ro_ido` misses at 7 of 15 runs (up to 2,490 of 2,256 cycles): seeds 1 to 10 before the tracker table split and the testbench's new generators (35 of 40 pass), seeds 1 to 5 after them (18 of 20 pass). Seeds 11 to 20 not run | `make test TESTS='top_uc4_*'`, `make regress TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal' SEEDS=20` (stopped after seed 10) and `SEEDS=5` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
 | setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +374.1 ps, bhm_ord +362.1 ps, bhm_dat +146.6 ps, bhm_xbar +38.3 ps, bhm_own +73.6 ps, bhm_snp +26.6 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +607.6 ps. The bhm_port and bhm_ord figures are of the RTL before the WRAP start line stash and the validation mask of entries still allocated, and were not taken again. Linked from unit netlists: port group +103.4 ps. Missed: the tracker -73.7 ps at 17 endpoints (-43.1 ps at 4 before its table split), and the whole block, linked with the tracker before the split, -43.1 ps at 16 endpoints, every one inside a tracker | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
@@ -184,9 +185,6 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   second landing of its bytes before it. No test run reached that case. The fabric model's check of
   fabric rule 7 cannot see when the slice decided an answer, so an answer queued longer than a
   successor's snoop round trip would not be flagged.
-- `top_perf_write_rate` meets 0.76 lines per cycle on every port at seeds 1 to 5 in `make regress`
-  on the current RTL (lowest 0.764, port 1 at seed 5), the same figures as before the early
-  refetch, so the margin depends on the seed.
 - Setup at 575 MHz (`syn/results.rst`). The tracker misses by 73.7 ps at 17 endpoints (`make
   synth-trk SYNTH_HIERARCHICAL=1`, 333,135 cells), from a read tracker's state through the read
   answer pick in bhm_trk_rdret back into the read tracker fields. Before its table was split it
@@ -324,6 +322,9 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   It differs only where a tracker allocated in a cycle is also changed by that cycle's update, or a
   read tracker is in the ownership marking state, and rests on the assertion a_alloc_idle and the
   tests (the 45 slice and tracker unit tests give the same logs before and after the split).
+- `top_perf_write_rate`: port 0 writes 0.742 lines per cycle against 0.76 at the test's seed
+  (ports 1 to 3 0.767, 0.774 and 0.784) since the home node model accepts W in the cycle of its AW
+  or ahead of it. With W held a cycle behind its AW the lowest port made 0.780. Not traced.
 - `top_perf_read_rate`: device reads run below the 0.76 lines per cycle that the block is sized
   for (0.321 to 0.332 lines per cycle at the test's seed, AR to first R 438 cycles on average). Every read completes and every line matches the model.
   A slice answers about one pull every three cycles. The read answer path has two credits
