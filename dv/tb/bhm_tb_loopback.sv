@@ -325,9 +325,10 @@ module bhm_tb_loopback
       if (i_m_wready[s] && !w_done) begin
         w_done = 1;
         o_m_wvalid[s] <= 1'b0;
-        held[s] = 1'b0;
       end
     end
+    // the write is ordered at the later of its two handshakes, and W may come first
+    held[s] = 1'b0;
     while (!i_m_bvalid[s]) @(posedge i_clk);
     mem_resp = int'(i_m_bresp[s]);
   endtask
