@@ -219,12 +219,21 @@ unless the total is exactly the number of requests divided by 100, so a queued f
 never taken fails the test. It also fails if a kind was not injected. At 500 requests per port the
 tests inject 20 faults in 2,032 requests, 5 directed and 15 in the random phase.
 
+A memory error can still be queued when the random phase ends, because no access of its kind
+followed it. Once the agents have stopped, the test then adds accesses of that kind on lines that
+nothing else uses, until every queued error has been taken: single-line reads, full-line writes,
+or for a refresh an agent store followed by a device read of the line, which is answered MODIFIED.
+These accesses are not counted as requests, and each added line is loaded by an agent at the end.
+
 Every request must complete within the snoop timeout plus 2,000 cycles, checked by the request
 watchdog and by the test's own check of its longest request.
 
 The stress tests run the same traffic at a higher fault rate: the directed fabric faults on top of
 one port or fabric fault per 130 requests, and memory errors by count (one
 read in 313 or 331 and one write in 307 or 337 on slices 0 and 1, and one refresh in 23 or 29).
+Refreshes are the rarest of these accesses, about 20 per slice in a run, so when the random phase
+has logged no memory SLVERR, no memory DECERR or no refresh error, the test adds accesses of that
+kind on slice 0 or 1, in the same way as above, up to that slice's next error by count.
 They inject one fault per 70 to 75 requests at their seeds, so they lie outside the conditions of
 the completion bound and are checked against the contention bound (see Contention bound), printing
 their longest request against the timeout plus 2,000 cycles as well.

@@ -203,6 +203,98 @@
            g_slice[2].u_mem.err_count[kind] + g_slice[3].u_mem.err_count[kind];
   endfunction
 
+  // accesses of one kind so far at the home node model of slice s, and the count at which it
+  // answers the next one with an error, 0 when it answers none by count
+  function automatic longint uc4_mem_accesses(int s, int kind);
+    case (s)
+      0: return kind == MEM_READ ? g_slice[0].u_mem.reads :
+                kind == MEM_REFRESH ? g_slice[0].u_mem.refreshes : g_slice[0].u_mem.writes;
+      1: return kind == MEM_READ ? g_slice[1].u_mem.reads :
+                kind == MEM_REFRESH ? g_slice[1].u_mem.refreshes : g_slice[1].u_mem.writes;
+      2: return kind == MEM_READ ? g_slice[2].u_mem.reads :
+                kind == MEM_REFRESH ? g_slice[2].u_mem.refreshes : g_slice[2].u_mem.writes;
+      default: return kind == MEM_READ ? g_slice[3].u_mem.reads :
+                      kind == MEM_REFRESH ? g_slice[3].u_mem.refreshes : g_slice[3].u_mem.writes;
+    endcase
+  endfunction
+
+  function automatic int uc4_mem_every(int s, int kind);
+    case (s)
+      0: return kind == MEM_READ ? g_slice[0].u_mem.rd_err_every :
+                kind == MEM_REFRESH ? g_slice[0].u_mem.refresh_err_every : g_slice[0].u_mem.wr_err_every;
+      1: return kind == MEM_READ ? g_slice[1].u_mem.rd_err_every :
+                kind == MEM_REFRESH ? g_slice[1].u_mem.refresh_err_every : g_slice[1].u_mem.wr_err_every;
+      2: return kind == MEM_READ ? g_slice[2].u_mem.rd_err_every :
+                kind == MEM_REFRESH ? g_slice[2].u_mem.refresh_err_every : g_slice[2].u_mem.wr_err_every;
+      default: return kind == MEM_READ ? g_slice[3].u_mem.rd_err_every :
+                      kind == MEM_REFRESH ? g_slice[3].u_mem.refresh_err_every : g_slice[3].u_mem.wr_err_every;
+    endcase
+  endfunction
+
+  function automatic int uc4_mem_queued(int kind);
+    int n = 0;
+    foreach (mem_faults_queued[i]) if (mem_faults_queued[i].kind == kind) n++;
+    return n;
+  endfunction
+
+  // memory accesses of one kind on slice s, on lines that nothing else in the test uses. A refresh
+  // is made by a device read of a line that an agent has just stored to
+  int uc4_extra_lines[NSLICE];
+  longint uc4_extra_q[$];
+
+  task automatic uc4_mem_access(int kind, int s, int n);
+    for (int i = 0; i < n; i++) begin
+      automatic longint x = slice_line(coh_line(16384), s, uc4_extra_lines[s]);
+      uc4_extra_lines[s]++;
+      uc4_extra_q.push_back(x);
+      if (kind == MEM_REFRESH) u_fabric.agent_op(i % NAGENT, x, OP_STORE);
+      dev(i % NPORT, mkreq(kind == MEM_WRITEBACK, i % 8, x * 64, 0, 6, 1));
+    end
+  endtask
+
+  // accesses of one kind added on slice first or last, whichever is nearer its next error by count
+  task automatic uc4_count_up(int kind, int first, int last, inout int added);
+    int best = -1;
+    longint need = 0;
+    for (int s = first; s <= last; s++) begin
+      automatic int every = uc4_mem_every(s, kind);
+      automatic longint left;
+      if (every == 0) continue;
+      left = every - uc4_mem_accesses(s, kind) % every;
+      if (best < 0 || left < need) begin
+        best = s;
+        need = left;
+      end
+    end
+    if (best < 0) fail("no home node model answers memory errors by count");
+    uc4_mem_access(kind, best, int'(need));
+    added += int'(need);
+  endtask
+
+  // The random phase can end with a memory error still due: a queued one whose kind of access did
+  // not come again, or in the stress tests an error by count whose slice saw too few accesses of
+  // its kind (refreshes above all, about 20 per slice at 500 requests per port). Accesses of that
+  // kind are added until every queued error has been taken and every kind has been logged.
+  task automatic uc4_take_mem_errors(bit stress, output int added);
+    added = 0;
+    for (int round = 0; round < 4; round++) begin
+      automatic int earlier = added;
+      for (int kind = 0; kind < UC4_MEM_KINDS; kind++) begin
+        automatic int n = uc4_mem_queued(kind);
+        uc4_mem_access(kind, kind, n);
+        added += n;
+      end
+      // slice 0 answers SLVERR and slice 1 DECERR
+      if (stress && m_records_expected(CODE_MEM_SLVERR) == 0) uc4_count_up(MEM_READ, 0, 0, added);
+      if (stress && m_records_expected(CODE_MEM_DECERR) == 0) uc4_count_up(MEM_READ, 1, 1, added);
+      if (stress && m_records_expected(CODE_REFRESH) == 0) uc4_count_up(MEM_REFRESH, 0, 1, added);
+      if (added == earlier) return;
+      wait_quiet();
+      repeat (100) @(posedge clk);
+    end
+    fail("memory errors still due after four rounds of added accesses");
+  endtask
+
   function automatic longint uc4_fabric_faults();
     longint n = 0;
     for (int k = 1; k < F_KINDS + 1; k++) n += u_fabric.fault_count[k];
@@ -219,6 +311,7 @@
     int planned;
     int directed;
     int slot = 0;
+    int added;
     longint port_faults = 0;
     longint mem_total;
     longint injected;
@@ -327,6 +420,7 @@
     wait_quiet(150000);
     for (int a = 0; a < NAGENT; a++) u_fabric.agent_mode[a] = 0;
     repeat (200) @(posedge clk);
+    uc4_take_mem_errors(stress, added);
 
     // read every poisoned line back once, whole, with nothing else running
     for (int k = 0; k < UC4_POISON_LINES; k++) begin
@@ -336,6 +430,7 @@
     wait_quiet();
     for (int i = 0; i < uc4_pool; i++) u_fabric.agent_op(i % 8, coh_line(i), OP_LOAD);
     for (int k = 0; k < UC4_POISON_LINES; k++) u_fabric.agent_op(k % 8, poison_line(k), OP_LOAD);
+    foreach (uc4_extra_q[i]) u_fabric.agent_op(i % 8, uc4_extra_q[i], OP_LOAD);
 
     log_stop = 1'b1;
     repeat (100) @(posedge clk);
@@ -351,6 +446,9 @@
     for (int k = UC4_PORT_KINDS; k < UC4_KINDS; k++) uc4_count[k] = u_fabric.fault_count[uc4_fabric_kind(k)];
     for (int k = 0; k < UC4_KINDS; k++) $display("  %s: %0d", uc4_name(k), uc4_count[k]);
     for (int k = 0; k < UC4_MEM_KINDS; k++) $display("  %s: %0d", uc4_mem_name(k), uc4_mem_errors(k));
+    $display("  refreshes by slice %0d %0d %0d %0d, accesses added to take memory errors still due %0d",
+             uc4_mem_accesses(0, MEM_REFRESH), uc4_mem_accesses(1, MEM_REFRESH),
+             uc4_mem_accesses(2, MEM_REFRESH), uc4_mem_accesses(3, MEM_REFRESH), added);
     for (int c = 1; c <= 13; c++)
       if (m_records_expected(c) > 0) $display("  records with code %2d: %0d", c, m_records_expected(c));
     $display("  records read back %0d, longest request %0d cycles (timeout plus 2,000: %0d)", log_read,
