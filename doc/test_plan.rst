@@ -805,6 +805,48 @@ Random traffic
      - 1, 2
      - 250 requests per port over 48 lines in strict mode without backpressure.
 
+Read return under load
+----------------------
+
+The random tests drop RREADY on single cycles and keep few requests queued, and the rate tests
+read missing lines with RREADY high. These tests load the read return instead. Every port keeps
+four requests queued ahead of its address channels, 80 % of them reads on eight IDs, so the port's
+table of 64 read bursts stays nearly full. The reads are INCR bursts of 1 to 4 lines (line
+aligned or not), WRAP bursts of a 2 or 4-line container starting at any of its lines, narrow WRAP
+bursts inside one line and narrow INCR bursts across lines. The other 20 % are writes of the same
+128 lines from every port, full or partial, INCR or WRAP, and one in ten of them poisoned. Eight
+agents load, store and evict the same lines. RREADY drops on 6 % of cycles and then stays low for 1
+to 24 cycles. The home node fails one memory read in 11 to 14 (SLVERR on slices 0 and 2, DECERR on
+1 and 3) and answers reads 160 to 199 cycles after AR, and 25 % of the CPU lines delivered for a
+MODIFIED answer carry poison marks (``+fab_poison=250``). Every record is read back while the
+traffic runs and matched to the model.
+
+The reference model checks the data, RRESP, RUSER and RLAST of every beat and the order of the
+bursts of every ID. A monitor at the root ports also follows every burst and fails the test when a
+beat of another ID comes between two beats of one line of a burst. The test fails as well when
+its stimulus did not reach the return path: a port that never held an R beat with RREADY low,
+fewer than four bursts outstanding on one ID, no memory read error in an R beat, no poisoned beat
+(forward policy) or no RPOISON record. Requests are checked against the contention bound as in the
+random tests, although the interface specification bounds no request while RREADY is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_readpath_strict
+     - 2, 4
+     - 300 requests per port in strict mode under the forward poison policy.
+   * - top_readpath_ro_ido
+     - 2, 4
+     - The same in RO and IDO mode.
+   * - top_readpath_poison_fatal
+     - 2, 4
+     - The same in RO mode under the fatal policy, so poisoned writes fail at the port and a read
+       of a poisoned CPU line answers SLVERR with a fatal record.
+
 Measured targets
 ----------------
 
@@ -2208,7 +2250,8 @@ length over seeds 1 to 20 (``SEEDS=<n>``, ``TESTS='<glob> ...'`` for a subset). 
 CI. A run takes the row's plusargs with ``+seed`` set to its seed and ``+requests`` multiplied by
 ten, or ten times the test's own length where the row gives none (300 requests per port for
 ``rand``, 500 for ``uc4``, 150 for ``fab_random``). ``top_perf_write_rate`` runs at its own length
-over seeds 1 to 5. The runs are taken seed by seed, every test of the subset at seed 1 first, so a
+over seeds 1 to 5, and the read return tests (``+test=readpath``) at their own length over seeds 1
+to 20. The runs are taken seed by seed, every test of the subset at seed 1 first, so a
 regression stopped early has covered every test at its first seeds. The wall-clock limit of a run
 is ten times that of ``make test``. Every run is printed as PASS or FAIL with its seed, followed by
 the command that repeats it, which is also the first line of its log in ``$(BUILD)/tests``. With

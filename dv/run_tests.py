@@ -23,7 +23,7 @@ REGRESS_TESTS = {"rand": 300, "rand_nopressure": 300, "uc4": 500, "fab_random": 
                  "mem_errors": 150}
 
 # tests for --regress that keep their own length and run on at most this many seeds
-REGRESS_SEEDS_ONLY = {"perf_write": 5}
+REGRESS_SEEDS_ONLY = {"perf_write": 5, "readpath": 20}
 
 
 def read_tests():

@@ -59,6 +59,9 @@ module bhm_tb_axi_master
   int     ar_gap = 0;
   int     b_stall = 0;
   int     r_stall = 0;
+  // once RREADY drops it stays low for 1 to r_hold_max cycles, 0 for single cycles
+  int     r_hold_max = 0;
+  int     r_hold;
   bit     trace;
   // W beats may go ahead of their AW
   bit     w_early = 1'b0;
@@ -172,6 +175,7 @@ module bhm_tb_axi_master
       o_arvalid <= 1'b0;
       o_bready  <= 1'b0;
       o_rready  <= 1'b0;
+      r_hold = 0;
       clear();
     end else begin
       // handshakes of the edge, writes before reads of the same cycle
@@ -266,7 +270,15 @@ module bhm_tb_axi_master
         end
       end
       o_bready <= !chance(b_stall);
-      o_rready <= !chance(r_stall);
+      if (r_hold > 0) begin
+        r_hold--;
+        o_rready <= 1'b0;
+      end else if (chance(r_stall)) begin
+        if (r_hold_max > 1) r_hold = int'(rng.next() % r_hold_max);
+        o_rready <= 1'b0;
+      end else begin
+        o_rready <= 1'b1;
+      end
     end
   end
 

@@ -1277,6 +1277,7 @@
   `include "bhm_tb_tests_nonsnooped.svh"
   `include "bhm_tb_tests_perf_read.svh"
   `include "bhm_tb_tests_bugs.svh"
+  `include "bhm_tb_tests_readpath.svh"
 
   initial begin
     int seed = 1;
@@ -1382,6 +1383,7 @@
       "wrap_read_one_line": t_wrap_read_one_line();
       "drained_sticky": t_drained_sticky();
       "fail_before_validation": t_fail_before_validation();
+      "readpath": t_readpath();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
