@@ -847,6 +847,14 @@ random tests, although the interface specification bounds no request while RREAD
      - The same in RO mode under the fatal policy, so poisoned writes fail at the port and a read
        of a poisoned CPU line answers SLVERR with a fatal record.
 
+In ``make test`` on the current RTL ``top_readpath_strict`` and ``top_readpath_ro_ido`` pass, with
+18 to 19 bursts outstanding on one ID at most and no beat of another ID inside a line.
+``top_readpath_poison_fatal`` fails the inbound answer check: an INVALIDATE of slice 2 arrives 7
+cycles before the line's next SI, which is answered MISS after 48 cycles, and the committed write
+reaches its memory data handshake 17 cycles later with the memory channel idle, so RELEASED comes
+74 cycles after the handshake against an allowance of 72. ``make regress`` ran the three tests at
+seeds 1 to 5 and all 15 runs passed.
+
 Measured targets
 ----------------
 
