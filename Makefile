@@ -218,13 +218,17 @@ GLS_TOP_TESTS ?= top_random_strict
 GLS_GATE      := mem_slice0 mem_slice1 mem_slice2 mem_slice3 err csr
 gls_block      = $(if $(filter mem_slice0,$(1)),mem,$(1))
 
+# every netlist is a hierarchical block, translated and compiled on its own, because flattened
+# into the top testbench the netlists take Verilator about 45 CPU minutes and 5 GB to translate
+GLS_VFLAGS    := --hierarchical syn/bhm_gls.vlt --build-jobs $(JOBS)
+
 tb_gls_TOP    := bhm_tb
 tb_gls_SRCS    = $(filter-out rtl/bhm_mem.sv rtl/bhm_err.sv rtl/bhm_csr.sv,$(RTL_SRCS)) \
                  syn/bhm_gls_mem.sv $(foreach u,$(GLS_GATE),$(PD)/gls_top/bhm_$(u).v) \
                  $(wildcard syn/models/fakeregfile_*.v) $(GLS_CELLS) $(tb_BENCH)
-tb_gls_DEPS   := $(tb_DEPS)
+tb_gls_DEPS   := $(tb_DEPS) syn/bhm_gls.vlt
 tb_gls_CSRCS  := $(tb_CSRCS)
-tb_gls_VFLAGS := -Idv/tb +define+BHM_ASAP7_MACROS -Wno-PINNOTFOUND
+tb_gls_VFLAGS := -Idv/tb +define+BHM_ASAP7_MACROS -Wno-PINNOTFOUND $(GLS_VFLAGS)
 tb_gls_JOBS   := $(JOBS)
 $(eval $(call SIM_RULE,tb_gls))
 
@@ -234,7 +238,8 @@ mem_gls_TOP    := tb_mem
 mem_gls_SRCS    = rtl/bhm_pkg.sv syn/bhm_gls_mem.sv \
                   $(foreach u,$(filter mem_%,$(GLS_GATE)),$(PD)/gls_top/bhm_$(u).v) \
                   $(wildcard syn/models/fakeregfile_*.v) $(GLS_CELLS) dv/unit/mem/tb_mem.sv
-mem_gls_VFLAGS := -Wno-PINNOTFOUND
+mem_gls_DEPS   := syn/bhm_gls.vlt
+mem_gls_VFLAGS := -Wno-PINNOTFOUND $(GLS_VFLAGS)
 $(eval $(call SIM_RULE,mem_gls))
 
 .PHONY: gls-netlists gls-top gls-mem sim-tb_gls sim-mem_gls
