@@ -397,7 +397,12 @@ stage 1 is not taken for its holder. A request takes its tracker in stage 0, so 
 Allocation is accounted per port. Each port keeps one write tracker and four read trackers of the
 slice in reserve, and no port holds more than 24 write trackers or 64 read trackers. A port may take
 a tracker when it is below its cap, a tracker is free, and taking it leaves enough free trackers for
-the reserves of the other ports. One read and one write tracker return to the pool per cycle.
+the reserves of the other ports. One read and one write tracker return to the pool per cycle. A
+read answered directly from its arriving memory data (see the read return part below) returns in
+the cycle of its answer, when it holds no token and no inbound snoop waits on it, and no tracker
+is returned by the pool pick in that cycle. Its index is offered for allocation in the next cycle
+when no other read tracker is free, so a tracker is taken again two cycles after its answer. Every
+other tracker returns from its done state through the pool pick, two cycles after it is done.
 The free count of each kind and, per port, the reserve still owed to the other ports are kept as
 registers. Each moves by at most one in a cycle, so the test for the next cycle is one increment
 and one compare away from the registers, and the port counts are never summed. The quota works out
@@ -502,7 +507,10 @@ direct answer), unless the read is stale or failed. The other answers are picked
 cycle ahead of their issue, which keeps the 128-way pick off the path back into the tracker
 fields. The picked read is masked from the next pick, and its answer is worked out again from the
 tracker fields in the issue cycle, so a stale mark or an early refetch in between is seen. A direct
-answer goes ahead of a picked one in the same cycle. At most one answer is issued per cycle.
+answer goes ahead of a picked one in the same cycle. At most one answer is issued per cycle. A
+direct answer needs no read buffer access, so its tracker can return to the pool in the cycle of
+the answer. A picked answer reads the buffer later from the command queue in bhm_own, and its
+tracker returns from the done state.
 
 Answers are sent under eight credits, one per answer place in bhm_own. A credit returns in the
 cycle after its answer's handshake on the crossbar and can be used in the cycle after that, five

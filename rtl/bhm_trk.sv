@@ -189,6 +189,9 @@ module bhm_trk
   timeout_t   [     NT-1:0]               tmo;
   logic       [ WR_TRK-1:0]               full;
   logic                                   rd_free;
+  logic                                   rd_back;
+  logic                                   direct;
+  logic       [   RI_W-1:0]               direct_trk;
   logic       [ PORT_W-1:0]               rd_free_port;
   logic                                   wr_free;
   logic       [ PORT_W-1:0]               wr_free_port;
@@ -247,6 +250,8 @@ module bhm_trk
       .i_keys           (keys),
       .i_rd_free        (rd_free),
       .i_rd_free_port   (rd_free_port),
+      .i_rd_back        (rd_back),
+      .i_rd_back_trk    (direct_trk),
       .i_wr_free        (wr_free),
       .i_wr_free_port   (wr_free_port),
       .i_p1_wake        (p1_wake),
@@ -394,6 +399,8 @@ module bhm_trk
       .i_rrdy_sel        (rrdy_sel),
       .i_rrdy_fail       (rrdy_fail),
       .i_pull_sel        (pull_sel),
+      .i_direct          (direct),
+      .i_direct_trk      (direct_trk),
       .i_snp_rsp_valid   (i_snp_rsp_valid),
       .i_snp_rsp         (i_snp_rsp),
       .i_snp_issued_valid(i_snp_issued_valid),
@@ -448,6 +455,7 @@ module bhm_trk
       .o_full            (full),
       .o_rd_free         (rd_free),
       .o_rd_free_port    (rd_free_port),
+      .o_rd_back         (rd_back),
       .o_wr_free         (wr_free),
       .o_wr_free_port    (wr_free_port),
       .o_rrdy_pend       (rrdy_pend),
@@ -532,6 +540,8 @@ module bhm_trk
       .o_rrdy_sel     (rrdy_sel),
       .o_rrdy_fail    (rrdy_fail),
       .o_pull_sel     (pull_sel),
+      .o_direct       (direct),
+      .o_direct_trk   (direct_trk),
       .o_place_valid  (o_place_valid),
       .i_place_ready  (i_place_ready),
       .o_place        (o_place),

@@ -33,6 +33,8 @@ module bhm_trk_adm
     // trackers returned to the pool
     input logic              i_rd_free,
     input logic [PORT_W-1:0] i_rd_free_port,
+    input logic              i_rd_back,
+    input logic [  RI_W-1:0] i_rd_back_trk,
     input logic              i_wr_free,
     input logic [PORT_W-1:0] i_wr_free_port,
 
@@ -219,6 +221,12 @@ module bhm_trk_adm
         nf_rd_nxt   = RI_W'(i);
         nf_rd_v_nxt = 1'b1;
       end
+    end
+    // a read returned at its answer is offered when no other is free, so the port waiting for it
+    // takes it in the next cycle
+    if (!nf_rd_v_nxt && i_rd_back) begin
+      nf_rd_nxt   = i_rd_back_trk;
+      nf_rd_v_nxt = 1'b1;
     end
     for (int w = WR_TRK - 1; w >= 0; w--) begin
       if (i_free[RD_TRK+w] && !(s0_new && s0_new_wr && nf_wr_r == WI_W'(w))) begin

@@ -40,6 +40,8 @@ module bhm_trk_rdret
     output logic [RD_TRK-1:0] o_rrdy_sel,
     output logic [RD_TRK-1:0] o_rrdy_fail,
     output logic [RD_TRK-1:0] o_pull_sel,
+    output logic              o_direct,
+    output logic [  RI_W-1:0] o_direct_trk,
 
     // read return
     output logic   o_place_valid,
@@ -258,6 +260,8 @@ module bhm_trk_rdret
   assign o_rrdy_sel  = rrdy_load ? sel : '0;
   assign o_rrdy_fail = direct ? '0 : o_rrdy_sel & ~ans_okay;
   assign o_pull_sel  = direct ? direct_onehot : ans_load ? pick_hot_r & i_ready & ans_okay : '0;
+  assign o_direct     = direct;
+  assign o_direct_trk = direct_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

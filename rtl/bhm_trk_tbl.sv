@@ -70,6 +70,8 @@ module bhm_trk_tbl
     input logic [RD_TRK-1:0] i_rrdy_sel,
     input logic [RD_TRK-1:0] i_rrdy_fail,
     input logic [RD_TRK-1:0] i_pull_sel,
+    input logic              i_direct,
+    input logic [  RI_W-1:0] i_direct_trk,
 
     // snoop and memory results
     input logic     i_snp_rsp_valid,
@@ -133,6 +135,7 @@ module bhm_trk_tbl
     output logic       [WR_TRK-1:0]              o_full,
     output logic                                 o_rd_free,
     output logic       [PORT_W-1:0]              o_rd_free_port,
+    output logic                                 o_rd_back,
     output logic                                 o_wr_free,
     output logic       [PORT_W-1:0]              o_wr_free_port,
 
@@ -324,6 +327,13 @@ module bhm_trk_tbl
       .o_grant_idx(fr_pick),
       .o_valid    (fr_pick_v)
   );
+
+  // a read answered from its arriving memory data reads no line buffer after its answer, so it
+  // returns to the pool in the cycle of its answer, unless a tracker waiting in DONE is returned
+  // in that cycle
+  logic rd_back;
+  assign rd_back = i_direct && !tok_r[IDX_W'(i_direct_trk)] && !iwait_r[IDX_W'(i_direct_trk)] &&
+                   !fr_pick_v;
 
   bhm_rr_arb #(
       .N(WR_TRK)
@@ -674,6 +684,10 @@ module bhm_trk_tbl
         o_cam_clr[RD_TRK+w] = 1'b1;
       end
     end
+    if (rd_back) begin
+      state_nxt[IDX_W'(i_direct_trk)] = TS_FREE;
+      o_cam_clr[IDX_W'(i_direct_trk)] = 1'b1;
+    end
   end
 
 
@@ -787,7 +801,8 @@ module bhm_trk_tbl
   assign o_elect_pend = elect_pend_r;
   assign o_mark_pend = mark_pend_r;
   assign o_full = full_r;
-  assign o_rd_free = fr_pick_v;
+  assign o_rd_free = fr_pick_v || rd_back;
+  assign o_rd_back = rd_back;
   assign o_wr_free = fw_pick_v;
 
   // port of the returned trackers
@@ -795,6 +810,7 @@ module bhm_trk_tbl
     o_rd_free_port = '0;
     o_wr_free_port = '0;
     for (int i = 0; i < RD_TRK; i++) o_rd_free_port |= fr_grant[i] ? port_r[i] : '0;
+    if (rd_back) o_rd_free_port = port_r[IDX_W'(i_direct_trk)];
     for (int w = 0; w < WR_TRK; w++) o_wr_free_port |= fw_grant[w] ? port_r[RD_TRK+w] : '0;
   end
   assign o_busy = ~o_is_free != '0;
@@ -842,6 +858,10 @@ module bhm_trk_tbl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fr_grant & ~fr_req_chk) == '0 && (fw_grant & ~fw_req_chk) == '0)
   else $error("tracker returned to the pool before it is done");
+  a_back_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_back |-> rd_state[i_direct_trk] == TS_DONE && !rd_leave[i_direct_trk])
+  else $error("read returned to the pool at an answer that does not end it");
   a_alloc_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s0_new |-> state_r[i_alloc_idx] == TS_FREE && !act_vec[i_alloc_idx])
