@@ -229,8 +229,7 @@ module bhm_trk_rdret
   // a direct answer goes first, because its data is there in this cycle only
   assign pick_live = pick_v_r && (pick_hot_r & i_rrdy_pend & pull_wait_r) != '0;
   assign pick_err  = ans_err_any;
-  assign ans_load  = pick_live && !direct && pd_cred_r != '0 &&
-                     !(pick_err && err_full);
+  assign ans_load  = pick_live && !direct && pd_cred_r != '0 && !(pick_err && err_full);
   assign pick_free = !pick_v_r || ans_load || !pick_live;
   assign pick_load = pick_free && ans_pick_v;
 
@@ -255,11 +254,11 @@ module bhm_trk_rdret
     direct_onehot[direct_r] = 1'b1;
   end
 
-  assign sel         = direct ? direct_onehot : pick_hot_r;
-  assign rrdy_load   = direct || ans_load;
-  assign o_rrdy_sel  = rrdy_load ? sel : '0;
-  assign o_rrdy_fail = direct ? '0 : o_rrdy_sel & ~ans_okay;
-  assign o_pull_sel  = direct ? direct_onehot : ans_load ? pick_hot_r & i_ready & ans_okay : '0;
+  assign sel          = direct ? direct_onehot : pick_hot_r;
+  assign rrdy_load    = direct || ans_load;
+  assign o_rrdy_sel   = rrdy_load ? sel : '0;
+  assign o_rrdy_fail  = direct ? '0 : o_rrdy_sel & ~ans_okay;
+  assign o_pull_sel   = direct ? direct_onehot : ans_load ? pick_hot_r & i_ready & ans_okay : '0;
   assign o_direct     = direct;
   assign o_direct_trk = direct_r;
 
@@ -358,8 +357,9 @@ module bhm_trk_rdret
                 i_pull.rd_idx == i_rd_idx[pull_r] && i_pull.port == i_port[pull_r])
   else $error("pull of a read that is not placed, or pulled twice");
   a_answer_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ans_load |-> $onehot(pick_hot_r) && (pick_hot_r & i_rrdy_pend & pull_wait_r) != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_load |-> $onehot(
+      pick_hot_r
+  ) && (pick_hot_r & i_rrdy_pend & pull_wait_r) != '0)
   else $error("pull answered before its result");
   a_pick_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_v_r |-> pick_hot_r[pick_r])
