@@ -305,16 +305,15 @@ Crossbar
 
 bhm_xbar holds a write queue and a read queue of four entries for every (slice, port) pair, 32
 queues in all. A port holds a credit per queue and sends only with one. The credit returns one
-cycle after the slice pops the entry. Placement reports and pulled data run from the slices to the
-ports, and pulls from the ports to the slices, each through a route with a two-entry skid buffer
-per source, a round-robin arbiter per destination and an output register. Write completions take
-a route of the same kind per port, with a four-entry queue for every slice, so a completion for a
-busy port seldom holds back the completions of its slice for the other ports. A slice may hand over
-a completion only while every one of its four port queues has room, so its ready is a register and
-does not depend on the port of the completion on offer. With one queue per
-slice the completions of a full write stream, close to one per slice and cycle, would block
-behind each other and be served at about two thirds of that rate. An item that finds its queue
-empty and its destination free passes in one cycle. The routes are independent, because a
+cycle after the slice pops the entry. Write completions, placement reports and pulled data run
+from the slices to the ports, and pulls from the ports to the slices. Each of these routes has a
+queue for every (source, destination) pair, a round-robin arbiter per destination and an output
+register. The queues hold four items, except those of pulled data, which hold two lines
+(bhm_xbar_voq). A source may hand over an item only while every one of its queues has room, so its
+ready is a register and does not depend on the destination of the item on offer. With one queue per
+source, an item for a busy destination would hold back the items behind it, and a full read or
+write stream, close to one item per source and cycle, would be served at about two thirds of that
+rate. An item that finds its queue empty and its destination free passes in one cycle. The routes are independent, because a
 placement report always reaches bhm_dat before the line can be pulled. The sideband runs through
 one register in each direction.
 
@@ -807,6 +806,10 @@ Storage
      - RAM wrapper
    * - (slice, port) request queues
      - 32 x 4 lines
+     - bhm_xbar
+     - flops
+   * - (slice, port) pulled data queues
+     - 16 x 2 lines
      - bhm_xbar
      - flops
    * - write burst table and line map

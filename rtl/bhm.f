@@ -45,3 +45,4 @@ rtl/bhm_trk_elect.sv
 rtl/bhm_win.sv
 rtl/bhm_xbar.sv
 rtl/bhm_xbar_route.sv
+rtl/bhm_xbar_voq.sv

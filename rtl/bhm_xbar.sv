@@ -85,6 +85,11 @@ module bhm_xbar
 
   // four completions per (slice, port) queue, because a slice waits while any of its queues is full
   localparam int WCPL_SKID_DEPTH = 4;
+  // placements, pulls and pulled data also queue per (source, destination) pair. a queue per
+  // source alone would hold items behind one for a busy destination, which under uniform traffic
+  // carries only about two thirds of an item per cycle to each destination
+  localparam int VOQ_DEPTH = 4;
+  localparam int PDATA_DEPTH = 2;
 
   // request queues
   logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               wq_full;
@@ -442,43 +447,40 @@ module bhm_xbar
 
   assign o_slice_wcpl_ready = wcpl_ready_r;
 
-  // the next-cycle room is used by the completion routes only
-  /* verilator lint_off PINCONNECTEMPTY */
-
   // read placement reports to the ports
-  bhm_xbar_route #(
+  bhm_xbar_voq #(
       .N_IN (NUM_SLICES),
       .N_OUT(NUM_PORTS),
-      .WIDTH($bits(place_t))
+      .WIDTH($bits(place_t)),
+      .DEPTH(VOQ_DEPTH)
   ) u_place (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_slice_place_valid),
       .o_ready(o_slice_place_ready),
-      .o_room_nxt(),
-      .i_dest(place_dest),
-      .i_data(i_slice_place),
+      .i_dest (place_dest),
+      .i_data (i_slice_place),
       .o_valid(o_port_place_valid),
       .i_ready('1),
-      .o_data(o_port_place)
+      .o_data (o_port_place)
   );
 
   // pulled data to the ports
-  bhm_xbar_route #(
+  bhm_xbar_voq #(
       .N_IN (NUM_SLICES),
       .N_OUT(NUM_PORTS),
-      .WIDTH($bits(pdata_t))
+      .WIDTH($bits(pdata_t)),
+      .DEPTH(PDATA_DEPTH)
   ) u_pdata (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_slice_pdata_valid),
       .o_ready(o_slice_pdata_ready),
-      .o_room_nxt(),
-      .i_dest(pdata_dest),
-      .i_data(i_slice_pdata),
+      .i_dest (pdata_dest),
+      .i_data (i_slice_pdata),
       .o_valid(o_port_pdata_valid),
       .i_ready('1),
-      .o_data(o_port_pdata)
+      .o_data (o_port_pdata)
   );
 
   // pulls to the slices
@@ -486,23 +488,22 @@ module bhm_xbar
     assign pull_dest[p] = i_port_pull[p].slice;
   end
 
-  bhm_xbar_route #(
+  bhm_xbar_voq #(
       .N_IN (NUM_PORTS),
       .N_OUT(NUM_SLICES),
-      .WIDTH($bits(pull_t))
+      .WIDTH($bits(pull_t)),
+      .DEPTH(VOQ_DEPTH)
   ) u_pull (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_port_pull_valid),
       .o_ready(o_port_pull_ready),
-      .o_room_nxt(),
-      .i_dest(pull_dest),
-      .i_data(i_port_pull),
+      .i_dest (pull_dest),
+      .i_data (i_port_pull),
       .o_valid(o_slice_pull_valid),
       .i_ready(i_slice_pull_ready),
-      .o_data(o_slice_pull)
+      .o_data (o_slice_pull)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ordering sideband, one register stage in each direction
   always_ff @(posedge i_clk) begin
