@@ -287,10 +287,11 @@ The slices report where each line is placed (slice and tracker) when the line ta
 line is pulled when it is at the front of its ID's list, its ordering point has passed, it has been
 placed, and a return buffer slot is free. Its data need not have arrived, because the slice holds a
 pull until the line's result is there. The pull stage takes the next line of the last pulled burst
-first and then a two-stage pick over the table. The return buffer has 128 line slots in a RAM, and
+first and then a two-stage pick over the table. The return buffer has 192 line slots in a RAM, and
 the last free slot is kept for a line that is next to deliver. A pull that waits in its slice holds
-its slot. Because a line is pulled soon after placement, a slot is held for about a memory round
-trip, and 128 slots carry 0.76 lines per cycle over the 168 cycles from pull to dispatch. Each line
+its slot. Because a line is pulled soon after placement, a slot is held for a little more than a
+memory round trip, and 192 slots carry 0.76 lines per cycle for up to 252 cycles from pull to
+dispatch. Each line
 keeps the index of its slot, and the free slot count is a register, so no slot search lies on the
 pull or dispatch path.
 
@@ -801,7 +802,7 @@ Storage
      - bhm_dat
      - flops
    * - return buffer
-     - 128 x (512 data + 64 poison)
+     - 192 x (512 data + 64 poison)
      - bhm_dat
      - RAM wrapper
    * - (slice, port) request queues

@@ -28,7 +28,7 @@ module bhm_dat
     output rd_deliver_t o_deliver
 );
 
-  localparam int SLOTS = 128;
+  localparam int SLOTS = 192;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int FREE_W = $clog2(SLOTS + 1);
   localparam int BUF_W = STRB_W + DATA_W;
