@@ -291,9 +291,8 @@ first and then a two-stage pick over the table. The return buffer has 192 line s
 the last free slot is kept for a line that is next to deliver. A pull that waits in its slice holds
 its slot. Because a line is pulled soon after placement, a slot is held for a little more than a
 memory round trip, and 192 slots carry 0.76 lines per cycle for up to 252 cycles from pull to
-dispatch. Each line
-keeps the index of its slot, and the free slot count is a register, so no slot search lies on the
-pull or dispatch path.
+dispatch. Each line keeps the index of its slot, and the free slot count is a register, so no slot
+search lies on the pull or dispatch path.
 
 Pulled answers are registered at the unit input, so the slot lookup of an answer starts from a
 register. A dispatch stage moves one line per cycle into a two-line output queue in per-ID order,
