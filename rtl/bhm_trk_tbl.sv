@@ -332,8 +332,14 @@ module bhm_trk_tbl
   // returns to the pool in the cycle of its answer, unless a tracker waiting in DONE is returned
   // in that cycle
   logic rd_back;
+  logic [RD_TRK-1:0] back_sel;
   assign rd_back = i_direct && !tok_r[IDX_W'(i_direct_trk)] && !iwait_r[IDX_W'(i_direct_trk)] &&
                    !fr_pick_v;
+
+  always_comb begin
+    back_sel = '0;
+    back_sel[i_direct_trk] = rd_back;
+  end
 
   bhm_rr_arb #(
       .N(WR_TRK)
@@ -673,7 +679,7 @@ module bhm_trk_tbl
 
     // return to the pool
     for (int i = 0; i < RD_TRK; i++) begin
-      if (fr_grant[i]) begin
+      if (fr_grant[i] || back_sel[i]) begin
         state_nxt[i] = TS_FREE;
         o_cam_clr[i] = 1'b1;
       end
@@ -683,10 +689,6 @@ module bhm_trk_tbl
         state_nxt[RD_TRK+w] = TS_FREE;
         o_cam_clr[RD_TRK+w] = 1'b1;
       end
-    end
-    if (rd_back) begin
-      state_nxt[IDX_W'(i_direct_trk)] = TS_FREE;
-      o_cam_clr[IDX_W'(i_direct_trk)] = 1'b1;
     end
   end
 
