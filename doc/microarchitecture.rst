@@ -1075,3 +1075,50 @@ saves two cycles, because the write buffer is read from that register and bhm_me
 the cycle it is accepted when its queues are empty. The free saves one cycle because a committed
 write-back is freed in the cycle its handshake is reported. A write tracker is therefore held five
 cycles less, apart from the wait for commit and any queueing for the memory write channel.
+
+Read rate budget
+================
+
+Four ports reading 0.76 lines per cycle each over four slices give every slice 0.76 lines per
+cycle, so each of its 128 read trackers may be held for at most 168 cycles from one allocation to
+the next. A coherent read miss whose pull waits in the slice when its memory data arrives holds its
+tracker for the steps below, counted from the RTL for a slice with every ready high.
+
+.. list-table:: Read tracker, stage 0 of its allocation (cycle 0) to its next allocation
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Unit
+     - Cycle
+     - Step
+   * - bhm_trk
+     - 0
+     - stage 0, tracker taken
+   * - bhm_trk
+     - 2
+     - CAM reduce and activation (stage 2)
+   * - bhm_trk
+     - 3
+     - snoop request register
+   * - bhm_snp
+     - 4
+     - outbound snoop register, handshake
+   * - bhm_mem
+     - 5
+     - memory AR handshake
+   * - bhm_mem
+     - 5 + M
+     - memory R handshake, M cycles after the memory AR handshake
+   * - bhm_trk
+     - 6 + M
+     - direct answer, tracker returned to the pool
+   * - bhm_trk
+     - 7 + M
+     - stage 0, tracker taken again
+
+The home node of the slice testbench presents R 161 cycles after the AR handshake, so a tracker is
+held for 168 cycles and 128 trackers carry 0.762 lines per cycle. A read whose pull comes after its
+data is answered by the picker and returned from the done state, which holds its tracker two
+cycles longer after its answer. On the port side, the crossbar queues per (slice, port) pair and the 192
+return slots of bhm_dat keep pulls and answers from waiting behind each other, so the pull of a
+line is normally in its slice long before the line's memory data.
