@@ -608,16 +608,18 @@ module bhm_dat
     end
   end
 
-  // return buffer
+  // return buffer. the slot index of a line is set at its pull, and before the first reset it can
+  // lie beyond the last slot, because the slot count is not a power of two. the buffer is therefore
+  // not accessed in reset
   bhm_ram_1r1w #(
       .DEPTH(SLOTS),
       .WIDTH(BUF_W)
   ) u_buf (
       .i_clk    (i_clk),
-      .i_wr_en  (ram_wr),
+      .i_wr_en  (ram_wr && i_rst_n),
       .i_wr_addr(pdata_slot),
       .i_wr_data({pdata_r.poison, pdata_r.data}),
-      .i_rd_en  (disp_ram),
+      .i_rd_en  (disp_ram && i_rst_n),
       .i_rd_addr(disp_slot),
       .o_rd_data(ram_rd_data)
   );
