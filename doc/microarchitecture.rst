@@ -401,7 +401,9 @@ read answered directly from its arriving memory data (see the read return part b
 the cycle of its answer, when it holds no token and no inbound snoop waits on it, and no tracker
 is returned by the pool pick in that cycle. Its index is offered for allocation in the next cycle
 when no other read tracker is free, so a tracker is taken again two cycles after its answer. Every
-other tracker returns from its done state through the pool pick, two cycles after it is done.
+other tracker returns from its done state through the pool pick, two cycles after it is done, and
+a read with a picked answer only once bhm_own has read that answer's line from the read buffer.
+Until then no new read of the tracker can write its read buffer entry.
 The free count of each kind and, per port, the reserve still owed to the other ports are kept as
 registers. Each moves by at most one in a cycle, so the test for the next cycle is one increment
 and one compare away from the registers, and the port counts are never summed. The quota works out
@@ -508,12 +510,14 @@ fields. The picked read is masked from the next pick, and its answer is worked o
 tracker fields in the issue cycle, so a stale mark or an early refetch in between is seen. A direct
 answer goes ahead of a picked one in the same cycle. At most one answer is issued per cycle. A
 direct answer needs no read buffer access, so its tracker can return to the pool in the cycle of
-the answer. A picked answer reads the buffer later from the command queue in bhm_own, and its
-tracker returns from the done state.
+the answer. A picked answer reads the buffer later from the command queue in bhm_own, which
+reports each such read to the tracker table in the next cycle, and the tracker returns from the
+done state after that report. A pick that stands behind a full error queue is dropped, so the
+reads picked after it are not held.
 
 Answers are sent under eight credits, one per answer place in bhm_own. A credit returns in the
-cycle after its answer's handshake on the crossbar and can be used in the cycle after that, five
-cycles after its answer was issued, so eight credits carry one answer per cycle with three cycles
+cycle after its answer's handshake on the crossbar and can be used in the cycle after that, six
+cycles after its answer was issued, so eight credits carry one answer per cycle with two cycles
 of output stall to spare. A stale read is answered refetch even when its data is poisoned
 under the fatal policy, because that data is never returned and bhm_dat pulls the read again. A
 read that timed out leaves its line at the end of its quarantine whether or not its SLVERR has been

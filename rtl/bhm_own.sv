@@ -26,6 +26,8 @@ module bhm_own
     input  logic                     i_pd_valid,
     input  pd_cmd_t                  i_pd,
     output logic                     o_pd_credit,
+    output logic                     o_pd_read,
+    output logic      [RD_TRK_W-1:0] o_pd_read_r,
     output logic                     o_ilk_valid,
     input  logic                     i_ilk_ready,
     output ilk_req_t                 o_ilk,
@@ -338,6 +340,8 @@ module bhm_own
       .i_pdata_ready  (i_pdata_ready),
       .o_pdata        (o_pdata),
       .o_pd_credit    (o_pd_credit),
+      .o_pd_read      (o_pd_read),
+      .o_pd_read_r    (o_pd_read_r),
       .o_idle         (buf_idle)
   );
 

@@ -37,6 +37,8 @@ module bhm_own_buf
     input  logic    i_pdata_ready,
     output pdata_t  o_pdata,
     output logic    o_pd_credit,
+    output logic    o_pd_read,
+    output logic [RD_TRK_W-1:0] o_pd_read_r,
 
     output logic o_idle
 );
@@ -230,6 +232,7 @@ module bhm_own_buf
   pdata_t                 ans_first;
   pdata_t                 ans_second;
   logic    [   ANS_W-1:0] ans_wp_nxt;
+  logic    [   ANS_W-1:0] ans_wp2_nxt;
 
   bhm_fifo #(
       .WIDTH($bits(pd_cmd_t)),
@@ -283,7 +286,8 @@ module bhm_own_buf
 
   // up to two answers arrive in a cycle, the read buffer one and the direct one. the output
   // register takes the oldest queued answer, else the first arrival, and the rest is queued
-  assign ans_wp_nxt = ANS_W'((int'(ans_wp_r) + 1) % ANS_DEPTH);
+  assign ans_wp_nxt = ans_wp_r == ANS_W'(ANS_DEPTH - 1) ? '0 : ans_wp_r + 1'b1;
+  assign ans_wp2_nxt = ans_wp_nxt == ANS_W'(ANS_DEPTH - 1) ? '0 : ans_wp_nxt + 1'b1;
 
   always_comb begin
     ans_first  = p2_v_r ? po_new : dir_new;
@@ -301,17 +305,25 @@ module bhm_own_buf
       p2_v_r        <= 1'b0;
       o_pdata_valid <= 1'b0;
       o_pd_credit   <= 1'b0;
+      o_pd_read     <= 1'b0;
       ans_wp_r      <= '0;
       ans_rp_r      <= '0;
       ans_count_r   <= '0;
     end else begin
       p2_v_r      <= pd_take;
       o_pd_credit <= po_hs;
+      o_pd_read   <= pd_take;
       if (po_load) o_pdata_valid <= ans_count_r != '0 || p2_v_r || dir_v;
-      ans_wp_r <= ANS_W'((int'(ans_wp_r) + int'(ans_push)) % ANS_DEPTH);
-      if (ans_pop) ans_rp_r <= ANS_W'((int'(ans_rp_r) + 1) % ANS_DEPTH);
+      if (ans_push == 2'd1) ans_wp_r <= ans_wp_nxt;
+      if (ans_push == 2'd2) ans_wp_r <= ans_wp2_nxt;
+      if (ans_pop) ans_rp_r <= ans_rp_r == ANS_W'(ANS_DEPTH - 1) ? '0 : ans_rp_r + 1'b1;
       ans_count_r <= ans_count_r + (ANS_W + 1)'(ans_push) - (ANS_W + 1)'(ans_pop);
     end
+  end
+
+  // a queued answer has left the read buffer, so the tracker may return to the pool
+  always_ff @(posedge i_clk) begin
+    if (pd_take) o_pd_read_r <= pd_head.r;
   end
 
   always_ff @(posedge i_clk) begin

@@ -139,6 +139,8 @@ module bhm_slice
   logic                                     pd_valid;
   bhm_trk_pkg::pd_cmd_t                     pd;
   logic                                     pd_credit;
+  logic                                     pd_read;
+  logic                   [   RD_TRK_W-1:0] pd_read_r;
   logic                                     ilk_valid;
   logic                                     ilk_ready;
   bhm_trk_pkg::ilk_req_t                    ilk;
@@ -217,6 +219,8 @@ module bhm_slice
       .o_pd_valid        (pd_valid),
       .o_pd              (pd),
       .i_pd_credit       (pd_credit),
+      .i_pd_read         (pd_read),
+      .i_pd_read_r       (pd_read_r),
       .i_ilk_valid       (ilk_valid),
       .o_ilk_ready       (ilk_ready),
       .i_ilk             (ilk),
@@ -255,6 +259,8 @@ module bhm_slice
       .i_pd_valid     (pd_valid),
       .i_pd           (pd),
       .o_pd_credit    (pd_credit),
+      .o_pd_read      (pd_read),
+      .o_pd_read_r    (pd_read_r),
       .o_ilk_valid    (ilk_valid),
       .i_ilk_ready    (ilk_ready),
       .o_ilk          (ilk),

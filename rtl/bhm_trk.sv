@@ -67,6 +67,11 @@ module bhm_trk
     output logic                     o_pd_valid,
     output pd_cmd_t                  o_pd,
     input  logic                     i_pd_credit,
+    input  logic                     i_pd_read,
+    // the package width, above the index width at reduced tracker counts
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [RD_TRK_W-1:0] i_pd_read_r,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // inbound snoop lookups
     input  logic                         i_ilk_valid,
@@ -401,6 +406,8 @@ module bhm_trk
       .i_pull_sel        (pull_sel),
       .i_direct          (direct),
       .i_direct_trk      (direct_trk),
+      .i_pd_read         (i_pd_read),
+      .i_pd_read_r       (RI_W'(i_pd_read_r)),
       .i_snp_rsp_valid   (i_snp_rsp_valid),
       .i_snp_rsp         (i_snp_rsp),
       .i_snp_issued_valid(i_snp_issued_valid),

@@ -4,8 +4,8 @@ package bhm_trk_pkg;
 
   localparam int INSNP_W = $clog2(INSNP_DEPTH);
   localparam int STAMP_W = 16;
-  // pull answers in flight per slice. a credit comes back five cycles after its answer is issued,
-  // so eight keep one answer per cycle going through three cycles of output stall
+  // pull answers in flight per slice. a credit can be used again six cycles after its answer is
+  // issued, so eight keep one answer per cycle going through two cycles of output stall
   localparam int PD_SLOTS = 8;
 
   // tracker states

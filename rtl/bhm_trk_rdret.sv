@@ -230,7 +230,7 @@ module bhm_trk_rdret
   assign pick_live = pick_v_r && (pick_hot_r & i_rrdy_pend & pull_wait_r) != '0;
   assign pick_err  = ans_err_any;
   assign ans_load  = pick_live && !direct && pd_cred_r != '0 && !(pick_err && err_full);
-  assign pick_free = !pick_v_r || ans_load || !pick_live;
+  assign pick_free = !pick_v_r || ans_load || !pick_live || (pick_err && err_full);
   assign pick_load = pick_free && ans_pick_v;
 
   always_ff @(posedge i_clk) begin

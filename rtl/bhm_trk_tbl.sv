@@ -72,6 +72,8 @@ module bhm_trk_tbl
     input logic [RD_TRK-1:0] i_pull_sel,
     input logic              i_direct,
     input logic [  RI_W-1:0] i_direct_trk,
+    input logic              i_pd_read,
+    input logic [  RI_W-1:0] i_pd_read_r,
 
     // snoop and memory results
     input logic     i_snp_rsp_valid,
@@ -221,6 +223,7 @@ module bhm_trk_tbl
   logic [WI_W-1:0] fw_pick;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RD_TRK-1:0] fr_req_r, fr_req_nxt, fr_grant;
+  logic [RD_TRK-1:0] abuf_r, abuf_nxt;
   logic [WR_TRK-1:0] fw_req_r, fw_req_nxt, fw_grant;
   logic fr_pick_v;
   logic fw_pick_v;
@@ -293,6 +296,13 @@ module bhm_trk_tbl
       .o_ychk_req (o_ychk_req)
   );
 
+  // an answer queued in bhm_own reads the tracker's read buffer entry later, so the tracker stays
+  // out of the pool until that read is done, and no new read of it can write the entry first
+  always_comb begin
+    abuf_nxt = abuf_r | (i_direct ? '0 : i_rrdy_sel);
+    if (i_pd_read) abuf_nxt[i_pd_read_r] = 1'b0;
+  end
+
   // the free and pool requests are worked out from the next table state and held in registers,
   // so the wide arbiters behind them start from flops. each equals its expression on the table
   // registers in every cycle. the wake request is taken from the table registers instead and
@@ -307,7 +317,7 @@ module bhm_trk_tbl
 
     // one read and one write tracker return to the pool per cycle
     for (int i = 0; i < RD_TRK; i++) begin
-      fr_req_nxt[i] = state_nxt[i] == TS_DONE && !tok_nxt[i] && !iwait_nxt[i];
+      fr_req_nxt[i] = state_nxt[i] == TS_DONE && !tok_nxt[i] && !iwait_nxt[i] && !abuf_nxt[i];
     end
     for (int w = 0; w < WR_TRK; w++) begin
       fw_req_nxt[w] = state_nxt[RD_TRK+w] == TS_DONE && !tok_nxt[RD_TRK+w] && !iwait_nxt[RD_TRK+w];
@@ -334,6 +344,7 @@ module bhm_trk_tbl
   logic rd_back;
   logic [RD_TRK-1:0] back_sel;
   assign rd_back = i_direct && !tok_r[IDX_W'(i_direct_trk)] && !iwait_r[IDX_W'(i_direct_trk)] &&
+                   !abuf_r[i_direct_trk] &&
                    !fr_pick_v;
 
   always_comb begin
@@ -717,6 +728,7 @@ module bhm_trk_tbl
       fw_req_r     <= '0;
       wake_req_r   <= '0;
       free_r       <= '1;
+      abuf_r       <= '0;
     end else begin
       state_r      <= state_nxt;
       iwait_st_r   <= iwait_st_nxt;
@@ -737,6 +749,7 @@ module bhm_trk_tbl
       fw_req_r     <= fw_req_nxt;
       wake_req_r   <= wake_req_nxt;
       free_r       <= free_nxt;
+      abuf_r       <= abuf_nxt;
     end
   end
 
@@ -833,7 +846,7 @@ module bhm_trk_tbl
       free_chk[i]     = state_r[i] == TS_FREE;
     end
     for (int i = 0; i < RD_TRK; i++) begin
-      fr_req_chk[i] = state_r[i] == TS_DONE && !tok_r[i] && !iwait_r[i];
+      fr_req_chk[i] = state_r[i] == TS_DONE && !tok_r[i] && !iwait_r[i] && !abuf_r[i];
     end
     for (int w = 0; w < WR_TRK; w++) begin
       fw_req_chk[w] = state_r[RD_TRK+w] == TS_DONE && !tok_r[RD_TRK+w] && !iwait_r[RD_TRK+w];
@@ -860,6 +873,10 @@ module bhm_trk_tbl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fr_grant & ~fr_req_chk) == '0 && (fw_grant & ~fw_req_chk) == '0)
   else $error("tracker returned to the pool before it is done");
+  a_answer_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (abuf_r & (i_direct ? '0 : i_rrdy_sel)) == '0 && (!i_pd_read || abuf_r[i_pd_read_r]))
+  else $error("read buffer answer of a tracker queued twice or done without one");
   a_back_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_back |-> rd_state[i_direct_trk] == TS_DONE && !rd_leave[i_direct_trk])

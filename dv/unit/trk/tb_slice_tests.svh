@@ -1451,6 +1451,8 @@ task automatic run_test();
     "poison_span": t_poison_span();
     "isnp_miss_stream": t_isnp_miss_stream();
     "poison_err_bp": t_poison_err_bp();
+    "rbuf_reuse": t_rbuf_reuse();
+    "poison_err_pick": t_poison_err_pick();
     default:     fail("unknown test");
   endcase
 endtask
@@ -1550,4 +1552,138 @@ task automatic t_poison_err_bp();
     fail($sformatf("%0d RPOISON records, %0d expected", rpoison_count[0] + rpoison_count[1], FILL + 1));
   if (rd_err_count != 0) fail("poisoned read failed under the forward policy");
   check_memory();
+endtask
+
+// reads of lines that the cpu holds modified fill every read tracker, their MODIFIED answers come
+// back in consecutive cycles, and non-snooped reads with a fast memory wait for the trackers that
+// the answered reads free. every read must return its own line's value
+task automatic t_rbuf_reuse();
+  int n_mod;
+  int b_mod;
+  int longest;
+  int run;
+  spec = 0;
+  mem_rlat = 1;
+  n_mod = RD_TRK;
+  for (int k = 0; k < n_mod; k++) begin
+    line_addr_t a;
+    a = line_of(2000 + k);
+    touch(a);
+    cpu_st[a] = CPU_M;
+    set_exp(a, rand_line(), '0);
+  end
+  fab_hold_all = 1'b1;
+  for (int k = 0; k < n_mod; k++) put_read(k % NUM_PORTS, line_of(2000 + k));
+  while (!(rq_q[0].size() == 0 && rq_q[1].size() == 0 && rq_q[2].size() == 0 &&
+           rq_q[3].size() == 0 && fab_q.size() == n_mod)) begin
+    @(posedge clk);
+    if (cyc > 20000) fail("reads of the modified lines not snooped");
+  end
+  // later reads: lines that the cpu holds modified too, or non-snooped lines
+  b_mod = 0;
+  void'($value$plusargs("b_mod=%d", b_mod));
+  for (int k = 0; k < 48; k++) begin
+    if (b_mod != 0) begin
+      line_addr_t a;
+      a = line_of(3000 + k);
+      touch(a);
+      cpu_st[a] = CPU_M;
+      set_exp(a, rand_line(), '0);
+      put_read(k % NUM_PORTS, a);
+    end else begin
+      put_read(k % NUM_PORTS, ns_line_of(k));
+    end
+  end
+  wait_cycles(20);
+  fab_hold_all = 1'b0;
+  longest = 0;
+  run = 0;
+  for (int c = 0; c < 400; c++) begin
+    @(posedge clk);
+    if (dut.u_own.u_buf.rbuf_first && !dut.u_own.u_buf.pd_empty && dut.u_own.u_buf.pd_read) run++;
+    else run = 0;
+    if (run > longest) longest = run;
+  end
+  $display("longest run of answers held behind refresh writes: %0d cycles", longest);
+  drain(20000);
+endtask
+
+// two poisoned reads pulled back to back when the error channel has room for one record. the
+// second is picked in the cycle the first takes the last place, and a clean read pulled after
+// them must not wait for the channel
+task automatic t_poison_err_pick();
+  localparam int FILL = 4;
+  line_mask_t marks;
+  int fill_port[FILL];
+  int fill_idx[FILL];
+  line_addr_t pois[2];
+  line_addr_t clean;
+  int pois_idx[2];
+  int clean_idx;
+  int n;
+
+  marks = line_mask_t'(64'h00f0_0000_0000_0001);
+  rpoison_counted = 1'b1;
+  err_hold = 1'b1;
+  for (int p = 0; p < NUM_PORTS; p++) pull_hold[p] = 1'b1;
+  for (int k = 0; k < FILL + 2; k++) begin
+    touch(line_of(300 + k));
+    set_exp(line_of(300 + k), exp_d[line_of(300 + k)], marks);
+    mem_p[line_of(300 + k)] = marks;
+  end
+  pois[0] = line_of(300 + FILL);
+  pois[1] = line_of(301 + FILL);
+  clean = line_of(310);
+  touch(clean);
+  for (int k = 0; k < FILL; k++) begin
+    fill_port[k] = 2 + k % 2;
+    fill_idx[k]  = rd_tail[fill_port[k]];
+    put_read(fill_port[k], line_of(300 + k));
+  end
+  for (int j = 0; j < 2; j++) begin
+    pois_idx[j] = rd_tail[0];
+    put_read(0, pois[j]);
+  end
+  clean_idx = rd_tail[1];
+  put_read(1, clean);
+  n = 0;
+  while (!(rd_holds_data(0, pois_idx[0]) && rd_holds_data(0, pois_idx[1]) &&
+           rd_holds_data(1, clean_idx) && rd_holds_data(2, fill_idx[0]) &&
+           rd_holds_data(3, fill_idx[1]) && rd_holds_data(2, fill_idx[2]) &&
+           rd_holds_data(3, fill_idx[3]))) begin
+    @(posedge clk);
+    if (++n > 2000) fail("reads did not fetch their lines");
+  end
+
+  // the first records take all but one place of the channel
+  pull_hold[2] = 1'b0;
+  pull_hold[3] = 1'b0;
+  n = 0;
+  for (int k = 0; k < FILL; k++) begin
+    while (rd[fill_port[k]][fill_idx[k]].st != RD_DONE) begin
+      @(posedge clk);
+      if (++n > 500) fail("first poisoned reads not answered");
+    end
+  end
+  wait_cycles(10);
+  if (dut.u_trk.u_rdret.err_full) fail("error channel full before the two poisoned reads");
+
+  // both poisoned reads pulled back to back, then the clean read
+  pull_hold[0] = 1'b0;
+  n = 0;
+  while (rd[0][pois_idx[1]].st != RD_PULLING || rd[0][pois_idx[1]].t_pull < 0) begin
+    @(posedge clk);
+    if (++n > 100) fail("poisoned reads not pulled");
+  end
+  wait_cycles(10);
+  pull_hold[1] = 1'b0;
+  n = 0;
+  while (rd[1][clean_idx].st != RD_DONE) begin
+    @(posedge clk);
+    if (++n > 100) begin
+      fail("clean read waited behind a poisoned read held by the error channel");
+    end
+  end
+  err_hold = 1'b0;
+  drain(2000);
 endtask
