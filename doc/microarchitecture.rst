@@ -287,12 +287,12 @@ The slices report where each line is placed (slice and tracker) when the line ta
 line is pulled when it is at the front of its ID's list, its ordering point has passed, it has been
 placed, and a return buffer slot is free. Its data need not have arrived, because the slice holds a
 pull until the line's result is there. The pull stage takes the next line of the last pulled burst
-first and then a two-stage pick over the table. The return buffer has 128 line slots in a RAM, and
+first and then a two-stage pick over the table. The return buffer has 192 line slots in a RAM, and
 the last free slot is kept for a line that is next to deliver. A pull that waits in its slice holds
-its slot. Because a line is pulled soon after placement, a slot is held for about a memory round
-trip, and 128 slots carry 0.76 lines per cycle over the 168 cycles from pull to dispatch. Each line
-keeps the index of its slot, and the free slot count is a register, so no slot search lies on the
-pull or dispatch path.
+its slot. Because a line is pulled soon after placement, a slot is held for a little more than a
+memory round trip, and 192 slots carry 0.76 lines per cycle for up to 252 cycles from pull to
+dispatch. Each line keeps the index of its slot, and the free slot count is a register, so no slot
+search lies on the pull or dispatch path.
 
 Pulled answers are registered at the unit input, so the slot lookup of an answer starts from a
 register. A dispatch stage moves one line per cycle into a two-line output queue in per-ID order,
@@ -305,16 +305,15 @@ Crossbar
 
 bhm_xbar holds a write queue and a read queue of four entries for every (slice, port) pair, 32
 queues in all. A port holds a credit per queue and sends only with one. The credit returns one
-cycle after the slice pops the entry. Placement reports and pulled data run from the slices to the
-ports, and pulls from the ports to the slices, each through a route with a two-entry skid buffer
-per source, a round-robin arbiter per destination and an output register. Write completions take
-a route of the same kind per port, with a four-entry queue for every slice, so a completion for a
-busy port seldom holds back the completions of its slice for the other ports. A slice may hand over
-a completion only while every one of its four port queues has room, so its ready is a register and
-does not depend on the port of the completion on offer. With one queue per
-slice the completions of a full write stream, close to one per slice and cycle, would block
-behind each other and be served at about two thirds of that rate. An item that finds its queue
-empty and its destination free passes in one cycle. The routes are independent, because a
+cycle after the slice pops the entry. Write completions, placement reports and pulled data run
+from the slices to the ports, and pulls from the ports to the slices. Each of these routes has a
+queue for every (source, destination) pair, a round-robin arbiter per destination and an output
+register. The queues hold four items, except those of pulled data, which hold two lines
+(bhm_xbar_voq). A source may hand over an item only while every one of its queues has room, so its
+ready is a register and does not depend on the destination of the item on offer. With one queue per
+source, an item for a busy destination would hold back the items behind it, and a full read or
+write stream, close to one item per source and cycle, would be served at about two thirds of that
+rate. An item that finds its queue empty and its destination free passes in one cycle. The routes are independent, because a
 placement report always reaches bhm_dat before the line can be pulled. The sideband runs through
 one register in each direction.
 
@@ -397,7 +396,14 @@ stage 1 is not taken for its holder. A request takes its tracker in stage 0, so 
 Allocation is accounted per port. Each port keeps one write tracker and four read trackers of the
 slice in reserve, and no port holds more than 24 write trackers or 64 read trackers. A port may take
 a tracker when it is below its cap, a tracker is free, and taking it leaves enough free trackers for
-the reserves of the other ports. One read and one write tracker return to the pool per cycle.
+the reserves of the other ports. One read and one write tracker return to the pool per cycle. A
+read answered directly from its arriving memory data (see the read return part below) returns in
+the cycle of its answer, when it holds no token and no inbound snoop waits on it, and no tracker
+is returned by the pool pick in that cycle. Its index is offered for allocation in the next cycle
+when no other read tracker is free, so a tracker is taken again two cycles after its answer. Every
+other tracker returns from its done state through the pool pick, two cycles after it is done, and
+a read with a picked answer only once bhm_own has read that answer's line from the read buffer.
+Until then no new read of the tracker can write its read buffer entry.
 The free count of each kind and, per port, the reserve still owed to the other ports are kept as
 registers. Each moves by at most one in a cycle, so the test for the next cycle is one increment
 and one compare away from the registers, and the port counts are never summed. The quota works out
@@ -502,11 +508,16 @@ direct answer), unless the read is stale or failed. The other answers are picked
 cycle ahead of their issue, which keeps the 128-way pick off the path back into the tracker
 fields. The picked read is masked from the next pick, and its answer is worked out again from the
 tracker fields in the issue cycle, so a stale mark or an early refetch in between is seen. A direct
-answer goes ahead of a picked one in the same cycle. At most one answer is issued per cycle.
+answer goes ahead of a picked one in the same cycle. At most one answer is issued per cycle. A
+direct answer needs no read buffer access, so its tracker can return to the pool in the cycle of
+the answer. A picked answer reads the buffer later from the command queue in bhm_own, which
+reports each such read to the tracker table in the next cycle, and the tracker returns from the
+done state after that report. A pick that stands behind a full error queue is dropped, so the
+reads picked after it are not held.
 
 Answers are sent under eight credits, one per answer place in bhm_own. A credit returns in the
-cycle after its answer's handshake on the crossbar and can be used in the cycle after that, five
-cycles after its answer was issued, so eight credits carry one answer per cycle with three cycles
+cycle after its answer's handshake on the crossbar and can be used in the cycle after that, six
+cycles after its answer was issued, so eight credits carry one answer per cycle with two cycles
 of output stall to spare. A stale read is answered refetch even when its data is poisoned
 under the fatal policy, because that data is never returned and bhm_dat pulls the read again. A
 read that timed out leaves its line at the end of its quarantine whether or not its SLVERR has been
@@ -794,11 +805,15 @@ Storage
      - bhm_dat
      - flops
    * - return buffer
-     - 128 x (512 data + 64 poison)
+     - 192 x (512 data + 64 poison)
      - bhm_dat
      - RAM wrapper
    * - (slice, port) request queues
      - 32 x 4 lines
+     - bhm_xbar
+     - flops
+   * - (slice, port) pulled data queues
+     - 16 x 2 lines
      - bhm_xbar
      - flops
    * - write burst table and line map
@@ -1064,3 +1079,50 @@ saves two cycles, because the write buffer is read from that register and bhm_me
 the cycle it is accepted when its queues are empty. The free saves one cycle because a committed
 write-back is freed in the cycle its handshake is reported. A write tracker is therefore held five
 cycles less, apart from the wait for commit and any queueing for the memory write channel.
+
+Read rate budget
+================
+
+Four ports reading 0.76 lines per cycle each over four slices give every slice 0.76 lines per
+cycle, so each of its 128 read trackers may be held for at most 168 cycles from one allocation to
+the next. A coherent read miss whose pull waits in the slice when its memory data arrives holds its
+tracker for the steps below, counted from the RTL for a slice with every ready high.
+
+.. list-table:: Read tracker, stage 0 of its allocation (cycle 0) to its next allocation
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Unit
+     - Cycle
+     - Step
+   * - bhm_trk
+     - 0
+     - stage 0, tracker taken
+   * - bhm_trk
+     - 2
+     - CAM reduce and activation (stage 2)
+   * - bhm_trk
+     - 3
+     - snoop request register
+   * - bhm_snp
+     - 4
+     - outbound snoop register, handshake
+   * - bhm_mem
+     - 5
+     - memory AR handshake
+   * - bhm_mem
+     - 5 + M
+     - memory R handshake, M cycles after the memory AR handshake
+   * - bhm_trk
+     - 6 + M
+     - direct answer, tracker returned to the pool
+   * - bhm_trk
+     - 7 + M
+     - stage 0, tracker taken again
+
+The home node of the slice testbench presents R 161 cycles after the AR handshake, so a tracker is
+held for 168 cycles and 128 trackers carry 0.762 lines per cycle. A read whose pull comes after its
+data is answered by the picker and returned from the done state, which holds its tracker two
+cycles longer after its answer. On the port side, the crossbar queues per (slice, port) pair and the 192
+return slots of bhm_dat keep pulls and answers from waiting behind each other, so the pull of a
+line is normally in its slice long before the line's memory data.

@@ -40,6 +40,8 @@ module bhm_trk_rdret
     output logic [RD_TRK-1:0] o_rrdy_sel,
     output logic [RD_TRK-1:0] o_rrdy_fail,
     output logic [RD_TRK-1:0] o_pull_sel,
+    output logic              o_direct,
+    output logic [  RI_W-1:0] o_direct_trk,
 
     // read return
     output logic   o_place_valid,
@@ -227,9 +229,8 @@ module bhm_trk_rdret
   // a direct answer goes first, because its data is there in this cycle only
   assign pick_live = pick_v_r && (pick_hot_r & i_rrdy_pend & pull_wait_r) != '0;
   assign pick_err  = ans_err_any;
-  assign ans_load  = pick_live && !direct && pd_cred_r != '0 &&
-                     !(pick_err && err_full);
-  assign pick_free = !pick_v_r || ans_load || !pick_live;
+  assign ans_load  = pick_live && !direct && pd_cred_r != '0 && !(pick_err && err_full);
+  assign pick_free = !pick_v_r || ans_load || !pick_live || (pick_err && err_full);
   assign pick_load = pick_free && ans_pick_v;
 
   always_ff @(posedge i_clk) begin
@@ -253,11 +254,13 @@ module bhm_trk_rdret
     direct_onehot[direct_r] = 1'b1;
   end
 
-  assign sel         = direct ? direct_onehot : pick_hot_r;
-  assign rrdy_load   = direct || ans_load;
-  assign o_rrdy_sel  = rrdy_load ? sel : '0;
-  assign o_rrdy_fail = direct ? '0 : o_rrdy_sel & ~ans_okay;
-  assign o_pull_sel  = direct ? direct_onehot : ans_load ? pick_hot_r & i_ready & ans_okay : '0;
+  assign sel          = direct ? direct_onehot : pick_hot_r;
+  assign rrdy_load    = direct || ans_load;
+  assign o_rrdy_sel   = rrdy_load ? sel : '0;
+  assign o_rrdy_fail  = direct ? '0 : o_rrdy_sel & ~ans_okay;
+  assign o_pull_sel   = direct ? direct_onehot : ans_load ? pick_hot_r & i_ready & ans_okay : '0;
+  assign o_direct     = direct;
+  assign o_direct_trk = direct_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,8 +357,9 @@ module bhm_trk_rdret
                 i_pull.rd_idx == i_rd_idx[pull_r] && i_pull.port == i_port[pull_r])
   else $error("pull of a read that is not placed, or pulled twice");
   a_answer_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ans_load |-> $onehot(pick_hot_r) && (pick_hot_r & i_rrdy_pend & pull_wait_r) != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ans_load |-> $onehot(
+      pick_hot_r
+  ) && (pick_hot_r & i_rrdy_pend & pull_wait_r) != '0)
   else $error("pull answered before its result");
   a_pick_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_v_r |-> pick_hot_r[pick_r])

@@ -70,6 +70,10 @@ module bhm_trk_tbl
     input logic [RD_TRK-1:0] i_rrdy_sel,
     input logic [RD_TRK-1:0] i_rrdy_fail,
     input logic [RD_TRK-1:0] i_pull_sel,
+    input logic              i_direct,
+    input logic [  RI_W-1:0] i_direct_trk,
+    input logic              i_pd_read,
+    input logic [  RI_W-1:0] i_pd_read_r,
 
     // snoop and memory results
     input logic     i_snp_rsp_valid,
@@ -133,6 +137,7 @@ module bhm_trk_tbl
     output logic       [WR_TRK-1:0]              o_full,
     output logic                                 o_rd_free,
     output logic       [PORT_W-1:0]              o_rd_free_port,
+    output logic                                 o_rd_back,
     output logic                                 o_wr_free,
     output logic       [PORT_W-1:0]              o_wr_free_port,
 
@@ -218,6 +223,7 @@ module bhm_trk_tbl
   logic [WI_W-1:0] fw_pick;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RD_TRK-1:0] fr_req_r, fr_req_nxt, fr_grant;
+  logic [RD_TRK-1:0] abuf_r, abuf_nxt;
   logic [WR_TRK-1:0] fw_req_r, fw_req_nxt, fw_grant;
   logic fr_pick_v;
   logic fw_pick_v;
@@ -290,6 +296,13 @@ module bhm_trk_tbl
       .o_ychk_req (o_ychk_req)
   );
 
+  // an answer queued in bhm_own reads the tracker's read buffer entry later, so the tracker stays
+  // out of the pool until that read is done, and no new read of it can write the entry first
+  always_comb begin
+    abuf_nxt = abuf_r | (i_direct ? '0 : i_rrdy_sel);
+    if (i_pd_read) abuf_nxt[i_pd_read_r] = 1'b0;
+  end
+
   // the free and pool requests are worked out from the next table state and held in registers,
   // so the wide arbiters behind them start from flops. each equals its expression on the table
   // registers in every cycle. the wake request is taken from the table registers instead and
@@ -304,7 +317,7 @@ module bhm_trk_tbl
 
     // one read and one write tracker return to the pool per cycle
     for (int i = 0; i < RD_TRK; i++) begin
-      fr_req_nxt[i] = state_nxt[i] == TS_DONE && !tok_nxt[i] && !iwait_nxt[i];
+      fr_req_nxt[i] = state_nxt[i] == TS_DONE && !tok_nxt[i] && !iwait_nxt[i] && !abuf_nxt[i];
     end
     for (int w = 0; w < WR_TRK; w++) begin
       fw_req_nxt[w] = state_nxt[RD_TRK+w] == TS_DONE && !tok_nxt[RD_TRK+w] && !iwait_nxt[RD_TRK+w];
@@ -324,6 +337,20 @@ module bhm_trk_tbl
       .o_grant_idx(fr_pick),
       .o_valid    (fr_pick_v)
   );
+
+  // a read answered from its arriving memory data reads no line buffer after its answer, so it
+  // returns to the pool in the cycle of its answer, unless a tracker waiting in DONE is returned
+  // in that cycle
+  logic rd_back;
+  logic [RD_TRK-1:0] back_sel;
+  assign rd_back = i_direct && !tok_r[IDX_W'(i_direct_trk)] && !iwait_r[IDX_W'(i_direct_trk)] &&
+                   !abuf_r[i_direct_trk] &&
+                   !fr_pick_v;
+
+  always_comb begin
+    back_sel = '0;
+    back_sel[i_direct_trk] = rd_back;
+  end
 
   bhm_rr_arb #(
       .N(WR_TRK)
@@ -663,7 +690,7 @@ module bhm_trk_tbl
 
     // return to the pool
     for (int i = 0; i < RD_TRK; i++) begin
-      if (fr_grant[i]) begin
+      if (fr_grant[i] || back_sel[i]) begin
         state_nxt[i] = TS_FREE;
         o_cam_clr[i] = 1'b1;
       end
@@ -701,6 +728,7 @@ module bhm_trk_tbl
       fw_req_r     <= '0;
       wake_req_r   <= '0;
       free_r       <= '1;
+      abuf_r       <= '0;
     end else begin
       state_r      <= state_nxt;
       iwait_st_r   <= iwait_st_nxt;
@@ -721,6 +749,7 @@ module bhm_trk_tbl
       fw_req_r     <= fw_req_nxt;
       wake_req_r   <= wake_req_nxt;
       free_r       <= free_nxt;
+      abuf_r       <= abuf_nxt;
     end
   end
 
@@ -787,7 +816,8 @@ module bhm_trk_tbl
   assign o_elect_pend = elect_pend_r;
   assign o_mark_pend = mark_pend_r;
   assign o_full = full_r;
-  assign o_rd_free = fr_pick_v;
+  assign o_rd_free = fr_pick_v || rd_back;
+  assign o_rd_back = rd_back;
   assign o_wr_free = fw_pick_v;
 
   // port of the returned trackers
@@ -795,6 +825,7 @@ module bhm_trk_tbl
     o_rd_free_port = '0;
     o_wr_free_port = '0;
     for (int i = 0; i < RD_TRK; i++) o_rd_free_port |= fr_grant[i] ? port_r[i] : '0;
+    if (rd_back) o_rd_free_port = port_r[IDX_W'(i_direct_trk)];
     for (int w = 0; w < WR_TRK; w++) o_wr_free_port |= fw_grant[w] ? port_r[RD_TRK+w] : '0;
   end
   assign o_busy = ~o_is_free != '0;
@@ -815,7 +846,7 @@ module bhm_trk_tbl
       free_chk[i]     = state_r[i] == TS_FREE;
     end
     for (int i = 0; i < RD_TRK; i++) begin
-      fr_req_chk[i] = state_r[i] == TS_DONE && !tok_r[i] && !iwait_r[i];
+      fr_req_chk[i] = state_r[i] == TS_DONE && !tok_r[i] && !iwait_r[i] && !abuf_r[i];
     end
     for (int w = 0; w < WR_TRK; w++) begin
       fw_req_chk[w] = state_r[RD_TRK+w] == TS_DONE && !tok_r[RD_TRK+w] && !iwait_r[RD_TRK+w];
@@ -842,6 +873,14 @@ module bhm_trk_tbl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (fr_grant & ~fr_req_chk) == '0 && (fw_grant & ~fw_req_chk) == '0)
   else $error("tracker returned to the pool before it is done");
+  a_answer_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (abuf_r & (i_direct ? '0 : i_rrdy_sel)) == '0 && (!i_pd_read || abuf_r[i_pd_read_r]))
+  else $error("read buffer answer of a tracker queued twice or done without one");
+  a_back_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_back |-> rd_state[i_direct_trk] == TS_DONE && !rd_leave[i_direct_trk])
+  else $error("read returned to the pool at an answer that does not end it");
   a_alloc_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_s0_new |-> state_r[i_alloc_idx] == TS_FREE && !act_vec[i_alloc_idx])
