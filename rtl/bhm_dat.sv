@@ -131,6 +131,10 @@ module bhm_dat
   logic        [       SLOTS-1:0]              slot_busy_nxt;
   logic        [      SLOT_W-1:0]              slot_of_r      [RD_LINES];
   logic        [      FREE_W-1:0]              slot_free_r;
+  logic                                        rel_data_r;
+  logic                                        rel_disp_r;
+  logic        [      SLOT_W-1:0]              rel_data_slot_r;
+  logic        [      SLOT_W-1:0]              rel_disp_slot_r;
   logic        [      FREE_W-1:0]              slot_free_nxt;
   logic                                        slot_one;
   logic                                        slot_two;
@@ -493,12 +497,14 @@ module bhm_dat
     if (free_fire && !has_next_r[free_idx]) id_live_nxt[id_r[free_idx]] = 1'b0;
     if (alloc_fire) id_live_nxt[new_id] = 1'b1;
 
+    // a slot is released a cycle after its line leaves, from registers, which keeps the dispatch
+    // decision and its deliver ready off the slot decode
     slot_busy_nxt = slot_busy_r;
     if (pact && pact_pull) slot_busy_nxt[slot_pick] = 1'b1;
-    if (pdata_refetch || bypass_disp) slot_busy_nxt[pdata_slot] = 1'b0;
-    if (disp_ram) slot_busy_nxt[disp_slot] = 1'b0;
-    slot_free_nxt = slot_free_r - FREE_W'(pact && pact_pull) +
-                    FREE_W'(pdata_refetch || bypass_disp) + FREE_W'(disp_ram);
+    if (rel_data_r) slot_busy_nxt[rel_data_slot_r] = 1'b0;
+    if (rel_disp_r) slot_busy_nxt[rel_disp_slot_r] = 1'b0;
+    slot_free_nxt = slot_free_r - FREE_W'(pact && pact_pull) + FREE_W'(rel_data_r) +
+                    FREE_W'(rel_disp_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -518,6 +524,8 @@ module bhm_dat
       id_live_r      <= '0;
       slot_busy_r    <= '0;
       slot_free_r    <= FREE_W'(SLOTS);
+      rel_data_r     <= 1'b0;
+      rel_disp_r     <= 1'b0;
       chain_valid_r  <= 1'b0;
       dchain_valid_r <= 1'b0;
       sweep_r        <= '0;
@@ -539,12 +547,19 @@ module bhm_dat
       id_live_r      <= id_live_nxt;
       slot_busy_r    <= slot_busy_nxt;
       slot_free_r    <= slot_free_nxt;
+      rel_data_r     <= pdata_refetch || bypass_disp;
+      rel_disp_r     <= disp_ram;
       chain_valid_r  <= pact && pact_front && pact_has_next;
       dchain_valid_r <= disp && disp_has_next;
       sweep_r        <= sweep_r + 1'b1;
       if (pcand_take) ppick_start_r <= ppick_start_r + 1'b1;
       if (dcand_take) dpick_start_r <= dpick_start_r + 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel_data_slot_r <= pdata_slot;
+    rel_disp_slot_r <= disp_slot;
   end
 
   always_ff @(posedge i_clk) begin

@@ -78,14 +78,16 @@ targets, with the elaboration beside the others.
 | figure | requirement | measured | target that measured it |
 |---|---|---|---|
 | write rate per port, four ports, strictly ordered 256-byte bursts | at least 0.76 lines per cycle | missed: 0.742, 0.767, 0.774 and 0.784 at the test's seed, with a home node that never holds AWREADY or WREADY low. With a home node that held W for a cycle behind its AW, 0.794, 0.780, 0.787 and 0.806 at the same seed, and at seeds 1 to 5, on RTL of an earlier round, lowest 0.764 (port 1, seed 5) | `make test TESTS=top_perf_write_rate`, `make regress TESTS=top_perf_write_rate SEEDS=5` |
-| read rate per port, four ports, 256-byte bursts of lines that miss everywhere | at least 0.76 lines per cycle | missed: 0.332, 0.321, 0.323 and 0.325 at the test's seed | `make test TESTS=top_perf_read_rate` |
+| read rate per port, four ports, 256-byte bursts of lines that miss everywhere | at least 0.76 lines per cycle | 0.768 on every port at the test's seed | `make test TESTS=top_perf_read_rate` |
+| slice read rate, one slice read by four ports | 0.76 lines per cycle | 0.765 | `make test TESTS=slice_read_rate` |
 | idle coherent read miss, AR to first R beat | at most 176 cycles | 175 | `make test TESTS=top_perf_read_latency` |
 | inbound snoop answer, use case 3 (eight agents contending, no memory or snoop channel stall) | at most 64 cycles | longest 63 (`top_inbound_release`) and 49 (`top_dr9_head_stall`) | `make test TESTS='top_inbound_release top_dr9_head_stall'` |
 | inbound snoop answer under the write streams | at most 64 cycles | longest 59 | `make test TESTS=top_perf_write_rate` |
 | completion bound under use case 4, one fault per 100 requests | every request within the snoop timeout plus 2,000 cycles | met at the tests' seeds by `top_uc4_strict`, `top_uc4_ro`, `top_uc4_ro_ido` and `top_uc4_fatal`. At ten times length `top_uc4_strict`, `top_uc4_ro` and `top_uc4_fatal` pass at every seed run (longest 2,352 of 2,512 cycles) and `top_uc4_ro_ido` misses at 7 of 15 runs (up to 2,490 of 2,256 cycles): seeds 1 to 10 before the tracker table split and the testbench's new generators (35 of 40 pass), seeds 1 to 5 after them (18 of 20 pass). Seeds 11 to 20 not run | `make test TESTS='top_uc4_*'`, `make regress TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal' SEEDS=20` (stopped after seed 10) and `SEEDS=5` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +374.1 ps, bhm_ord +362.1 ps, bhm_dat +146.6 ps, bhm_xbar +38.3 ps, bhm_own +73.6 ps, bhm_snp +26.6 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +607.6 ps. The bhm_port and bhm_ord figures are of the RTL before the WRAP start line stash and the validation mask of entries still allocated, and were not taken again. Linked from unit netlists: port group +103.4 ps. Missed: the tracker -73.7 ps at 17 endpoints (-43.1 ps at 4 before its table split), and the whole block, linked with the tracker before the split, -43.1 ps at 16 endpoints, every one inside a tracker | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
-| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_csr passed on the RTL before the DRAINED hold (0 DRC violations, setup +99.7 ps (slow) and +872.3 ps (fast), hold +40.5 ps (slow) and +33.6 ps (fast)). On the current RTL its layout reached detailed routing (setup +74.5 ps after global routing, no hold violation left by the flow's repair) and was stopped in pin access, so the current register unit has no routed figure. bhm_mem not finished (an earlier run stopped in detailed routing, setup +451.7 ps and hold +0.9 ps after global routing; this round's run stopped after global placement) | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +395.4 ps, bhm_ord +298.9 ps, bhm_xbar +36.6 ps, bhm_own +117.8 ps, bhm_snp +26.6 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +607.6 ps. Missed: the tracker -26.0 ps at 4 endpoints and the read return unit bhm_dat -359.1 ps at 144 endpoints, both on the RTL before the read buffer hold and the registered slot release (Known issues). Linked from unit netlists, on netlists of earlier RTL: port group +103.4 ps, and the whole block -43.1 ps at 16 endpoints, every one inside a tracker | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
+| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_csr passes: 0 DRC violations, setup +125.8 ps (slow) and +852.3 ps (fast), hold +38.9 ps (slow) and +31.8 ps (fast). bhm_mem not finished (an earlier run stopped in detailed routing, setup +451.7 ps and hold +0.9 ps after global routing; this round's run stopped after global placement) | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
+| gate-level check | the synthesized netlist passes one top-level test and leaves reset from unknown state with every control output known | `top_random_strict` passes with the four memory masters, the error unit and the register unit as synthesized netlists on the ASAP7 cell models and every RAM wrapper on the register file tile models, the other units as RTL. The memory master's 12 unit tests pass on its netlists. The reduced slice's netlist leaves reset with every control output known in Icarus. All on the RTL before the read buffer hold and the registered slot release, which change no netlist of the gate-level top run | `make gls-top SIM_OPT=-O0`, `make gls-mem SIM_OPT=-O0`, `make gls` |
 | RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.7 % of lines (3,591 of 3,602), 95.7 % of branches (5,689 of 5,942), 146 of 150 cover bins, over 175 of the 225 tests (174 pass), run in parts on the RTL before the tracker table split. The tests for the four missed bins did not run | `make coverage JOBS=2 SIM_OPT=-O0`, in parts (test plan, Coverage) |
 
 The figures of the protocol models (state counts and run times) are in `doc/protocol_models.rst`.
@@ -185,12 +187,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   second landing of its bytes before it. No test run reached that case. The fabric model's check of
   fabric rule 7 cannot see when the slice decided an answer, so an answer queued longer than a
   successor's snoop round trip would not be flagged.
-- Setup at 575 MHz (`syn/results.rst`). The tracker misses by 73.7 ps at 17 endpoints (`make
-  synth-trk SYNTH_HIERARCHICAL=1`, 333,135 cells), from a read tracker's state through the read
-  answer pick in bhm_trk_rdret back into the read tracker fields. Before its table was split it
-  missed by 43.1 ps at 4 endpoints (329,869 cells) on the same path, ending in the table's pool
-  request, so the split costs 30.6 ps on a path that fails either way, and a fix of that path was
-  not built. The table is split into bhm_trk_tbl (553 lines of logic) and bhm_trk_tbl_rd (291), with
+- Setup at 575 MHz (`syn/results.rst`). The tracker misses by 26.0 ps at 4 endpoints (`make
+  synth-trk SYNTH_HIERARCHICAL=1`, 331,219 cells) on the RTL before the read buffer hold, which adds
+  one term to the pool request. The read return unit bhm_dat missed by 359.1 ps at 144 endpoints
+  (`make synth-dat`, 160,062 cells), from `i_deliver_ready` through the dispatch decision into the
+  busy bits of its 192 return slots. The slots are now released a cycle later from registers, and
+  the figure of that RTL is in `syn/results.rst`. The table is split into bhm_trk_tbl (553 lines of logic) and bhm_trk_tbl_rd (291), with
   the allocation written after the per-entry update. An earlier split that let the allocation cross
   the new boundary twice missed by 264.1 ps at 2,214 endpoints. The own unit's release answers
   (`i_rel_rsp`) come from a register in the crossbar through wiring only, so their path into the own
@@ -209,18 +211,12 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   netlists are of RTL a little older than the design's, with the same logic as far as the unit's
   files go (listed in `syn/results.rst`), and the ordering, read return and snoop units' netlists
   are from before the FIFO's registered empty flag.
-- Layout: bhm_err passes `syn/pnr_check.py` (`make pnr-err`). bhm_csr passed it on the RTL before
-  the DRAINED hold, with its routing taken up from an earlier run's global routing on an identical
-  netlist (`syn/results.rst`). `make pnr-csr` on the current RTL (20,770 cells after synthesis) was
-  stopped in the router's pin access, at a load average of about 40, so the register unit as it is
-  now has no routed layout and no sign-off at either corner. After clock tree synthesis its setup
-  slack was +126.2 ps and after global routing +74.5 ps, with no hold violation left by the flow.
-  `make pnr-mem` has not finished: an earlier run stopped in detailed routing with a fast-corner
+- Layout: bhm_csr passes `syn/pnr_check.py` on the current RTL (`make pnr-csr`). bhm_err passed it
+  (`make pnr-err`) with its unit file as it is now, but the shared package changed after that run
+  and its netlist was not compared with the one laid out. `make pnr-mem` has not finished: an earlier run stopped in detailed routing with a fast-corner
   hold margin of +0.9 ps after global routing, so the routed layout may miss hold, and this round's
   run was stopped after global placement for lack of memory, restarted, and stopped again before
-  routing when the round ended. The reduced slice and the port group were not laid out. The
-  gate-level reset check (`make gls`) passes on the reduced slice's netlist of an earlier round,
-  and was not run on a netlist of the current RTL.
+  routing when the round ended. The reduced slice and the port group were not laid out.
 - The snoop unit's split into bhm_snp, bhm_snp_tmr and bhm_snp_out was proved equivalent to the
   unit it replaced with eqy at the reduced tracker counts (3,110 of 3,110 partitions, with three
   internal nets left unmatched). At full size 1,140 of 5,843 partitions were proved when the run
@@ -323,27 +319,55 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   read tracker is in the ownership marking state, and rests on the assertion a_alloc_idle and the
   tests (the 45 slice and tracker unit tests give the same logs before and after the split).
 - `top_perf_write_rate`: port 0 writes 0.742 lines per cycle against 0.76 at the test's seed
-  (ports 1 to 3 0.767, 0.774 and 0.784) since the home node model accepts W in the cycle of its AW
-  or ahead of it. With W held a cycle behind its AW the lowest port made 0.780. Not traced.
-- `top_perf_read_rate`: device reads run below the 0.76 lines per cycle that the block is sized
-  for (0.321 to 0.332 lines per cycle at the test's seed, AR to first R 438 cycles on average).
-- `slice_read_rate`: one slice read by four ports answers 0.751 lines per cycle against the 0.76
-  that each slice must carry. With the 160-cycle memory round trip a read tracker is held about
-  170 cycles, and 128 trackers carry about 0.75 lines per cycle at that hold time. Every read completes and every line matches the model.
-  A slice answers about one pull every three cycles. The read answer path has two credits
-  around a loop of about six registers, answers from the read buffer wait while memory data is on
-  its way into it, and each port has 16 return slots, so the read trackers fill and admission stalls.
-- No test has run on a synthesized netlist. `make gls-top` (the four memory masters, the error
-  unit and the register unit as netlists on the ASAP7 cell models, the rest RTL on the register file
-  tile models) and `make gls-mem` are written, but their Verilator builds did not finish in the time
-  there was, so the release check of one top-level test on the synthesized netlist is not met.
+  (ports 1 to 3 0.767, 0.774 and 0.784). The write trackers of every slice stay full (62 of 64 busy
+  on average), so a slice's rate is set by how long a write tracker is held. Without agents a
+  tracker is held about 63 cycles and every port makes 0.958. The test's agents load lines that are
+  owned and not yet committed, each such load costs a release and a fresh SI round trip, and the
+  hold grows to 70 to 79 cycles. The port with the most granted releases is the slowest (port 0
+  had 212 at this seed, port 3 62). With the home node that held W a cycle behind its AW, seeds 1
+  to 5 give 0.780, 0.790, 0.857, 0.782 and 0.777 as the lowest port, and with the current one
+  0.742, 0.819, 0.786, 0.809 and 0.768, so the faster home node moves which loads land on owned
+  lines rather than slowing writes. Measured by hand runs of the top testbench with temporary
+  probes. The test's agents pick among the 160 newest lines queued at the masters, which at this
+  rate covers every line in flight. No design change was made.
+- The read rate has almost no margin. A read tracker answered from its arriving memory data is held
+  168 cycles at the tests' 160-cycle memory round trip, and 128 trackers carry 0.762 lines per cycle
+  at that hold time against the 0.76 needed (`slice_read_rate` 0.765, `top_perf_read_rate` 0.768).
+  A read answered after its data arrived (its pull came late), one whose line a CPU holds modified,
+  or one without the speculative memory read is held longer, so such traffic runs below 0.76.
+- `top_readpath_poison_fatal`: an inbound INVALIDATE to line 0x406028 of slice 2 is answered
+  RELEASED 74 cycles after its handshake against the test's allowance of 72 (64, and 8 because the
+  SI took 48 cycles). The SI for the line's next write is issued 7 cycles after the inbound
+  handshake, and the write's memory data handshake comes 17 cycles after its MISS, with the memory
+  channel idle. The specification gives no figure for the time from MISS to the write-back, so
+  whether the design or the allowance is wrong is not decided.
+- The own unit's memory data skid (four entries) empties only in cycles without read snoop data,
+  and memory R is never stalled, so device reads of CPU-modified lines at line rate with memory
+  data arriving every cycle can overflow it (the assertion a_skid_room). The case was built in a
+  slice unit test and fails on the RTL before the read buffer hold. As `slice_skid_full` and
+  `slice_skid_small` it passes on the current RTL, where the longer hold of such reads spaces the
+  memory data out, but the skid's rule is unchanged, so the overflow is not shown impossible.
+- The reference model does not fail a line that still owes the memory write of an SR answered
+  MODIFIED when the test ends. A missed refresh is seen only if a later access of the line reads
+  memory.
+- The crossbar queues placements, pulls and pulled data per (source, destination) pair, which
+  grows it to 305,619 cells (219,598 before), and bhm_dat holds 192 return slots per port. Neither
+  unit has been laid out.
+- The gate-level top-level test covers the memory masters, the error unit and the register unit as
+  netlists, and `top_random_strict` is its only test. The other units are RTL, with their RAM
+  wrappers on the tile models, because the full block does not finish synthesis here. Verilator
+  starts every flop from a random value and has no unknown state, so `make gls-top` and `make
+  gls-mem` check function, not the spread of unknown values. The error and register unit netlists
+  have had no check from unknown state. `make gls-mem` runs slice 1's netlist only, and the
+  netlists of slices 0, 2 and 3 run only in `make gls-top`. A failing test in `make gls-top` hides
+  the results of the tests after it.
 - The register file tiles of the RAM wrapper run in the unit tests of the memory master, the snoop
   unit and the crossbar (`mem_tiles_*`, `snp_tiles_*`, `xbar_tiles_*`, in `make test`). The tile
   models hold their output while read enable is low and return the old contents for a read of an
   entry written at the same edge. The platform's Liberty does not state either, so both are
   assumptions. Only the memory master was shown not to depend on them (its tile tests pass with
-  both returning random data). The own unit's line buffers and the read return unit never ran on
-  tiles in `make test`.
+  both returning random data). The own unit's line buffers and the read return unit ran on tiles
+  only in `make gls-top`, not in `make test`.
 - A WRAP read that comes back to its start line replays that line from one of two stash entries per
   port. A third such burst waits at issue until an entry is free and holds back the later ARs of its
   port, so back-to-back reads of that shape run at about two per read latency. No figure is
