@@ -292,7 +292,8 @@ the last free slot is kept for a line that is next to deliver. A pull that waits
 its slot. Because a line is pulled soon after placement, a slot is held for a little more than a
 memory round trip, and 192 slots carry 0.76 lines per cycle for up to 252 cycles from pull to
 dispatch. Each line keeps the index of its slot, and the free slot count is a register, so no slot
-search lies on the pull or dispatch path.
+search lies on the pull or dispatch path. A slot is released in the cycle after its line leaves,
+from registers, so the dispatch decision does not reach the slot decode.
 
 Pulled answers are registered at the unit input, so the slot lookup of an answer starts from a
 register. A dispatch stage moves one line per cycle into a two-line output queue in per-ID order,

@@ -1148,6 +1148,19 @@ which the read's ordering point passed in the testbench's ordering model.
        poisoned read is pulled and then a clean read of another port. The clean read is answered
        within 100 cycles while the poisoned read waits, and no record is taken while the channel is
        stalled. Afterwards every read returns its line's data and marks with six RPOISON records.
+   * - slice_poison_err_pick
+     - Four records leave one place in the error record channel, two poisoned reads are pulled back
+       to back and then a clean read of another port. The clean read must be answered within 100
+       cycles while the second poisoned read waits for room.
+   * - slice_rbuf_reuse, slice_rbuf_reuse_small
+     - Every read tracker reads a line that a CPU holds modified while the fabric holds its
+       answers, 48 more such reads queue behind them, and then the answers come one per cycle, so
+       refresh writes and answers contend for the read buffer and trackers are taken again at once.
+       Every read must return its own line.
+   * - slice_skid_full, slice_skid_small
+     - The same with later reads of non-snooped lines and a one-cycle memory, so memory data
+       arrives every cycle while snoop data is written. No memory data may be lost (assertion
+       a_skid_room).
    * - slice_poison_span
      - Reads of a line whose poison marks cover bytes 8 to 15, fetched from memory and from a
        MODIFIED answer, under both policies, returning bytes 0 to 7, byte 15 alone or bytes 16 to
