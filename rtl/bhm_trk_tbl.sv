@@ -344,7 +344,6 @@ module bhm_trk_tbl
   logic rd_back;
   logic [RD_TRK-1:0] back_sel;
   assign rd_back = i_direct && !tok_r[IDX_W'(i_direct_trk)] && !iwait_r[IDX_W'(i_direct_trk)] &&
-                   !abuf_r[i_direct_trk] &&
                    !fr_pick_v;
 
   always_comb begin
@@ -877,6 +876,11 @@ module bhm_trk_tbl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (abuf_r & (i_direct ? '0 : i_rrdy_sel)) == '0 && (!i_pd_read || abuf_r[i_pd_read_r]))
   else $error("read buffer answer of a tracker queued twice or done without one");
+  // the port pulls again only after a queued answer has reached it, so a direct answer never
+  // finds one still queued, and the early return needs no look at the queued bits
+  a_direct_unqueued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_direct |-> !abuf_r[i_direct_trk])
+  else $error("direct answer for a tracker with an answer still queued");
   a_back_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_back |-> rd_state[i_direct_trk] == TS_DONE && !rd_leave[i_direct_trk])
