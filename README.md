@@ -336,12 +336,13 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   at that hold time against the 0.76 needed (`slice_read_rate` 0.765, `top_perf_read_rate` 0.768).
   A read answered after its data arrived (its pull came late), one whose line a CPU holds modified,
   or one without the speculative memory read is held longer, so such traffic runs below 0.76.
-- `top_readpath_poison_fatal`: an inbound INVALIDATE to line 0x406028 of slice 2 is answered
+- `top_readpath_poison_fatal` passes at its seed on the current RTL. On the RTL before the read
+  buffer hold it failed: an inbound INVALIDATE to line 0x406028 of slice 2 was answered
   RELEASED 74 cycles after its handshake against the test's allowance of 72 (64, and 8 because the
-  SI took 48 cycles). The SI for the line's next write is issued 7 cycles after the inbound
-  handshake, and the write's memory data handshake comes 17 cycles after its MISS, with the memory
+  SI took 48 cycles). The SI for the line's next write was issued 7 cycles after the inbound
+  handshake, and the write's memory data handshake came 17 cycles after its MISS, with the memory
   channel idle. The specification gives no figure for the time from MISS to the write-back, so
-  whether the design or the allowance is wrong is not decided.
+  whether the design or the allowance is wrong is not decided, and the path is unchanged.
 - The own unit's memory data skid (four entries) empties only in cycles without read snoop data,
   and memory R is never stalled, so device reads of CPU-modified lines at line rate with memory
   data arriving every cycle can overflow it (the assertion a_skid_room). The case was built in a
