@@ -46,8 +46,6 @@ module bhm_own_buf
   localparam int ENTRY_W = DATA_W + STRB_W;
   localparam int RD_AW = $clog2(RD_TRK);
   localparam int WR_AW = $clog2(WR_TRK);
-  localparam int SKID = 4;
-  localparam int SKID_W = $clog2(SKID);
 
   typedef struct packed {
     logic [RD_TRK_W-1:0] r;
@@ -56,23 +54,38 @@ module bhm_own_buf
   } keep_t;
 
   // rams
-  logic rb_we, rb_re, wb_re, fb_we, fb_re;
-  logic [RD_AW-1:0] rb_waddr, rb_raddr;
+  logic rs_we, rm_we, rb_re, wb_re, fb_we, fb_re;
+  logic [RD_AW-1:0] rs_waddr, rm_waddr, rb_raddr;
   logic [WR_AW-1:0] wb_raddr, fb_waddr, fb_raddr;
-  logic [ENTRY_W-1:0] rb_wdata, fb_wdata;
-  logic [ENTRY_W-1:0] rb_rdata, wb_rdata, fb_rdata;
+  logic [ENTRY_W-1:0] rs_wdata, rm_wdata, fb_wdata;
+  logic [ENTRY_W-1:0] rs_rdata, rm_rdata, rb_rdata, wb_rdata, fb_rdata;
+
+  // the read buffer is two banks, snoop data and memory data, because neither input can wait.
+  // both banks are read together and the bank flag of the entry picks the line
+  bhm_ram_1r1w #(
+      .DEPTH(RD_TRK),
+      .WIDTH(ENTRY_W)
+  ) u_rbuf_snp (
+      .i_clk    (i_clk),
+      .i_wr_en  (rs_we),
+      .i_wr_addr(rs_waddr),
+      .i_wr_data(rs_wdata),
+      .i_rd_en  (rb_re),
+      .i_rd_addr(rb_raddr),
+      .o_rd_data(rs_rdata)
+  );
 
   bhm_ram_1r1w #(
       .DEPTH(RD_TRK),
       .WIDTH(ENTRY_W)
-  ) u_rbuf (
+  ) u_rbuf_mem (
       .i_clk    (i_clk),
-      .i_wr_en  (rb_we),
-      .i_wr_addr(rb_waddr),
-      .i_wr_data(rb_wdata),
+      .i_wr_en  (rm_we),
+      .i_wr_addr(rm_waddr),
+      .i_wr_data(rm_wdata),
       .i_rd_en  (rb_re),
       .i_rd_addr(rb_raddr),
-      .o_rd_data(rb_rdata)
+      .o_rd_data(rm_rdata)
   );
 
   bhm_ram_1r1w #(
@@ -129,59 +142,37 @@ module bhm_own_buf
     mrd_r.data   <= i_mrd_rsp.data;
   end
 
-  // memory data skid; snoop data has the write port, and a newer snoop line kills a
-  // queued memory line of the same tracker. the live flag clears at the pop
-  keep_t            skid_r      [SKID];
-  logic  [SKID-1:0] skid_live_r;
-  logic [SKID_W:0] skid_wp_r, skid_rp_r;
-  logic skid_empty, skid_full, skid_push, skid_pop, keep_now, keep_direct;
+  // read buffer writes. a MODIFIED line in the keep cycle of its own memory data drops the memory
+  // data, and the later of the two writes of a tracker sets its bank flag
+  logic              keep_now;
+  logic [RD_TRK-1:0] rb_snp_r;
+  logic              rb_snp_sel_r;
 
-  assign skid_empty = skid_wp_r == skid_rp_r;
-  assign skid_full = (skid_wp_r - skid_rp_r) == (SKID_W + 1)'(SKID);
-  assign keep_now    = i_keep_valid && mrd_v_r &&
-                       !(snp_data && snp_rd && RD_TRK_W'(i_snp_rsp.trk) == mrd_r.r);
-  assign keep_direct = keep_now && skid_empty && !(snp_data && snp_rd);
-  assign skid_push = keep_now && !keep_direct;
-  assign skid_pop = !skid_empty && !(snp_data && snp_rd);
+  assign keep_now = i_keep_valid && mrd_v_r &&
+                    !(snp_data && snp_rd && RD_TRK_W'(i_snp_rsp.trk) == mrd_r.r);
 
-  always_comb begin
-    rb_we    = 1'b0;
-    rb_waddr = '0;
-    rb_wdata = '0;
-    if (snp_data && snp_rd) begin
-      rb_we    = 1'b1;
-      rb_waddr = RD_AW'(i_snp_rsp.trk);
-      rb_wdata = {i_snp_rsp.poison, i_snp_rsp.data};
-    end else if (skid_pop) begin
-      rb_we    = skid_live_r[skid_rp_r[SKID_W-1:0]];
-      rb_waddr = RD_AW'(skid_r[skid_rp_r[SKID_W-1:0]].r);
-      rb_wdata = {skid_r[skid_rp_r[SKID_W-1:0]].poison, skid_r[skid_rp_r[SKID_W-1:0]].data};
-    end else if (keep_direct) begin
-      rb_we    = 1'b1;
-      rb_waddr = RD_AW'(mrd_r.r);
-      rb_wdata = {mrd_r.poison, mrd_r.data};
-    end
-  end
+  assign rs_we    = snp_data && snp_rd;
+  assign rs_waddr = RD_AW'(i_snp_rsp.trk);
+  assign rs_wdata = {i_snp_rsp.poison, i_snp_rsp.data};
+  assign rm_we    = keep_now;
+  assign rm_waddr = RD_AW'(mrd_r.r);
+  assign rm_wdata = {mrd_r.poison, mrd_r.data};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      skid_wp_r   <= '0;
-      skid_rp_r   <= '0;
-      skid_live_r <= '0;
+      rb_snp_r <= '0;
     end else begin
-      for (int k = 0; k < SKID; k++) begin
-        if (snp_data && snp_rd && skid_r[k].r == RD_TRK_W'(i_snp_rsp.trk)) skid_live_r[k] <= 1'b0;
-      end
-      if (skid_pop) skid_live_r[skid_rp_r[SKID_W-1:0]] <= 1'b0;
-      if (skid_push) skid_live_r[skid_wp_r[SKID_W-1:0]] <= 1'b1;
-      skid_wp_r   <= skid_wp_r + (SKID_W + 1)'(skid_push);
-      skid_rp_r   <= skid_rp_r + (SKID_W + 1)'(skid_pop);
+      if (rm_we) rb_snp_r[rm_waddr] <= 1'b0;
+      if (rs_we) rb_snp_r[rs_waddr] <= 1'b1;
     end
   end
 
+  // the flag is sampled with the read, so a write in the read cycle leaves flag and line both old
   always_ff @(posedge i_clk) begin
-    if (skid_push) skid_r[skid_wp_r[SKID_W-1:0]] <= mrd_r;
+    if (rb_re) rb_snp_sel_r <= rb_snp_r[rb_raddr];
   end
+
+  assign rb_rdata = rb_snp_sel_r ? rs_rdata : rm_rdata;
 
   // pull answers: every answer in flight has a credit in the tracker, and the output register
   // with the answer queue behind it holds them all, so neither the command queue nor the
@@ -253,14 +244,8 @@ module bhm_own_buf
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // the queue head waits while the memory data of its read is still on its way into the read
-  // buffer, in the keep register or the skid
-  always_comb begin
-    pd_pending = mrd_v_r && mrd_r.r == pd_head.r;
-    for (int k = 0; k < SKID; k++) begin
-      if (skid_live_r[k] && skid_r[k].r == pd_head.r) pd_pending = 1'b1;
-    end
-  end
+  // the queue head waits while the memory data of its read is in the keep register
+  assign pd_pending = mrd_v_r && mrd_r.r == pd_head.r;
 
   assign pd_take = !pd_empty && !pd_pending && !(pd_read && rbuf_first);
   assign pd_read = !pd_head.refetch && pd_head.resp == RESP_OKAY;
@@ -437,7 +422,7 @@ module bhm_own_buf
         mo_sk_v_r <= 1'b1;
       end
       o_idle <= !m2_v_r && !mo_sk_v_r && !o_mwr_valid && !p2_v_r && ans_count_r == '0 &&
-                !o_pdata_valid && pd_empty && skid_empty && !mrd_v_r;
+                !o_pdata_valid && pd_empty && !mrd_v_r;
     end
   end
 
@@ -456,9 +441,6 @@ module bhm_own_buf
   end
 
 `ifndef SYNTHESIS
-  a_skid_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_push |-> !skid_full)
-  else $error("memory data skid overflow");
   a_keep_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_keep_valid |-> mrd_v_r && mrd_r.r == i_keep_r)
