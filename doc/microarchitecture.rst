@@ -569,9 +569,17 @@ Owned lines
 bhm_own keeps the ownership substate of the write trackers (owned, release pending, released with a
 write-back, committed, aborted, failed, finished) and the line buffers (bhm_own_buf). The read
 buffer (128 lines), the write buffer (64 lines of device bytes and strobes) and the refresh buffer
-(64 CPU lines with poison) are RAM wrappers of 576 bits per line. Snoop data has the write port of
-the read buffer, and memory data waits one cycle for the decision whether to keep it, so a MODIFIED
-line always wins over memory data of the same tracker.
+(64 CPU lines with poison) are RAM wrappers of 576 bits per line.
+
+The read buffer is built as two banks of 128 lines, one written only by snoop data and one only by
+kept memory data. Neither the snoop data channel nor the memory R channel can be stalled, and each
+can bring a line for a read tracker in every cycle, so each has a write port of its own and nothing
+waits between the channel and the buffer. Memory data waits one cycle for the decision whether to
+keep it, and a MODIFIED line of the same tracker in that cycle drops it, so a MODIFIED line always
+wins over memory data of its tracker. A flag per read tracker records which bank took the later
+write. Both banks are read together and the flag, sampled with the read address, selects the line,
+which keeps the flag lookup out of the read enable. A write in the cycle of a read of the same entry
+leaves both the flag and the line read at their old values.
 
 At commit the write-back is built from the write and refresh buffers: the device line alone for a
 full line, the merged line for a partial line with a CPU line held, and the strobed device bytes
@@ -587,7 +595,7 @@ Memory writes have two output slots.
 
 Pull answers other than direct ones wait in a command queue of eight entries and read the read
 buffer in order, one per cycle. The head waits only while the memory data of its own read is in
-the keep register or the skid, and a refresh write takes the read buffer port first, because a
+the keep register, and a refresh write takes the read buffer port first, because a
 read answered from memory data and an inbound snoop wait for its data handshake. A direct answer
 takes the memory data from the register in which it waits for the keep decision, without a read
 buffer access. Up to two answers arrive in a cycle, and they enter the output register or the

@@ -1159,8 +1159,8 @@ which the read's ordering point passed in the testbench's ordering model.
        Every read must return its own line.
    * - slice_skid_full, slice_skid_small
      - The same with later reads of non-snooped lines and a one-cycle memory, so memory data
-       arrives every cycle while snoop data is written. No memory data may be lost (assertion
-       a_skid_room).
+       arrives every cycle while snoop data is written. No memory data may be lost, so every read
+       returns its own line.
    * - slice_poison_span
      - Reads of a line whose poison marks cover bytes 8 to 15, fetched from memory and from a
        MODIFIED answer, under both policies, returning bytes 0 to 7, byte 15 alone or bytes 16 to
