@@ -1161,6 +1161,18 @@ which the read's ordering point passed in the testbench's ordering model.
      - The same with later reads of non-snooped lines and a one-cycle memory, so memory data
        arrives every cycle while snoop data is written. No memory data may be lost, so every read
        returns its own line.
+   * - slice_rbuf_mem_with_snoop_full, slice_rbuf_mem_with_snoop_40_full
+     - 128 reads of distinct lines, one per cycle with the speculative read, three of every four
+       held modified by the CPU and the fourth missing everywhere. Every SR is answered a fixed 200
+       cycles after its handshake, with the data in the response's cycle for a held line, and
+       memory R comes 150 to 170 cycles after AR, so memory data of unanswered reads and snoop data
+       of answered ones reach the read buffer in the same cycles. The 40 variant answers SRs after
+       40 cycles and memory after 36 to 38. Every read must return its line's value, and the test
+       fails unless at least one cycle brought both.
+   * - slice_rbuf_mem_with_snoop_small, slice_rbuf_mem_with_snoop_40_small
+     - The same with 64 reads on 16 read trackers. The trackers are taken within 16 cycles and
+       held past the snoop answer, so the SR answer is placed at 172 cycles, just after the latest
+       memory data, where the full build has 200.
    * - slice_poison_span
      - Reads of a line whose poison marks cover bytes 8 to 15, fetched from memory and from a
        MODIFIED answer, under both policies, returning bytes 0 to 7, byte 15 alone or bytes 16 to

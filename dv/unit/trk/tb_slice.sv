@@ -187,6 +187,8 @@ module tb_slice;
   int snp_lat_min = 8;
   int snp_lat_max = 30;
   int mem_rlat = 40;
+  // memory read latency drawn from mem_rlat to mem_rlat_max, with R beats of other IDs reordered
+  int mem_rlat_max = 0;
   int mem_w_pct = 100;
   int mem_ar_pct = 100;
   int wcpl_ready_pct = 100;
@@ -539,6 +541,7 @@ module tb_slice;
   } mem_b_t;
 
   mem_r_t     mr_q[$];
+  int         mr_pick;
   mem_b_t     mb_q[$];
   line_addr_t maw_q[$];
 
@@ -678,7 +681,8 @@ module tb_slice;
         touch(a);
         if (first_ar_cyc < 0) first_ar_cyc = cyc;
         fetch_start[int'(m_arid)].push_back('{t: cyc, memory: 1'b1});
-        mr_q.push_back('{due: cyc + mem_rlat, id: m_arid, d: mem_d[a], p: mem_p[a],
+        mr_q.push_back('{due: cyc + (mem_rlat_max > mem_rlat ? $urandom_range(mem_rlat_max, mem_rlat) : mem_rlat),
+                         id: m_arid, d: mem_d[a], p: mem_p[a],
                          r: pct(rerr_pct) ? RESP_SLVERR : RESP_OKAY});
         if (trace) $display("%0d AR line %h id %0d data %h", cyc, a, m_arid, mem_d[a][63:0]);
       end
@@ -686,16 +690,26 @@ module tb_slice;
         if (first_r_cyc < 0) first_r_cyc = cyc;
         if (m_rresp != 2'(RESP_OKAY)) rerr_seen[m_rid] = 1'b1;
         fetch_data[int'(m_rid)].push_back('{t: cyc, memory: 1'b1});
-        void'(mr_q.pop_front());
+        mr_q.delete(mr_pick);
       end
       if (!m_rvalid || m_rready) begin
         m_rvalid <= 1'b0;
-        if (mr_q.size() > 0 && mr_q[0].due <= cyc) begin
+        mr_pick = 0;
+
+        // earliest due beat whose ID has no older beat waiting
+        if (mem_rlat_max > mem_rlat) begin
+          bit id_seen[int];
+          for (int k = 0; k < mr_q.size(); k++) begin
+            if (!id_seen.exists(int'(mr_q[k].id)) && mr_q[k].due < mr_q[mr_pick].due) mr_pick = k;
+            id_seen[int'(mr_q[k].id)] = 1'b1;
+          end
+        end
+        if (mr_q.size() > 0 && mr_q[mr_pick].due <= cyc) begin
           m_rvalid <= 1'b1;
-          m_rid    <= mr_q[0].id;
-          m_rdata  <= mr_q[0].d;
-          m_ruser  <= mr_q[0].p;
-          m_rresp  <= 2'(mr_q[0].r);
+          m_rid    <= mr_q[mr_pick].id;
+          m_rdata  <= mr_q[mr_pick].d;
+          m_ruser  <= mr_q[mr_pick].p;
+          m_rresp  <= 2'(mr_q[mr_pick].r);
           m_rlast  <= 1'b1;
         end
       end
@@ -1204,8 +1218,10 @@ module tb_slice;
   initial begin
     int seed_dummy;
     if (!$value$plusargs("test=%s", test)) test = "basic";
+    void'($value$plusargs("snp_lat_min=%d", snp_lat_min));
     void'($value$plusargs("snp_lat_max=%d", snp_lat_max));
     void'($value$plusargs("mem_rlat=%d", mem_rlat));
+    void'($value$plusargs("mem_rlat_max=%d", mem_rlat_max));
     void'($value$plusargs("mem_w_pct=%d", mem_w_pct));
     void'($value$plusargs("osnp_ready_pct=%d", osnp_ready_pct));
     void'($value$plusargs("wcpl_ready_pct=%d", wcpl_ready_pct));

@@ -1453,6 +1453,7 @@ task automatic run_test();
     "poison_err_bp": t_poison_err_bp();
     "rbuf_reuse": t_rbuf_reuse();
     "poison_err_pick": t_poison_err_pick();
+    "rbuf_mem_with_snoop": t_rbuf_mem_with_snoop();
     default:     fail("unknown test");
   endcase
 endtask
@@ -1686,4 +1687,86 @@ task automatic t_poison_err_pick();
   end
   err_hold = 1'b0;
   drain(2000);
+endtask
+
+// distinct lines read one per cycle with speculation, three of every four held modified by the
+// cpu and the fourth missing everywhere. with the memory data of a read ahead of its snoop answer,
+// memory data of unanswered reads and snoop data of answered ones reach the read buffer in the
+// same cycles, and neither may be lost. latencies come from the row's knobs
+task automatic t_rbuf_mem_with_snoop();
+  int reads;
+  int issued;
+  int n;
+  int together;
+  int sr_open[int];
+  int sr_hs[int];
+  int ar_hs[int];
+  int snp_min;
+  int snp_max;
+  int mem_min;
+  int mem_max;
+  int sr_first;
+  int sr_last;
+  line_addr_t a;
+
+  reads = RD_TRK;
+  void'($value$plusargs("reads=%d", reads));
+  spec = 1;
+  for (int k = 0; k < reads; k++) begin
+    a = line_of(6000 + k);
+    touch(a);
+    if (k % 4 != 3) begin
+      cpu_st[a] = CPU_M;
+      set_exp(a, rand_line(), '0);
+    end
+  end
+
+  // issue and watch the pins until every read is answered
+  issued = 0;
+  together = 0;
+  snp_min = 1 << 30;
+  snp_max = 0;
+  mem_min = 1 << 30;
+  mem_max = 0;
+  sr_first = -1;
+  sr_last = -1;
+  n = 0;
+  while (issued < reads || !all_done()) begin
+    if (issued < reads) begin
+      put_read(issued % NUM_PORTS, line_of(6000 + issued));
+      issued++;
+    end
+    @(posedge clk);
+    if (++n > 40000) break;
+
+    if (cresp_valid) begin
+      int lat;
+      lat = cyc - sr_hs[int'(cresp.tag.trk)];
+      if (lat < snp_min) snp_min = lat;
+      if (lat > snp_max) snp_max = lat;
+      sr_open[int'(cresp.tag.trk)] = 0;
+    end
+    if (m_rvalid && m_rready) begin
+      int lat;
+      lat = cyc - ar_hs[int'(m_rid)];
+      if (lat < mem_min) mem_min = lat;
+      if (lat > mem_max) mem_max = lat;
+      if (sdata_valid && sr_open.exists(int'(m_rid)) && sr_open[int'(m_rid)] != 0) together++;
+    end
+    if (m_arvalid && m_arready) ar_hs[int'(m_arid)] = cyc;
+    if (osnp_valid && osnp_ready) begin
+      if (sr_first < 0) sr_first = cyc;
+      sr_last = cyc;
+      sr_hs[int'(osnp.tag.trk)] = cyc;
+      sr_open[int'(osnp.tag.trk)] = 1;
+    end
+  end
+  drain(2000);
+
+  $display("reads %0d: SR handshakes from cycle %0d to %0d", reads, sr_first, sr_last);
+  $display("reads %0d: snoop answers %0d to %0d cycles after SR, memory data %0d to %0d cycles after AR",
+           reads, snp_min, snp_max, mem_min, mem_max);
+  $display("cycles with memory data of an unanswered read and snoop data together: %0d", together);
+  if (rd_err_count != 0) fail("read failed");
+  if (together == 0) fail("memory data of an unanswered read never met snoop data");
 endtask
