@@ -90,6 +90,8 @@ module tb_snp;
   int          late_span;
   int          edge_pct;
   int          err_period;
+  int          err_every;
+  int          tmo_pending;
   int          reset_at;
   int          reset_len;
   bit          late_check;
@@ -167,6 +169,8 @@ module tb_snp;
   int          got_perf_cresp[3];
   int          got_perf_timeout;
   int          worst_late;
+  int          min_backlog;
+  int          peak_backlog;
   int          worst_end;
   int          ends_before_timeout;
   int          ends_before_late;
@@ -401,6 +405,7 @@ module tb_snp;
   endfunction
 
   function automatic void ref_timers();
+    int hi;
     for (int t = 0; t < NUM_TRK; t++) begin
       if (!live[t]) continue;
       if (!timed_out[t] && cyc - hs_cycle[t] == tmo_of[t]) begin
@@ -417,7 +422,13 @@ module tb_snp;
           );
         exp_tmo_addr[addr_of[t]]++;
         exp_perf_timeout++;
-        expect_result(t, SRES_TIMEOUT, cyc, late_check ? cyc + MAX_LATE + pending : cyc + 1000000);
+        // with the error channel taking one event every err_every cycles, a TIMEOUT waits for two
+        // events to leave the four-entry queue, and for one more per TIMEOUT ahead of it
+        if (!late_check) hi = cyc + 1000000;
+        else if (err_every != 0) hi = cyc + MAX_LATE + err_every * (2 + tmo_pending);
+        else hi = cyc + MAX_LATE + pending;
+        expect_result(t, SRES_TIMEOUT, cyc, hi);
+        tmo_pending++;
       end
       if (timed_out[t] && cyc - hs_cycle[t] == RESP_BOUND) begin
         if (data_seen[t] && !rsp_seen[t]) exp_stray++;
@@ -469,6 +480,7 @@ module tb_snp;
       fail($sformatf("unexpected result %s for tracker %0d", rsp.kind.name(), rsp.trk));
     e = exp_q[rsp.trk].pop_front();
     pending--;
+    if (e.kind == SRES_TIMEOUT) tmo_pending--;
     if (e.kind != rsp.kind)
       fail($sformatf("tracker %0d result %s, expected %s", rsp.trk, rsp.kind.name(), e.kind.name()
            ));
@@ -562,6 +574,7 @@ module tb_snp;
     cresp_at.delete();
     sdata_at.delete();
     pending     = 0;
+    tmo_pending = 0;
     finished    = issued;
     hold_req    = 1'b0;
     exp_stray   = 0;
@@ -598,9 +611,12 @@ module tb_snp;
     if (!$value$plusargs("late_span=%d", late_span)) late_span = RESP_BOUND;
     if (!$value$plusargs("edge_pct=%d", edge_pct)) edge_pct = 0;
     if (!$value$plusargs("err_period=%d", err_period)) err_period = 0;
+    if (!$value$plusargs("err_every=%d", err_every)) err_every = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("reset_len=%d", reset_len)) reset_len = 2;
     late_check = !$test$plusargs("no_late_check");
+    if (!$value$plusargs("min_backlog=%d", min_backlog)) min_backlog = 0;
+    peak_backlog = 0;
 
 
     clear_model();
@@ -643,6 +659,9 @@ module tb_snp;
         err_ready   <= chance(50);
         continue;
       end
+
+      // deepest stray backlog, read from the unit for the report and the flood tests
+      if (int'(dut.u_out.stray_pend_r) > peak_backlog) peak_backlog = int'(dut.u_out.stray_pend_r);
 
       // requests and snoop issue
       if (req_valid && req_ready) begin
@@ -755,6 +774,7 @@ module tb_snp;
       // error channel: random, or stalled for three quarters of each period
       if (stop_faults && finished == issued) err_ready <= 1'b1;
       else if (err_period != 0) err_ready <= (cyc % err_period) >= (err_period * 3 / 4);
+      else if (err_every != 0) err_ready <= (cyc % err_every) == 0;
       else err_ready <= chance(err_ready_pct);
     end
 
@@ -781,6 +801,10 @@ module tb_snp;
       worst_late);
     $display("worst quarantine end %0d cycles after the response bound, %0d ends ahead of their TIMEOUT, %0d ahead of their LATE_MOD",
              worst_end, ends_before_timeout, ends_before_late);
+    if (peak_backlog < min_backlog)
+      fail($sformatf("stray backlog peaked at %0d, below the %0d the test needs", peak_backlog,
+                     min_backlog));
+    $display("deepest stray backlog %0d", peak_backlog);
     $display("%0d cycles, %0d handshakes: %0d snoops per 100 cycles", cyc, handshakes,
              handshakes * 100 / cyc);
     $display("TEST PASSED");
