@@ -277,6 +277,35 @@ module bhm_snp_out
                    && (stray_new_r == '0) && !illegal_new_r;
 
 `ifndef SYNTHESIS
+  // trackers whose snoop data waits in the ram for its result to leave the queue
+  logic [ENTRIES-1:0] data_held_r;
+  logic [ENTRIES-1:0] data_push;
+
+  always_comb begin
+    data_push = '0;
+    for (int k = 0; k < RES_PUSHES; k++) begin
+      if (i_push[k] && (i_res[k].kind == SRES_MODIFIED || i_res[k].kind == SRES_LATE_MOD))
+        data_push[IDX_W'(i_res[k].trk)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_held_r <= '0;
+    end else begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (data_push[i]) data_held_r[i] <= 1'b1;
+        else if (res_pop && head_data && (32'(res_head.trk) == i)) data_held_r[i] <= 1'b0;
+      end
+    end
+  end
+
+  a_data_row_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_data_wr |-> !data_held_r[i_data_trk])
+  else $error("snoop data written over a line whose result has not left");
+  a_data_push_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (data_push & data_held_r) == '0)
+  else $error("second data result for a tracker whose first has not left");
   a_err_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_err_valid && !i_err_ready |=> o_err_valid && $stable(
