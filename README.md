@@ -38,6 +38,8 @@ requests, poisoned data and misbehaving snoop responders are contained.
 - PCIe write ordering per port (strict, RO honoured, RO and IDO honoured) with a 256-entry ordering
   window, ownership acquired out of order and committed in order.
 - Inbound snoops to lines the bridge owns, with release and reacquire of uncommitted lines.
+- A slice takes a memory read beat and a snoop data beat in every cycle without back-pressure: the
+  read buffer has a bank for each, and the later write of a read tracker decides its line.
 - Sixteen address windows (coherent, non-snooped, blocked), APB4 registers, error log and
   performance counters.
 
