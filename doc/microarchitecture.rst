@@ -575,10 +575,11 @@ The read buffer is built as two banks of 128 lines, one written only by snoop da
 kept memory data. Neither the snoop data channel nor the memory R channel can be stalled, and each
 can bring a line for a read tracker in every cycle, so each has a write port of its own and nothing
 waits between the channel and the buffer. Memory data waits one cycle for the decision whether to
-keep it, and a MODIFIED line of the same tracker in that cycle drops it, so a MODIFIED line always
-wins over memory data of its tracker. A flag per read tracker records which bank took the later
-write. Both banks are read together and the flag, sampled with the read address, selects the line,
-which keeps the flag lookup out of the read enable. A write in the cycle of a read of the same entry
+keep it, and a MODIFIED or late MODIFIED line of the same tracker in that cycle drops it, so snoop
+data always wins over memory data of its tracker. A flag per read tracker records which bank took
+the later write. Both banks are read together, and the flag, looked up at both candidate read
+addresses and sampled with the read, selects the line. This keeps the lookup out of the read enable
+and the late pick between a refresh write and a pull answer down to a two-way select. A write in the cycle of a read of the same entry
 leaves both the flag and the line read at their old values.
 
 At commit the write-back is built from the write and refresh buffers: the device line alone for a

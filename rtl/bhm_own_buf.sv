@@ -167,13 +167,6 @@ module bhm_own_buf
     end
   end
 
-  // the flag is sampled with the read, so a write in the read cycle leaves flag and line both old
-  always_ff @(posedge i_clk) begin
-    if (rb_re) rb_snp_sel_r <= rb_snp_r[rb_raddr];
-  end
-
-  assign rb_rdata = rb_snp_sel_r ? rs_rdata : rm_rdata;
-
   // pull answers: every answer in flight has a credit in the tracker, and the output register
   // with the answer queue behind it holds them all, so neither the command queue nor the
   // direct answers need a room check. the queue keeps its lines and their tags in two arrays,
@@ -252,6 +245,20 @@ module bhm_own_buf
   assign dir_v   = i_pd_valid && i_pd.direct;
   assign po_hs   = o_pdata_valid && i_pdata_ready;
   assign po_load = !o_pdata_valid || po_hs;
+
+  // the flag is looked up at both read addresses, which are registers, ahead of the late pick
+  // between them. it is sampled with the read, so a write in the read cycle leaves flag and line
+  // both old
+  logic flag_cmd, flag_pd;
+
+  assign flag_cmd = rb_snp_r[RD_AW'(i_rbuf_trk)];
+  assign flag_pd  = rb_snp_r[RD_AW'(pd_head.r)];
+
+  always_ff @(posedge i_clk) begin
+    if (rb_re) rb_snp_sel_r <= rbuf_first ? flag_cmd : flag_pd;
+  end
+
+  assign rb_rdata = rb_snp_sel_r ? rs_rdata : rm_rdata;
 
   always_comb begin
     po_new.port    = p2_port_r;
