@@ -855,6 +855,55 @@ reaches its memory data handshake 17 cycles later with the memory channel idle, 
 74 cycles after the handshake against an allowance of 72. ``make regress`` ran the three tests at
 seeds 1 to 5 and all 15 runs passed.
 
+Memory and snoop data together
+------------------------------
+
+RREADY of the memory master is high in every cycle outside reset but the first, and the combined
+response and snoop data channels have no ready, so a slice must take a memory R beat and a snoop
+data beat in the same cycle. These tests make both arrive in most cycles of a run. The windows are
+as after reset apart from the coherent window, speculation is enabled and the snoop timeout is 512
+cycles. Lines L0 to L127 are distinct lines of slice 0. Agents hold every Li with i mod 4 not equal
+to 3 MODIFIED, with a value that differs from memory, and the other lines miss everywhere. In cycle
+i of the run port i mod 4 presents a one-line read of Li (INCR, 64 bytes, random ARID), so slice 0
+takes one read per cycle and issues its SR with the speculative read. The fabric answers every SR
+a fixed time after its handshake, MODIFIED with the line in the same cycle, and the home node
+answers every read after its own trip, never stalled. The agents touch none of the lines during
+the run.
+
+Before the reads the testbench takes the expected value of every line from the reference model
+(the CPU line for a held line, the memory line for a miss) and compares every R beat with it, with
+RRESP OKAY and RLAST set. The reference model checks every beat as well. The test fails unless all
+128 reads return, slice 0 issues 128 SRs and no other snoop, the answers are 96 MODIFIED and 32
+MISS, 128 memory reads return, every held line is refreshed once with the CPU line, and at least
+one memory R beat that arrives ahead of its SR's answer meets a snoop data beat. It prints the
+handshake cycles of the port ARs, the SRs and the memory ARs, the measured trips and the number of
+cycles in which both kinds of data arrive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 64
+
+   * - Test
+     - Use case
+     - What it checks
+   * - top_rbuf_memory_snoop_long_1 to top_rbuf_memory_snoop_long_3
+     - 2
+     - SRs answered 200 cycles after their handshake and memory reads 150 to 170 cycles after AR,
+       so the memory data of later reads keeps arriving while the snoop data of earlier ones
+       does, at seeds 1 to 3.
+   * - top_rbuf_memory_snoop_short_1 to top_rbuf_memory_snoop_short_3
+     - 2
+     - The same with both trips 38 to 42 cycles, at seeds 1 to 3.
+
+The home node has one R channel, so a beat whose trip of 150 to 170 cycles falls on a cycle
+already taken waits, and measured memory trips reach 176 cycles in the long runs. In ``make test``
+on the current RTL all six rows fail at the assertion ``a_skid_room`` of the read buffer (memory
+data skid overflow) in slice 0, about 217 cycles after the first read in the long runs and 60 to
+71 cycles after it in the short ones. Run with ``+rtl_assert_off``, every row then returns a read
+of a missing line with RUSER set and data that is neither the memory line nor the CPU line, which
+both the testbench and the reference model report. In those runs the port ARs, SRs and memory ARs
+of slice 0 each came in consecutive cycles.
+
 Measured targets
 ----------------
 

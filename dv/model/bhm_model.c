@@ -2172,6 +2172,14 @@ int m_mem_current(long long line) {
   return memcmp(l->mem, l->val, LINE_BYTES) == 0 && l->mem_poison == l->val_poison;
 }
 
+/* the line's current value, read only, for tests that keep their own expected data */
+void m_line_value(long long line, svBitVecVal *data) {
+  line_t *l = get_line((uint64_t)line);
+  for (int i = 0; i < 16; i++)
+    data[i] = (uint32_t)l->val[4 * i] | (uint32_t)l->val[4 * i + 1] << 8 |
+              (uint32_t)l->val[4 * i + 2] << 16 | (uint32_t)l->val[4 * i + 3] << 24;
+}
+
 void m_fail(const char *msg) { fail("%s", msg); }
 
 /* register offsets as software sees them */

@@ -30,6 +30,7 @@ package bhm_tb_pkg;
   import "DPI-C" function void m_mem_error(input longint line, input int code, input int is_write);
   import "DPI-C" function longint m_line_writes(input longint line);
   import "DPI-C" function int m_mem_current(input longint line);
+  import "DPI-C" function void m_line_value(input longint line, output bit [511:0] data);
   import "DPI-C" function int m_osnp(input int slice, input int kind, input longint line,
                                      output bit [511:0] data, output longint poison);
   import "DPI-C" function void m_own_answer(input longint line, input longint t);

@@ -31,6 +31,7 @@
       m_final();
       show_inbound();
       if (cb_on) cb_report();
+      if (rbuf_on) rbuf_report();
       $display("TEST FAILED: %s (cycle %0d)", why, cycle);
       $fatal(1, "%s", why);
     end
@@ -1278,6 +1279,7 @@
   `include "bhm_tb_tests_perf_read.svh"
   `include "bhm_tb_tests_bugs.svh"
   `include "bhm_tb_tests_readpath.svh"
+  `include "bhm_tb_tests_rbuf.svh"
 
   initial begin
     int seed = 1;
@@ -1384,6 +1386,8 @@
       "drained_sticky": t_drained_sticky();
       "fail_before_validation": t_fail_before_validation();
       "readpath": t_readpath();
+      "rbuf_memory_snoop_long": t_rbuf_memory_snoop_long();
+      "rbuf_memory_snoop_short": t_rbuf_memory_snoop_short();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end
