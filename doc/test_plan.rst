@@ -1222,6 +1222,15 @@ which the read's ordering point passed in the testbench's ordering model.
      - The same with 64 reads on 16 read trackers. The trackers are taken within 16 cycles and
        held past the snoop answer, so the SR answer is placed at 172 cycles, just after the latest
        memory data, where the full build has 200.
+   * - slice_rbuf_same_trk_m2_small, slice_rbuf_same_trk_m1_small, slice_rbuf_same_trk_0_small,
+       slice_rbuf_same_trk_p1_small, slice_rbuf_same_trk_m1_full, slice_rbuf_same_trk_0_full
+     - Reads of distinct lines that the CPU holds modified, one per cycle with the speculative
+       read. SRs are answered 40 cycles after their handshake and memory R comes a fixed 40 to 43
+       cycles after AR, so at the own unit the memory data of every read tracker arrives two cycles
+       before, one cycle before, in the cycle of or one cycle after its MODIFIED line. These are the
+       cycles in which the keep decision of the memory data meets the MODIFIED line. Every read must
+       return the CPU line, memory must hold it after the refresh, and the test fails unless the
+       row's offset was reached.
    * - slice_poison_span
      - Reads of a line whose poison marks cover bytes 8 to 15, fetched from memory and from a
        MODIFIED answer, under both policies, returning bytes 0 to 7, byte 15 alone or bytes 16 to

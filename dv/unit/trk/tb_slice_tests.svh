@@ -1454,6 +1454,7 @@ task automatic run_test();
     "rbuf_reuse": t_rbuf_reuse();
     "poison_err_pick": t_poison_err_pick();
     "rbuf_mem_with_snoop": t_rbuf_mem_with_snoop();
+    "rbuf_same_trk": t_rbuf_same_trk();
     default:     fail("unknown test");
   endcase
 endtask
@@ -1769,4 +1770,73 @@ task automatic t_rbuf_mem_with_snoop();
   $display("cycles with memory data of an unanswered read and snoop data together: %0d", together);
   if (rd_err_count != 0) fail("read failed");
   if (together == 0) fail("memory data of an unanswered read never met snoop data");
+endtask
+
+// reads of lines that the cpu holds modified, with the speculative read, and a fixed memory
+// latency set by the row against a fixed snoop latency, so the memory data of every tracker reaches
+// the own unit at one offset from its MODIFIED line. the keep decision takes one cycle, and the
+// rows cover memory data two cycles before to one cycle after the MODIFIED line, where the bank
+// flag and the keep rule meet. every read and refresh must carry the cpu line
+task automatic t_rbuf_same_trk();
+  int reads;
+  int offset;
+  int issued;
+  int n;
+  int mem_cyc[int];
+  int mod_cyc[int];
+  int offset_seen[int];
+  int t;
+
+  reads = RD_TRK;
+  offset = 0;
+  void'($value$plusargs("reads=%d", reads));
+  void'($value$plusargs("offset=%d", offset));
+  spec = 1;
+  for (int k = 0; k < reads; k++) begin
+    line_addr_t a;
+    a = line_of(7000 + k);
+    touch(a);
+    cpu_st[a] = CPU_M;
+    set_exp(a, rand_line(), '0);
+  end
+
+  issued = 0;
+  n = 0;
+  while (issued < reads || !all_done()) begin
+    if (issued < reads) begin
+      put_read(issued % NUM_PORTS, line_of(7000 + issued));
+      issued++;
+    end
+    @(posedge clk);
+    if (++n > 40000) break;
+
+    // memory data and MODIFIED lines of read trackers at the own unit
+    if (dut.u_own.u_buf.i_mrd_rsp_valid && dut.u_own.u_buf.i_mrd_rsp.trk < trk_idx_t'(RD_TRK)) begin
+      t = int'(dut.u_own.u_buf.i_mrd_rsp.trk);
+      mem_cyc[t] = cyc;
+      if (mod_cyc.exists(t)) begin
+        offset_seen[cyc - mod_cyc[t]]++;
+        mod_cyc.delete(t);
+        mem_cyc.delete(t);
+      end
+    end
+    if (dut.u_own.u_buf.i_snp_rsp_valid && dut.u_own.u_buf.i_snp_rsp.kind == SRES_MODIFIED &&
+        dut.u_own.u_buf.i_snp_rsp.trk < trk_idx_t'(RD_TRK)) begin
+      t = int'(dut.u_own.u_buf.i_snp_rsp.trk);
+      mod_cyc[t] = cyc;
+      if (mem_cyc.exists(t)) begin
+        offset_seen[mem_cyc[t] - cyc]++;
+        mod_cyc.delete(t);
+        mem_cyc.delete(t);
+      end
+    end
+  end
+  drain(2000);
+
+  foreach (offset_seen[d]) begin
+    $display("memory data %0d cycles after the MODIFIED line of its tracker: %0d reads", d,
+             offset_seen[d]);
+  end
+  if (rd_err_count != 0) fail("read failed");
+  if (!offset_seen.exists(offset)) fail("memory data never reached the row's offset");
 endtask
