@@ -192,6 +192,8 @@ module tb_slice;
   int mem_w_pct = 100;
   int mem_ar_pct = 100;
   int wcpl_ready_pct = 100;
+  // the home node keeps every write response back while set
+  bit b_hold = 1'b0;
   int isnp_lim = 64;
   int spec = 1;
   bit trace = 0;
@@ -667,7 +669,7 @@ module tb_slice;
       end
       if (!m_bvalid || m_bready) begin
         m_bvalid <= 1'b0;
-        if (mb_q.size() > 0 && mb_q[0].due <= cyc) begin
+        if (!b_hold && mb_q.size() > 0 && mb_q[0].due <= cyc) begin
           m_bvalid <= 1'b1;
           m_bid    <= mb_q[0].id;
           m_bresp  <= 2'(RESP_OKAY);

@@ -1455,6 +1455,7 @@ task automatic run_test();
     "poison_err_pick": t_poison_err_pick();
     "rbuf_mem_with_snoop": t_rbuf_mem_with_snoop();
     "rbuf_same_trk": t_rbuf_same_trk();
+    "cpl_b_held": t_cpl_b_held();
     default:     fail("unknown test");
   endcase
 endtask
@@ -1839,4 +1840,39 @@ task automatic t_rbuf_same_trk();
   end
   if (rd_err_count != 0) fail("read failed");
   if (!offset_seen.exists(offset)) fail("memory data never reached the row's offset");
+
+// the home node takes every write-back at once and keeps its response back. each port has fewer
+// lines outstanding than its ordering window, but together they write back more lines than the
+// write completion queue of the slice holds before the first response. every completion must
+// still reach its port with its own sequence number once the responses return
+task automatic t_cpl_b_held();
+  localparam int PORTS = 3;
+  localparam int PER_PORT = 90;
+  int peak;
+  int used;
+  int stable;
+  int last_mw;
+  logic [$bits(dut.u_own.u_cpl.wr_ptr_r)-1:0] held;
+  b_hold = 1'b1;
+  for (int k = 0; k < PER_PORT; k++) begin
+    for (int p = 0; p < PORTS; p++) put_write(p, line_of(4000 + k * PORTS + p), '1, rand_line());
+  end
+  peak = 0;
+  stable = 0;
+  last_mw = -1;
+  while (stable < 200) begin
+    @(posedge clk);
+    held = dut.u_own.u_cpl.wr_ptr_r - dut.u_own.u_cpl.rd_ptr_r;
+    used = int'(held);
+    if (used > peak) peak = used;
+    if (mw_count == last_mw) stable++;
+    else stable = 0;
+    last_mw = mw_count;
+    if (cyc > 20000) fail("write-backs did not settle");
+  end
+  $display("write-backs taken with every response held: %0d, completion queue peak %0d of %0d",
+           mw_count, peak, WCPL_DEPTH);
+  if (peak > WCPL_DEPTH) fail("write completion queue held more entries than its depth");
+  b_hold = 1'b0;
+  drain(40000);
 endtask
