@@ -623,7 +623,11 @@ answer back, and a lookup is delayed by one cycle for each answer sent ahead of 
 The tracker is freed at the data handshake of its write-back, in the cycle of the mwr_hs report
 when nothing else holds it (an inbound snoop, a release answer on its way or a report not yet sent).
 Its completion then waits in a
-256-entry queue (bhm_own_cpl) for the memory B, in issue order, and leaves as wcpl.
+256-entry queue (bhm_own_cpl) for the memory B, in issue order, and leaves as wcpl. The data
+handshake and the B cannot wait, so a write-back is picked only while fewer than 256 picked
+write-backs still have their completion in the unit. The queue then has room however long the home
+node holds B back or the crossbar holds wcpl back, at the cost that a write-back picked for an
+inbound snoop also waits for that room.
 
 The pipeline model (see *Protocol models*) elects in the cycle in which the active tracker leaves,
 while the built election takes the four cycles described above. As in the model, a write whose

@@ -200,8 +200,17 @@ module bhm_own
   mwr_cmd_t            buf_cmd;
   mwr_cmd_t            dir_cmd;
 
-  assign urg_req = wb_need_r & ins_v_r;
-  assign nrm_req = wb_need_r & ~ins_v_r;
+  // a write-back is started only with a completion entry kept for it, because its data handshake
+  // and memory response cannot wait, while the completion can wait for the port crossbar
+  localparam int CPL_USED_W = $clog2(WCPL_DEPTH + 1);
+  logic [CPL_USED_W-1:0] cpl_used_r;
+  logic                  cpl_room_r;
+  logic                  wb_take;
+  logic [    WR_TRK-1:0] wb_allowed;
+
+  assign wb_allowed = cpl_room_r ? '1 : wb_rfr_r;
+  assign urg_req = wb_need_r & ins_v_r & wb_allowed;
+  assign nrm_req = wb_need_r & ~ins_v_r & wb_allowed;
 
   bhm_rr_arb #(
       .N(WR_TRK)
@@ -282,7 +291,7 @@ module bhm_own
       end
     end
     dir_valid = dir_valid && (ost_r[dir_w] == O_OWNED || ost_r[dir_w] == O_REL) &&
-                !cmd_valid && !stage_valid_r;
+                !cmd_valid && !stage_valid_r && cpl_room_r;
 
     dir_cmd.trk    = trk_idx_t'(RD_TRK) + trk_idx_t'(dir_w);
     dir_cmd.src    = MSRC_WBUF;
@@ -417,6 +426,20 @@ module bhm_own
   assign wcpl_load = (lc_v || cpl_valid) && (!o_wcpl_valid || i_wcpl_ready);
   assign lc_take   = wcpl_load && lc_v && (!cpl_valid || cpl_toggle_r);
   assign cpl_pop   = wcpl_load && !lc_take;
+
+  // completion entries kept from the write-back pick to the completion leaving
+  assign wb_take = (cmd_take && cmd_is_wr && !wb_rfr_r[cmd_w]) || dir_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpl_used_r <= '0;
+      cpl_room_r <= 1'b0;
+    end else begin
+      cpl_used_r <= cpl_used_r + CPL_USED_W'(wb_take) - CPL_USED_W'(cpl_pop);
+      cpl_room_r <= cpl_used_r + CPL_USED_W'(wb_take) - CPL_USED_W'(cpl_pop) <
+                    CPL_USED_W'(WCPL_DEPTH);
+    end
+  end
 
   // an owned report goes out the cycle it arrives when no other report waits
   always_comb begin
@@ -794,6 +817,10 @@ module bhm_own
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rsp_wb |-> i_mwr_rsp.trk >= trk_idx_t'(RD_TRK))
   else $error("write-back response for a read tracker");
+  a_cpl_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(CPL_USED_W'(u_cpl.wr_ptr_r - u_cpl.rd_ptr_r)) + 32'(hs_wb) <= 32'(cpl_used_r))
+  else $error("write-back completion without a kept entry");
   a_wcpl_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wcpl_valid && !i_wcpl_ready |=> o_wcpl_valid && $stable(
