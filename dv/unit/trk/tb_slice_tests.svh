@@ -1840,6 +1840,7 @@ task automatic t_rbuf_same_trk();
   end
   if (rd_err_count != 0) fail("read failed");
   if (!offset_seen.exists(offset)) fail("memory data never reached the row's offset");
+endtask
 
 // the home node takes every write-back at once and keeps its response back. each port has fewer
 // lines outstanding than its ordering window, but together they write back more lines than the
