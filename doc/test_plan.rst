@@ -1231,6 +1231,12 @@ which the read's ordering point passed in the testbench's ordering model.
        cycles in which the keep decision of the memory data meets the MODIFIED line. Every read must
        return the CPU line, memory must hold it after the refresh, and the test fails unless the
        row's offset was reached.
+   * - slice_cpl_b_held
+     - Three ports write 90 full lines each to one slice while the home node takes every write at
+       once and holds back every B, so more write-backs reach their data handshake than the
+       256-entry write completion queue holds. The queue must never hold more than its depth
+       (assertion a_no_overflow), and every completion must reach its port with its own sequence
+       number once the responses return.
    * - slice_poison_span
      - Reads of a line whose poison marks cover bytes 8 to 15, fetched from memory and from a
        MODIFIED answer, under both policies, returning bytes 0 to 7, byte 15 alone or bytes 16 to
