@@ -344,6 +344,19 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   handshake, and the write's memory data handshake came 17 cycles after its MISS, with the memory
   channel idle. The specification gives no figure for the time from MISS to the write-back, so
   whether the design or the allowance is wrong is not decided, and the path is unchanged.
+- Found by reading, not tested: the reference model's group check lets the oldest stored value of a
+  line match a read even when the line was replaced before the read's AR, so a read that returned
+  that stale value would pass the model. The read buffer tests compare every read with the line's
+  value themselves and do not depend on it. Other tests do.
+- Found by reading: in the read return unit a picked answer loses the answer register to a direct
+  answer from arriving memory data, and nothing bounds how many cycles in a row that can happen. No
+  answer is lost, and no test has shown a long wait.
+- The snoop unit counts stray and illegal responses that wait for an error record in 16-bit counts
+  that wrap rather than saturate. The interface specification puts a flood of 65,535 waiting
+  records outside its scope, so a wrap loses records only beyond that limit.
+- A write-back is picked only while fewer than 256 picked write-backs have their completion in the
+  own unit. A write-back for an inbound snoop therefore waits, and its answer with it, while the
+  home node holds back 256 responses. At the testbench latencies this never happens.
 - The reference model does not fail a line that still owes the memory write of an SR answered
   MODIFIED when the test ends. A missed refresh is seen only if a later access of the line reads
   memory.
