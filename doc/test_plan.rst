@@ -896,13 +896,11 @@ cycles in which both kinds of data arrive.
      - The same with both trips 38 to 42 cycles, at seeds 1 to 3.
 
 The home node has one R channel, so a beat whose trip of 150 to 170 cycles falls on a cycle
-already taken waits, and measured memory trips reach 176 cycles in the long runs. In ``make test``
-on the current RTL all six rows fail at the assertion ``a_skid_room`` of the read buffer (memory
-data skid overflow) in slice 0, about 217 cycles after the first read in the long runs and 60 to
-71 cycles after it in the short ones. Run with ``+rtl_assert_off``, every row then returns a read
-of a missing line with RUSER set and data that is neither the memory line nor the CPU line, which
-both the testbench and the reference model report. In those runs the port ARs, SRs and memory ARs
-of slice 0 each came in consecutive cycles.
+already taken waits, and measured memory trips reach 176 cycles in the long runs. In every row the
+port ARs, SRs and memory ARs of slice 0 come in consecutive cycles. A memory R beat meets a snoop
+data beat in 69 to 72 cycles of a long run, every time with the memory beat ahead of its SR's
+answer, and in 93 to 95 cycles of a short run, 24 to 45 of them with the memory beat ahead
+(``make test TESTS='top_rbuf_*'``).
 
 Measured targets
 ----------------
