@@ -1336,6 +1336,12 @@ window, and error record.
      - Every tracker busy with a faulty answer.
    * - snp_err_stall, snp_err_owed, snp_err_owed_s3, snp_err_owed_512
      - Error records held back by the error unit; timeouts still declared within their window.
+   * - snp_stray_flood, snp_stray_flood_mix
+     - A stray answer in every free cycle while the error channel takes a record once in 24 cycles
+       (the slowest service the error unit gives a source), then with 20% faulty answers and a
+       channel ready in 5% of cycles. The stray backlog must reach 2,000, every stray and illegal
+       record must arrive, and in the first row every TIMEOUT must leave within 40 cycles plus 24
+       cycles for each of two queued records and for each TIMEOUT ahead of it.
    * - snp_reset_mid, snp_reset_one
      - Resets in mid-traffic, of three cycles and one cycle.
    * - snp_late_edge
