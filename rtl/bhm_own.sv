@@ -204,6 +204,7 @@ module bhm_own
   // and memory response cannot wait, while the completion can wait for the port crossbar
   localparam int CPL_USED_W = $clog2(WCPL_DEPTH + 1);
   logic [CPL_USED_W-1:0] cpl_used_r;
+  logic [CPL_USED_W-1:0] cpl_used_nxt;
   logic                  cpl_room_r;
   logic                  wb_take;
   logic [    WR_TRK-1:0] wb_allowed;
@@ -428,16 +429,16 @@ module bhm_own
   assign cpl_pop   = wcpl_load && !lc_take;
 
   // completion entries kept from the write-back pick to the completion leaving
-  assign wb_take = (cmd_take && cmd_is_wr && !wb_rfr_r[cmd_w]) || dir_take;
+  assign wb_take      = (cmd_take && cmd_is_wr && !wb_rfr_r[cmd_w]) || dir_take;
+  assign cpl_used_nxt = cpl_used_r + CPL_USED_W'(wb_take) - CPL_USED_W'(cpl_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cpl_used_r <= '0;
       cpl_room_r <= 1'b0;
     end else begin
-      cpl_used_r <= cpl_used_r + CPL_USED_W'(wb_take) - CPL_USED_W'(cpl_pop);
-      cpl_room_r <= cpl_used_r + CPL_USED_W'(wb_take) - CPL_USED_W'(cpl_pop) <
-                    CPL_USED_W'(WCPL_DEPTH);
+      cpl_used_r <= cpl_used_nxt;
+      cpl_room_r <= cpl_used_nxt < CPL_USED_W'(WCPL_DEPTH);
     end
   end
 
