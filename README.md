@@ -87,7 +87,7 @@ targets, with the elaboration beside the others.
 | inbound snoop answer under the write streams | at most 64 cycles | longest 59 | `make test TESTS=top_perf_write_rate` |
 | completion bound under use case 4, one fault per 100 requests | every request within the snoop timeout plus 2,000 cycles | met at the tests' seeds by `top_uc4_strict`, `top_uc4_ro`, `top_uc4_ro_ido` and `top_uc4_fatal`. At ten times length `top_uc4_strict`, `top_uc4_ro` and `top_uc4_fatal` pass at every seed run (longest 2,352 of 2,512 cycles) and `top_uc4_ro_ido` misses at 7 of 15 runs (up to 2,490 of 2,256 cycles): seeds 1 to 10 before the tracker table split and the testbench's new generators (35 of 40 pass), seeds 1 to 5 after them (18 of 20 pass). Seeds 11 to 20 not run | `make test TESTS='top_uc4_*'`, `make regress TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal' SEEDS=20` (stopped after seed 10) and `SEEDS=5` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
-| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +395.4 ps, bhm_ord +298.9 ps, bhm_dat +84.9 ps, bhm_xbar +36.6 ps, bhm_own +51.9 ps, bhm_snp +86.3 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +607.6 ps. Missed: the tracker, -26.0 ps at 4 endpoints before the read buffer hold (Known issues). Linked from unit netlists, on netlists of earlier RTL: port group +103.4 ps, and the whole block -43.1 ps at 16 endpoints, every one inside a tracker | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
+| setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +395.4 ps, bhm_ord +298.9 ps, bhm_dat +84.9 ps, bhm_xbar +36.6 ps, bhm_own +42.1 ps, bhm_snp +86.3 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +607.6 ps. Missed: the tracker, -26.0 ps at 4 endpoints before the read buffer hold (Known issues). Linked from unit netlists, on netlists of earlier RTL: port group +103.4 ps, and the whole block -43.1 ps at 16 endpoints, every one inside a tracker | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
 | layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_csr passes: 0 DRC violations, setup +125.8 ps (slow) and +852.3 ps (fast), hold +38.9 ps (slow) and +31.8 ps (fast). bhm_mem not finished (an earlier run stopped in detailed routing, setup +451.7 ps and hold +0.9 ps after global routing; this round's run stopped after global placement) | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
 | gate-level check | the synthesized netlist passes one top-level test and leaves reset from unknown state with every control output known | `top_random_strict` passes with the four memory masters, the error unit and the register unit as synthesized netlists on the ASAP7 cell models and every RAM wrapper on the register file tile models, the other units as RTL. The memory master's 12 unit tests pass on its netlists. The reduced slice's netlist leaves reset with every control output known in Icarus. All on the RTL before the read buffer hold and the registered slot release, which change no netlist of the gate-level top run | `make gls-top SIM_OPT=-O0`, `make gls-mem SIM_OPT=-O0`, `make gls` |
 | RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.7 % of lines (3,591 of 3,602), 95.7 % of branches (5,689 of 5,942), 146 of 150 cover bins, over 175 of the 225 tests (174 pass), run in parts on the RTL before the tracker table split. The tests for the four missed bins did not run | `make coverage JOBS=2 SIM_OPT=-O0`, in parts (test plan, Coverage) |
@@ -198,7 +198,7 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   the allocation written after the per-entry update. An earlier split that let the allocation cross
   the new boundary twice missed by 264.1 ps at 2,214 endpoints. The own unit's release answers
   (`i_rel_rsp`) come from a register in the crossbar through wiring only, so their path into the own
-  unit's inbound snoop queue starts at a register and meets setup (+51.9 ps, `make synth-own`).
+  unit's inbound snoop queue starts at a register and meets setup (+42.1 ps, `make synth-own`).
   A register at the own unit's input as well was tried, alone and with the write freed in the cycle
   its inbound answer is sent. The register alone gave 0.791, 0.748, 0.786 and 0.790 lines per cycle
   at the test's seed, and with the early free `make regress TESTS=top_perf_write_rate SEEDS=5`
