@@ -113,8 +113,11 @@ clean:
 # physical design, outside CI: full-size synthesis with timing, layout of the reduced blocks and
 # the gate-level reset check, all through the OpenROAD flow that FLOW_HOME points at
 PD         ?= $(BUILD)/pd
-PD_CORES   ?= 3
-PD_BLOCKS  ?= err mem csr slice port_group
+PD_CORES   ?= $(JOBS)
+# every unit is laid out on its own; those past the flow's 40,000 cells at their layout size (see
+# syn/config.mk). the slice and port group glue is timed by make synth-link, not laid out
+PD_BLOCKS  ?= err mem csr own_reduced snp_reduced trk_reduced xbar_reduced port_reduced \
+              ord_reduced dat_reduced
 PD_UNITS   ?= port_group port ord dat xbar trk own snp mem err csr
 PD_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PD)) NUM_CORES=$(PD_CORES)
@@ -125,7 +128,7 @@ GLS_CELLS   = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 .PHONY: synth synth-units pnr gls pd-flow
-.PHONY: $(addprefix synth-,top slice slice_full rr_arb $(PD_UNITS)) $(addprefix pnr-,$(PD_BLOCKS))
+.PHONY: $(addprefix synth-,top slice slice_full rr_arb $(PD_UNITS) $(PD_BLOCKS)) $(addprefix pnr-,$(PD_BLOCKS))
 .PHONY: $(addprefix pnr-inputs-,$(PD_BLOCKS))
 
 pd-flow:
@@ -135,9 +138,9 @@ pd-flow:
 # synthesis and setup timing of one block at the slow corner. SYNTH_HIERARCHICAL=1 on the command
 # line maps every module on its own, without optimization across unit boundaries, which lets the
 # full slice finish in technology mapping
-$(addprefix synth-,top slice slice_full rr_arb $(PD_UNITS)): synth-%: pd-flow
+$(addprefix synth-,top slice slice_full rr_arb $(sort $(PD_UNITS) $(PD_BLOCKS))): synth-%: pd-flow
 	$(PD_FLOW) BHM_BLOCK=$* $(call pd_results,$*)/1_2_yosys.v
-	BHM_TOP=bhm_$(*:_full=) BHM_NAME=bhm_$* BHM_NETLIST=$(call pd_results,$*)/1_2_yosys.v \
+	BHM_TOP=bhm_$(patsubst %_full,%,$(*:_reduced=)) BHM_NAME=bhm_$* BHM_NETLIST=$(call pd_results,$*)/1_2_yosys.v \
 	  BHM_SDC=syn/bhm.sdc BHM_OUT=$(PD) \
 	  BHM_LIBS="$$($(PD_FLOW) -s BHM_BLOCK=$* print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(PD)/bhm_$*_sta.log

@@ -28,12 +28,12 @@ module bhm_dat
     output rd_deliver_t o_deliver
 );
 
-  localparam int SLOTS = 192;
+  localparam int SLOTS = RD_LINES * 3 / 4;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int FREE_W = $clog2(SLOTS + 1);
   localparam int BUF_W = STRB_W + DATA_W;
   localparam int NUM_IDS = 1 << AXI_ID_W;
-  localparam int SWEEP_LANES = 64;
+  localparam int SWEEP_LANES = RD_LINES / 4;
   localparam int SWEEP_PHASES = RD_LINES / SWEEP_LANES;
   localparam int SWEEP_W = $clog2(SWEEP_PHASES);
   localparam int PICK_GROUP = 16;

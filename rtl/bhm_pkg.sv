@@ -26,13 +26,20 @@ package bhm_pkg;
   localparam int BURST_LINES_MAX = 64;
   localparam int BURST_LINES_W = $clog2(BURST_LINES_MAX + 1);
 
-  // per-port tables
+  // per-port tables. BHM_LAYOUT_REDUCED gives the port group's layout size, because at full
+  // size each of its units is past the flow's 40,000 cells
+`ifdef BHM_LAYOUT_REDUCED
+  localparam int ORD_DEPTH = 128;
+  localparam int RD_LINES = 64;
+  localparam int MAX_BURSTS = 16;
+`else
   localparam int ORD_DEPTH = 256;
+  localparam int RD_LINES = 256;
+  localparam int MAX_BURSTS = 64;
+`endif
   localparam int ORD_IDX_W = $clog2(ORD_DEPTH);
   localparam int SEQ_W = ORD_IDX_W + 1;
-  localparam int RD_LINES = 256;
   localparam int RD_IDX_W = $clog2(RD_LINES);
-  localparam int MAX_BURSTS = 64;
   localparam int BURST_TAG_W = $clog2(MAX_BURSTS);
   localparam int NUM_CLASSES = 8;
   localparam int CLASS_W = $clog2(NUM_CLASSES);

@@ -287,6 +287,11 @@ module bhm_port_aw
   assign o_err             = err_r;
   assign o_idle            = !skid_valid_r && !a1_valid_r;
 
+  // a burst of the most lines must fit the ordering window, or it waits for room forever
+  if (ORD_DEPTH <= BURST_LINES_MAX) begin : g_depth_check
+    $fatal(1, "ORD_DEPTH %0d holds no burst of %0d lines", ORD_DEPTH, BURST_LINES_MAX);
+  end
+
 `ifndef SYNTHESIS
   a_skid_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_hs |-> !skid_valid_r)
