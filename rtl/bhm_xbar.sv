@@ -1,73 +1,78 @@
 module bhm_xbar
   import bhm_pkg::*;
-(
+#(
+    parameter  int PORTS       = NUM_PORTS,
+    parameter  int SLICES      = NUM_SLICES,
+    localparam int PORT_SEL_W  = (PORTS > 1) ? $clog2(PORTS) : 1,
+    localparam int SLICE_SEL_W = (SLICES > 1) ? $clog2(SLICES) : 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // port requests
-    input  logic   [NUM_PORTS-1:0]                 i_wline_valid,
-    input  logic   [NUM_PORTS-1:0][   SLICE_W-1:0] i_wline_slice,
-    input  wline_t [NUM_PORTS-1:0]                 i_wline,
-    output logic   [NUM_PORTS-1:0][NUM_SLICES-1:0] o_wline_credit,
-    input  logic   [NUM_PORTS-1:0]                 i_rline_valid,
-    input  logic   [NUM_PORTS-1:0][   SLICE_W-1:0] i_rline_slice,
-    input  rline_t [NUM_PORTS-1:0]                 i_rline,
-    output logic   [NUM_PORTS-1:0][NUM_SLICES-1:0] o_rline_credit,
+    input  logic   [PORTS-1:0]                  i_wline_valid,
+    input  logic   [PORTS-1:0][SLICE_SEL_W-1:0] i_wline_slice,
+    input  wline_t [PORTS-1:0]                  i_wline,
+    output logic   [PORTS-1:0][     SLICES-1:0] o_wline_credit,
+    input  logic   [PORTS-1:0]                  i_rline_valid,
+    input  logic   [PORTS-1:0][SLICE_SEL_W-1:0] i_rline_slice,
+    input  rline_t [PORTS-1:0]                  i_rline,
+    output logic   [PORTS-1:0][     SLICES-1:0] o_rline_credit,
 
     // per (slice, port) queue heads
-    output logic   [NUM_SLICES-1:0][NUM_PORTS-1:0] o_wq_valid,
-    output wline_t [NUM_SLICES-1:0][NUM_PORTS-1:0] o_wq,
-    input  logic   [NUM_SLICES-1:0][NUM_PORTS-1:0] i_wq_pop,
-    output logic   [NUM_SLICES-1:0][NUM_PORTS-1:0] o_rq_valid,
-    output rline_t [NUM_SLICES-1:0][NUM_PORTS-1:0] o_rq,
-    input  logic   [NUM_SLICES-1:0][NUM_PORTS-1:0] i_rq_pop,
+    output logic   [SLICES-1:0][PORTS-1:0] o_wq_valid,
+    output wline_t [SLICES-1:0][PORTS-1:0] o_wq,
+    input  logic   [SLICES-1:0][PORTS-1:0] i_wq_pop,
+    output logic   [SLICES-1:0][PORTS-1:0] o_rq_valid,
+    output rline_t [SLICES-1:0][PORTS-1:0] o_rq,
+    input  logic   [SLICES-1:0][PORTS-1:0] i_rq_pop,
 
     // write completions
-    input  logic  [NUM_SLICES-1:0] i_slice_wcpl_valid,
-    output logic  [NUM_SLICES-1:0] o_slice_wcpl_ready,
-    input  wcpl_t [NUM_SLICES-1:0] i_slice_wcpl,
-    output logic  [ NUM_PORTS-1:0] o_port_wcpl_valid,
-    output wcpl_t [ NUM_PORTS-1:0] o_port_wcpl,
+    input  logic  [SLICES-1:0] i_slice_wcpl_valid,
+    output logic  [SLICES-1:0] o_slice_wcpl_ready,
+    input  wcpl_t [SLICES-1:0] i_slice_wcpl,
+    output logic  [ PORTS-1:0] o_port_wcpl_valid,
+    output wcpl_t [ PORTS-1:0] o_port_wcpl,
 
     // read ready notifications
-    input  logic   [NUM_SLICES-1:0] i_slice_place_valid,
-    output logic   [NUM_SLICES-1:0] o_slice_place_ready,
-    input  place_t [NUM_SLICES-1:0] i_slice_place,
-    output logic   [ NUM_PORTS-1:0] o_port_place_valid,
-    output place_t [ NUM_PORTS-1:0] o_port_place,
+    input  logic   [SLICES-1:0] i_slice_place_valid,
+    output logic   [SLICES-1:0] o_slice_place_ready,
+    input  place_t [SLICES-1:0] i_slice_place,
+    output logic   [ PORTS-1:0] o_port_place_valid,
+    output place_t [ PORTS-1:0] o_port_place,
 
     // pulls and pulled data
-    input  logic   [ NUM_PORTS-1:0] i_port_pull_valid,
-    output logic   [ NUM_PORTS-1:0] o_port_pull_ready,
-    input  pull_t  [ NUM_PORTS-1:0] i_port_pull,
-    output logic   [NUM_SLICES-1:0] o_slice_pull_valid,
-    input  logic   [NUM_SLICES-1:0] i_slice_pull_ready,
-    output pull_t  [NUM_SLICES-1:0] o_slice_pull,
-    input  logic   [NUM_SLICES-1:0] i_slice_pdata_valid,
-    output logic   [NUM_SLICES-1:0] o_slice_pdata_ready,
-    input  pdata_t [NUM_SLICES-1:0] i_slice_pdata,
-    output logic   [ NUM_PORTS-1:0] o_port_pdata_valid,
-    output pdata_t [ NUM_PORTS-1:0] o_port_pdata,
+    input  logic   [ PORTS-1:0] i_port_pull_valid,
+    output logic   [ PORTS-1:0] o_port_pull_ready,
+    input  pull_t  [ PORTS-1:0] i_port_pull,
+    output logic   [SLICES-1:0] o_slice_pull_valid,
+    input  logic   [SLICES-1:0] i_slice_pull_ready,
+    output pull_t  [SLICES-1:0] o_slice_pull,
+    input  logic   [SLICES-1:0] i_slice_pdata_valid,
+    output logic   [SLICES-1:0] o_slice_pdata_ready,
+    input  pdata_t [SLICES-1:0] i_slice_pdata,
+    output logic   [ PORTS-1:0] o_port_pdata_valid,
+    output pdata_t [ PORTS-1:0] o_port_pdata,
 
     // ordering sideband
-    input  logic       [NUM_SLICES-1:0]                 i_slice_evt_valid,
-    input  own_evt_t   [NUM_SLICES-1:0]                 i_slice_evt,
-    output logic       [ NUM_PORTS-1:0][NUM_SLICES-1:0] o_ord_evt_valid,
-    output own_evt_t   [ NUM_PORTS-1:0][NUM_SLICES-1:0] o_ord_evt,
-    input  logic       [NUM_SLICES-1:0]                 i_slice_rel_valid,
-    input  rel_req_t   [NUM_SLICES-1:0]                 i_slice_rel,
-    output logic       [ NUM_PORTS-1:0][NUM_SLICES-1:0] o_ord_rel_valid,
-    output rel_req_t   [ NUM_PORTS-1:0][NUM_SLICES-1:0] o_ord_rel,
-    input  logic       [ NUM_PORTS-1:0][NUM_SLICES-1:0] i_ord_rel_rsp_valid,
-    input  rel_rsp_t   [ NUM_PORTS-1:0][NUM_SLICES-1:0] i_ord_rel_rsp,
-    output logic       [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_rel_rsp_valid,
-    output rel_rsp_t   [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_rel_rsp,
-    input  logic       [ NUM_PORTS-1:0]                 i_ord_commit_valid,
-    input  commit_t    [ NUM_PORTS-1:0]                 i_ord_commit,
-    output logic       [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_commit_valid,
-    output commit_t    [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_commit,
-    input  ord_heads_t [ NUM_PORTS-1:0]                 i_ord_heads,
-    output seq_t       [NUM_SLICES-1:0][ NUM_PORTS-1:0] o_slice_heads
+    input  logic       [SLICES-1:0]             i_slice_evt_valid,
+    input  own_evt_t   [SLICES-1:0]             i_slice_evt,
+    output logic       [ PORTS-1:0][SLICES-1:0] o_ord_evt_valid,
+    output own_evt_t   [ PORTS-1:0][SLICES-1:0] o_ord_evt,
+    input  logic       [SLICES-1:0]             i_slice_rel_valid,
+    input  rel_req_t   [SLICES-1:0]             i_slice_rel,
+    output logic       [ PORTS-1:0][SLICES-1:0] o_ord_rel_valid,
+    output rel_req_t   [ PORTS-1:0][SLICES-1:0] o_ord_rel,
+    input  logic       [ PORTS-1:0][SLICES-1:0] i_ord_rel_rsp_valid,
+    input  rel_rsp_t   [ PORTS-1:0][SLICES-1:0] i_ord_rel_rsp,
+    output logic       [SLICES-1:0][ PORTS-1:0] o_slice_rel_rsp_valid,
+    output rel_rsp_t   [SLICES-1:0][ PORTS-1:0] o_slice_rel_rsp,
+    input  logic       [ PORTS-1:0]             i_ord_commit_valid,
+    input  commit_t    [ PORTS-1:0]             i_ord_commit,
+    output logic       [SLICES-1:0][ PORTS-1:0] o_slice_commit_valid,
+    output commit_t    [SLICES-1:0][ PORTS-1:0] o_slice_commit,
+    input  ord_heads_t [ PORTS-1:0]             i_ord_heads,
+    output seq_t       [SLICES-1:0][ PORTS-1:0] o_slice_heads
 );
 
   localparam int RLINE_W = $bits(rline_t);
@@ -76,9 +81,9 @@ module bhm_xbar
   localparam int XQ_PTR_W = $clog2(XQ_DEPTH);
   localparam int XQ_CNT_W = $clog2(XQ_DEPTH + 1);
 
-  // write payload register files, two per port, each shared by WRF_QUEUES slices
-  localparam int WRF_PER_PORT = 2;
-  localparam int WRF_QUEUES = NUM_SLICES / WRF_PER_PORT;
+  // write payload register files, each shared by the queues of two slices of the port
+  localparam int WRF_QUEUES = 2;
+  localparam int WRF_PER_PORT = SLICES / WRF_QUEUES;
   localparam int WRF_QUEUE_W = $clog2(WRF_QUEUES);
   localparam int WRF_DEPTH = WRF_QUEUES * XQ_DEPTH;
   localparam int WRF_AW = $clog2(WRF_DEPTH);
@@ -92,45 +97,45 @@ module bhm_xbar
   localparam int PDATA_DEPTH = 2;
 
   // request queues
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               wq_full;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0][XQ_CNT_W-1:0] wq_count;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0][  WHDR_W-1:0] wq_header;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wq_shown;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0][  WPAY_W-1:0] wq_payload;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               rq_empty;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               rq_full;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wline_credit_r;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               rline_credit_r;
+  logic     [SLICES-1:0][      PORTS-1:0]               wq_full;
+  logic     [SLICES-1:0][      PORTS-1:0][XQ_CNT_W-1:0] wq_count;
+  logic     [SLICES-1:0][      PORTS-1:0][  WHDR_W-1:0] wq_header;
+  logic     [ PORTS-1:0][     SLICES-1:0]               wq_shown;
+  logic     [ PORTS-1:0][     SLICES-1:0][  WPAY_W-1:0] wq_payload;
+  logic     [SLICES-1:0][      PORTS-1:0]               rq_empty;
+  logic     [SLICES-1:0][      PORTS-1:0]               rq_full;
+  logic     [ PORTS-1:0][     SLICES-1:0]               wline_credit_r;
+  logic     [ PORTS-1:0][     SLICES-1:0]               rline_credit_r;
 
   // sideband registers
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               ord_evt_valid_r;
-  own_evt_t [NUM_SLICES-1:0]                               evt_r;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               ord_rel_valid_r;
-  rel_req_t [NUM_SLICES-1:0]                               rel_r;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               slice_rel_rsp_valid_r;
-  rel_rsp_t [ NUM_PORTS-1:0][NUM_SLICES-1:0]               rel_rsp_r;
-  logic     [NUM_SLICES-1:0][ NUM_PORTS-1:0]               slice_commit_valid_r;
-  commit_t  [ NUM_PORTS-1:0]                               commit_r;
-  seq_t     [ NUM_PORTS-1:0]                               heads_r;
+  logic     [ PORTS-1:0][     SLICES-1:0]               ord_evt_valid_r;
+  own_evt_t [SLICES-1:0]                                evt_r;
+  logic     [ PORTS-1:0][     SLICES-1:0]               ord_rel_valid_r;
+  rel_req_t [SLICES-1:0]                                rel_r;
+  logic     [SLICES-1:0][      PORTS-1:0]               slice_rel_rsp_valid_r;
+  rel_rsp_t [ PORTS-1:0][     SLICES-1:0]               rel_rsp_r;
+  logic     [SLICES-1:0][      PORTS-1:0]               slice_commit_valid_r;
+  commit_t  [ PORTS-1:0]                                commit_r;
+  seq_t     [ PORTS-1:0]                                heads_r;
 
   // response routing
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0]               wcpl_dest;
-  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0]               wcpl_room_nxt;
-  logic     [NUM_SLICES-1:0]                               wcpl_ready_r;
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0]               place_dest;
-  logic     [NUM_SLICES-1:0][    PORT_W-1:0]               pdata_dest;
-  logic     [ NUM_PORTS-1:0][   SLICE_W-1:0]               pull_dest;
+  logic     [SLICES-1:0][     PORT_W-1:0]               wcpl_dest;
+  logic     [ PORTS-1:0][     SLICES-1:0]               wcpl_room_nxt;
+  logic     [SLICES-1:0]                                wcpl_ready_r;
+  logic     [SLICES-1:0][ PORT_SEL_W-1:0]               place_dest;
+  logic     [SLICES-1:0][ PORT_SEL_W-1:0]               pdata_dest;
+  logic     [ PORTS-1:0][SLICE_SEL_W-1:0]               pull_dest;
 
   // per (slice, port) request queues
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    for (genvar p = 0; p < PORTS; p++) begin : g_port
       logic       wq_push;
       logic       rq_push;
       wline_hdr_t header_in;
 
       assign header_in = wline_hdr_t'(i_wline[p] >> WPAY_W);
-      assign wq_push   = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(s));
-      assign rq_push   = i_rline_valid[p] && (i_rline_slice[p] == SLICE_W'(s));
+      assign wq_push   = i_wline_valid[p] && (i_wline_slice[p] == SLICE_SEL_W'(s));
+      assign rq_push   = i_rline_valid[p] && (i_rline_slice[p] == SLICE_SEL_W'(s));
 
       // write line headers, the payloads are held per port below. the queue is shown by its head
       // register, not by the header count
@@ -178,22 +183,25 @@ module bhm_xbar
     end
   end
 
+  // the port and slice fields of the package types set the largest size
+  if (PORTS < 1 || PORTS > NUM_PORTS || SLICES < 2 || SLICES > NUM_SLICES) begin : g_size
+    $error("crossbar size out of range");
+  end
+
   if (WHDR_W + WPAY_W != $bits(wline_t)) begin : g_wline_size
     $error("write line header and payload do not make up the write line");
   end
 
   // the register file rows of a queue are addressed by a wrapping pointer
-  if (2 ** XQ_PTR_W != XQ_DEPTH || WRF_QUEUES * WRF_PER_PORT != NUM_SLICES) begin : g_wrf_size
-    $error(
-        "queue depth must be a power of two and the slices must share the register files evenly"
-    );
+  if (2 ** XQ_PTR_W != XQ_DEPTH || WRF_QUEUES * WRF_PER_PORT != SLICES) begin : g_wrf_size
+    $error("queue depth must be a power of two and the slices must pair up on the register files");
   end
 
   // write line payloads. the first two payloads of every queue are held in its head and next
   // registers, the rest wait in a register file shared by WRF_QUEUES queues of the port. a read
   // is issued only while the queue keeps at most one register full after this cycle, so the
   // payload read lands in head or next in the cycle after, whether or not the queue is popped then
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wpay
+  for (genvar p = 0; p < PORTS; p++) begin : g_wpay
     logic [WPAY_W-1:0] pay_in;
 
     assign pay_in = WPAY_W'(i_wline[p]);
@@ -233,7 +241,7 @@ module bhm_xbar
         // kept counts the registers still full after a pop. a payload read in the last cycle
         // lands behind them, and an arriving payload lands behind that while no payload of the
         // queue waits in the register file
-        assign arrive[q] = i_wline_valid[p] && (i_wline_slice[p] == SLICE_W'(S));
+        assign arrive[q] = i_wline_valid[p] && (i_wline_slice[p] == SLICE_SEL_W'(S));
         assign pop[q] = i_wq_pop[S][p];
         assign kept[q] = 2'(head_valid_r[q]) + 2'(next_valid_r[q]) - 2'(pop[q]);
         assign direct[q] = arrive[q] && (held_r[q] == '0) && room[q];
@@ -378,8 +386,8 @@ module bhm_xbar
       wline_credit_r <= '0;
       rline_credit_r <= '0;
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int s = 0; s < SLICES; s++) begin
           wline_credit_r[p][s] <= i_wq_pop[s][p];
           rline_credit_r[p][s] <= i_rq_pop[s][p];
         end
@@ -391,19 +399,19 @@ module bhm_xbar
   assign o_rline_credit = rline_credit_r;
 
   // destinations of the slice items
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_dest
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice_dest
     assign wcpl_dest[s]  = i_slice_wcpl[s].port;
-    assign place_dest[s] = i_slice_place[s].port;
-    assign pdata_dest[s] = i_slice_pdata[s].port;
+    assign place_dest[s] = PORT_SEL_W'(i_slice_place[s].port);
+    assign pdata_dest[s] = PORT_SEL_W'(i_slice_pdata[s].port);
   end
 
   // write completions to the ports, through a queue per (slice, port) pair. a shared queue per
   // slice would stall behind a completion for a busy port, and every slice carries close to one
   // completion per cycle under a full write stream
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wcpl
-    logic [NUM_SLICES-1:0] valid;
+  for (genvar p = 0; p < PORTS; p++) begin : g_wcpl
+    logic [SLICES-1:0] valid;
 
-    for (genvar s = 0; s < NUM_SLICES; s++) begin : g_src
+    for (genvar s = 0; s < SLICES; s++) begin : g_src
       assign valid[s] = i_slice_wcpl_valid[s] && o_slice_wcpl_ready[s] &&
                         (wcpl_dest[s] == PORT_W'(p));
     end
@@ -411,7 +419,7 @@ module bhm_xbar
     // the per-queue ready is replaced by the slice-wide one below
     /* verilator lint_off PINCONNECTEMPTY */
     bhm_xbar_route #(
-        .N_IN      (NUM_SLICES),
+        .N_IN      (SLICES),
         .N_OUT     (1),
         .WIDTH     ($bits(wcpl_t)),
         .SKID_DEPTH(WCPL_SKID_DEPTH)
@@ -436,9 +444,9 @@ module bhm_xbar
     if (!i_rst_n) begin
       wcpl_ready_r <= '0;
     end else begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int s = 0; s < SLICES; s++) begin
         wcpl_ready_r[s] <= 1'b1;
-        for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int p = 0; p < PORTS; p++) begin
           if (!wcpl_room_nxt[p][s]) wcpl_ready_r[s] <= 1'b0;
         end
       end
@@ -449,8 +457,8 @@ module bhm_xbar
 
   // read placement reports to the ports
   bhm_xbar_voq #(
-      .N_IN (NUM_SLICES),
-      .N_OUT(NUM_PORTS),
+      .N_IN (SLICES),
+      .N_OUT(PORTS),
       .WIDTH($bits(place_t)),
       .DEPTH(VOQ_DEPTH)
   ) u_place (
@@ -467,8 +475,8 @@ module bhm_xbar
 
   // pulled data to the ports
   bhm_xbar_voq #(
-      .N_IN (NUM_SLICES),
-      .N_OUT(NUM_PORTS),
+      .N_IN (SLICES),
+      .N_OUT(PORTS),
       .WIDTH($bits(pdata_t)),
       .DEPTH(PDATA_DEPTH)
   ) u_pdata (
@@ -484,13 +492,13 @@ module bhm_xbar
   );
 
   // pulls to the slices
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pull_dest
-    assign pull_dest[p] = i_port_pull[p].slice;
+  for (genvar p = 0; p < PORTS; p++) begin : g_pull_dest
+    assign pull_dest[p] = SLICE_SEL_W'(i_port_pull[p].slice);
   end
 
   bhm_xbar_voq #(
-      .N_IN (NUM_PORTS),
-      .N_OUT(NUM_SLICES),
+      .N_IN (PORTS),
+      .N_OUT(SLICES),
       .WIDTH($bits(pull_t)),
       .DEPTH(VOQ_DEPTH)
   ) u_pull (
@@ -514,8 +522,8 @@ module bhm_xbar
       slice_commit_valid_r  <= '0;
       heads_r               <= '0;
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int s = 0; s < SLICES; s++) begin
           ord_evt_valid_r[p][s] <= i_slice_evt_valid[s] && (i_slice_evt[s].port == PORT_W'(p));
           ord_rel_valid_r[p][s] <= i_slice_rel_valid[s] && (i_slice_rel[s].port == PORT_W'(p));
           slice_rel_rsp_valid_r[s][p] <= i_ord_rel_rsp_valid[p][s];
@@ -535,8 +543,8 @@ module bhm_xbar
   end
 
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int s = 0; s < NUM_SLICES; s++) begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int s = 0; s < SLICES; s++) begin
         o_ord_evt[p][s]       = evt_r[s];
         o_ord_rel[p][s]       = rel_r[s];
         o_slice_rel_rsp[s][p] = rel_rsp_r[p][s];
@@ -552,15 +560,15 @@ module bhm_xbar
   assign o_slice_commit_valid  = slice_commit_valid_r;
 
 `ifndef SYNTHESIS
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_check
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice_check
+    for (genvar p = 0; p < PORTS; p++) begin : g_port_check
       a_wq_credit :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_wline_valid[p] && i_wline_slice[p] == SLICE_W'(s) |-> !wq_full[s][p])
+        i_wline_valid[p] && i_wline_slice[p] == SLICE_SEL_W'(s) |-> !wq_full[s][p])
       else $error("write line sent without a credit");
       a_rq_credit :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rline_valid[p] && i_rline_slice[p] == SLICE_W'(s) |-> !rq_full[s][p])
+        i_rline_valid[p] && i_rline_slice[p] == SLICE_SEL_W'(s) |-> !rq_full[s][p])
       else $error("read line sent without a credit");
       a_wq_pop :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wq_pop[s][p] |-> o_wq_valid[s][p])
@@ -579,19 +587,51 @@ module bhm_xbar
     end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+  for (genvar p = 0; p < PORTS; p++) begin : g_port_check
     a_wline_hash :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wline_valid[p] |-> i_wline_slice[p] == slice_of(
+      i_wline_valid[p] |-> i_wline_slice[p] == SLICE_SEL_W'(slice_of(
         i_wline[p].addr
-    ))
+    )))
     else $error("write line sent to the wrong slice");
     a_rline_hash :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rline_valid[p] |-> i_rline_slice[p] == slice_of(
+      i_rline_valid[p] |-> i_rline_slice[p] == SLICE_SEL_W'(slice_of(
         i_rline[p].addr
-    ))
+    )))
     else $error("read line sent to the wrong slice");
+    a_pull_slice :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_port_pull_valid[p] |-> int'(i_port_pull[p].slice) < SLICES)
+    else $error("pull to a slice out of range");
+    a_commit_slice :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ord_commit_valid[p] |-> int'(i_ord_commit[p].slice) < SLICES)
+    else $error("commit to a slice out of range");
+  end
+
+  // the routes take the low bits of a port field, so a port beyond the size would be misrouted
+  for (genvar s = 0; s < SLICES; s++) begin : g_dest_check
+    a_wcpl_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slice_wcpl_valid[s] |-> int'(i_slice_wcpl[s].port) < PORTS)
+    else $error("completion to a port out of range");
+    a_place_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slice_place_valid[s] |-> int'(i_slice_place[s].port) < PORTS)
+    else $error("placement to a port out of range");
+    a_pdata_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slice_pdata_valid[s] |-> int'(i_slice_pdata[s].port) < PORTS)
+    else $error("pulled data to a port out of range");
+    a_evt_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slice_evt_valid[s] |-> int'(i_slice_evt[s].port) < PORTS)
+    else $error("event to a port out of range");
+    a_rel_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slice_rel_valid[s] |-> int'(i_slice_rel[s].port) < PORTS)
+    else $error("release request to a port out of range");
   end
 `endif
 

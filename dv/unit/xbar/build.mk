@@ -12,3 +12,10 @@ xbar_tiles_TOP    := tb_xbar
 xbar_tiles_SRCS   := $(xbar_SRCS) $(wildcard syn/models/fakeregfile_*.v)
 xbar_tiles_CSRCS  :=
 xbar_tiles_VFLAGS := +define+BHM_ASAP7_MACROS
+
+# the same bench at the layout size of the crossbar, one port and two slices
+BUILDS += xbar_reduced
+xbar_reduced_TOP    := tb_xbar
+xbar_reduced_SRCS   := $(xbar_SRCS)
+xbar_reduced_CSRCS  :=
+xbar_reduced_VFLAGS := -GPORTS=1 -GSLICES=2

@@ -1,5 +1,11 @@
-module tb_xbar;
+module tb_xbar
   import bhm_pkg::*;
+#(
+    parameter int PORTS  = NUM_PORTS,
+    parameter int SLICES = NUM_SLICES
+);
+
+  localparam int SLICE_SEL_W = (SLICES > 1) ? $clog2(SLICES) : 1;
 
   // traffic patterns
   localparam int MODE_RANDOM = 0;
@@ -7,11 +13,14 @@ module tb_xbar;
   localparam int MODE_STREAM = 2;
   localparam int MODE_DRAIN = 3;
 
-  // drain mode: port 0 fills its four write queues, then the slices pop them as a slice does
+  // drain mode: port 0 fills its write queues, then the slices pop them as a slice does
   localparam int DRAIN_PERIOD = 64;
   localparam int DRAIN_FILL = 40;
-  localparam int DRAIN_LINES = NUM_SLICES * XQ_DEPTH;
+  localparam int DRAIN_LINES = SLICES * XQ_DEPTH;
   localparam int DRAIN_BOUND = 7;
+
+  // stream mode pairs port n with slice n, so a port or slice without a partner stays idle
+  localparam int STREAM_PAIRS = (PORTS < SLICES) ? PORTS : SLICES;
 
   localparam int CYCLE_LIMIT = 200_000;
 
@@ -19,69 +28,72 @@ module tb_xbar;
   logic rst_n;
 
   // port requests
-  logic [NUM_PORTS-1:0] wline_valid;
-  logic [NUM_PORTS-1:0][SLICE_W-1:0] wline_slice;
-  wline_t [NUM_PORTS-1:0] wline;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] wline_credit;
-  logic [NUM_PORTS-1:0] rline_valid;
-  logic [NUM_PORTS-1:0][SLICE_W-1:0] rline_slice;
-  rline_t [NUM_PORTS-1:0] rline;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] rline_credit;
+  logic [PORTS-1:0] wline_valid;
+  logic [PORTS-1:0][SLICE_SEL_W-1:0] wline_slice;
+  wline_t [PORTS-1:0] wline;
+  logic [PORTS-1:0][SLICES-1:0] wline_credit;
+  logic [PORTS-1:0] rline_valid;
+  logic [PORTS-1:0][SLICE_SEL_W-1:0] rline_slice;
+  rline_t [PORTS-1:0] rline;
+  logic [PORTS-1:0][SLICES-1:0] rline_credit;
 
   // queue heads
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] wq_valid;
-  wline_t [NUM_SLICES-1:0][NUM_PORTS-1:0] wq;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] wq_pop;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] rq_valid;
-  rline_t [NUM_SLICES-1:0][NUM_PORTS-1:0] rq;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] rq_pop;
+  logic [SLICES-1:0][PORTS-1:0] wq_valid;
+  wline_t [SLICES-1:0][PORTS-1:0] wq;
+  logic [SLICES-1:0][PORTS-1:0] wq_pop;
+  logic [SLICES-1:0][PORTS-1:0] rq_valid;
+  rline_t [SLICES-1:0][PORTS-1:0] rq;
+  logic [SLICES-1:0][PORTS-1:0] rq_pop;
 
   // slice to port
-  logic [NUM_SLICES-1:0] slice_wcpl_valid;
-  logic [NUM_SLICES-1:0] slice_wcpl_ready;
-  wcpl_t [NUM_SLICES-1:0] slice_wcpl;
-  logic [NUM_PORTS-1:0] port_wcpl_valid;
-  wcpl_t [NUM_PORTS-1:0] port_wcpl;
-  logic [NUM_SLICES-1:0] slice_place_valid;
-  logic [NUM_SLICES-1:0] slice_place_ready;
-  place_t [NUM_SLICES-1:0] slice_place;
-  logic [NUM_PORTS-1:0] port_place_valid;
-  place_t [NUM_PORTS-1:0] port_place;
-  logic [NUM_SLICES-1:0] slice_pdata_valid;
-  logic [NUM_SLICES-1:0] slice_pdata_ready;
-  pdata_t [NUM_SLICES-1:0] slice_pdata;
-  logic [NUM_PORTS-1:0] port_pdata_valid;
-  pdata_t [NUM_PORTS-1:0] port_pdata;
+  logic [SLICES-1:0] slice_wcpl_valid;
+  logic [SLICES-1:0] slice_wcpl_ready;
+  wcpl_t [SLICES-1:0] slice_wcpl;
+  logic [PORTS-1:0] port_wcpl_valid;
+  wcpl_t [PORTS-1:0] port_wcpl;
+  logic [SLICES-1:0] slice_place_valid;
+  logic [SLICES-1:0] slice_place_ready;
+  place_t [SLICES-1:0] slice_place;
+  logic [PORTS-1:0] port_place_valid;
+  place_t [PORTS-1:0] port_place;
+  logic [SLICES-1:0] slice_pdata_valid;
+  logic [SLICES-1:0] slice_pdata_ready;
+  pdata_t [SLICES-1:0] slice_pdata;
+  logic [PORTS-1:0] port_pdata_valid;
+  pdata_t [PORTS-1:0] port_pdata;
 
   // port to slice pulls
-  logic [NUM_PORTS-1:0] port_pull_valid;
-  logic [NUM_PORTS-1:0] port_pull_ready;
-  pull_t [NUM_PORTS-1:0] port_pull;
-  logic [NUM_SLICES-1:0] slice_pull_valid;
-  logic [NUM_SLICES-1:0] slice_pull_ready;
-  pull_t [NUM_SLICES-1:0] slice_pull;
+  logic [PORTS-1:0] port_pull_valid;
+  logic [PORTS-1:0] port_pull_ready;
+  pull_t [PORTS-1:0] port_pull;
+  logic [SLICES-1:0] slice_pull_valid;
+  logic [SLICES-1:0] slice_pull_ready;
+  pull_t [SLICES-1:0] slice_pull;
 
   // sideband
-  logic [NUM_SLICES-1:0] slice_evt_valid;
-  own_evt_t [NUM_SLICES-1:0] slice_evt;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] ord_evt_valid;
-  own_evt_t [NUM_PORTS-1:0][NUM_SLICES-1:0] ord_evt;
-  logic [NUM_SLICES-1:0] slice_rel_valid;
-  rel_req_t [NUM_SLICES-1:0] slice_rel;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] ord_rel_valid;
-  rel_req_t [NUM_PORTS-1:0][NUM_SLICES-1:0] ord_rel;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] ord_rel_rsp_valid;
-  rel_rsp_t [NUM_PORTS-1:0][NUM_SLICES-1:0] ord_rel_rsp;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_rel_rsp_valid;
-  rel_rsp_t [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_rel_rsp;
-  logic [NUM_PORTS-1:0] ord_commit_valid;
-  commit_t [NUM_PORTS-1:0] ord_commit;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_commit_valid;
-  commit_t [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_commit;
-  ord_heads_t [NUM_PORTS-1:0] ord_heads;
-  seq_t [NUM_SLICES-1:0][NUM_PORTS-1:0] slice_heads;
+  logic [SLICES-1:0] slice_evt_valid;
+  own_evt_t [SLICES-1:0] slice_evt;
+  logic [PORTS-1:0][SLICES-1:0] ord_evt_valid;
+  own_evt_t [PORTS-1:0][SLICES-1:0] ord_evt;
+  logic [SLICES-1:0] slice_rel_valid;
+  rel_req_t [SLICES-1:0] slice_rel;
+  logic [PORTS-1:0][SLICES-1:0] ord_rel_valid;
+  rel_req_t [PORTS-1:0][SLICES-1:0] ord_rel;
+  logic [PORTS-1:0][SLICES-1:0] ord_rel_rsp_valid;
+  rel_rsp_t [PORTS-1:0][SLICES-1:0] ord_rel_rsp;
+  logic [SLICES-1:0][PORTS-1:0] slice_rel_rsp_valid;
+  rel_rsp_t [SLICES-1:0][PORTS-1:0] slice_rel_rsp;
+  logic [PORTS-1:0] ord_commit_valid;
+  commit_t [PORTS-1:0] ord_commit;
+  logic [SLICES-1:0][PORTS-1:0] slice_commit_valid;
+  commit_t [SLICES-1:0][PORTS-1:0] slice_commit;
+  ord_heads_t [PORTS-1:0] ord_heads;
+  seq_t [SLICES-1:0][PORTS-1:0] slice_heads;
 
-  bhm_xbar u_dut (
+  bhm_xbar #(
+      .PORTS (PORTS),
+      .SLICES(SLICES)
+  ) u_dut (
     .i_clk                (clk),
     .i_rst_n              (rst_n),
     .i_wline_valid        (wline_valid),
@@ -150,23 +162,23 @@ module tb_xbar;
   bit traffic_on;
 
   // expected items per route
-  wline_t exp_wq[NUM_SLICES][NUM_PORTS][$];
-  rline_t exp_rq[NUM_SLICES][NUM_PORTS][$];
-  wcpl_t exp_wcpl[NUM_SLICES][NUM_PORTS][$];
-  place_t exp_place[NUM_SLICES][NUM_PORTS][$];
-  pdata_t exp_pdata[NUM_SLICES][NUM_PORTS][$];
-  pull_t exp_pull[NUM_PORTS][NUM_SLICES][$];
+  wline_t exp_wq[SLICES][PORTS][$];
+  rline_t exp_rq[SLICES][PORTS][$];
+  wcpl_t exp_wcpl[SLICES][PORTS][$];
+  place_t exp_place[SLICES][PORTS][$];
+  pdata_t exp_pdata[SLICES][PORTS][$];
+  pull_t exp_pull[PORTS][SLICES][$];
 
   // port credit state
-  int wcredit[NUM_PORTS][NUM_SLICES];
-  int rcredit[NUM_PORTS][NUM_SLICES];
+  int wcredit[PORTS][SLICES];
+  int rcredit[PORTS][SLICES];
 
   // source counters and delivery statistics
   int item_count;
   int delivered;
-  int delivered_from[NUM_SLICES];
-  int pulls_from[NUM_PORTS];
-  int wq_from[NUM_PORTS];
+  int delivered_from[SLICES];
+  int pulls_from[PORTS];
+  int wq_from[PORTS];
   int port_items;
   int pull_busy_cycles;
   int wq_pop_cycles;
@@ -176,21 +188,21 @@ module tb_xbar;
   int drain_checks;
 
   // sideband expectations, built from the inputs of the previous cycle
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] exp_evt_valid;
-  own_evt_t [NUM_PORTS-1:0][NUM_SLICES-1:0] exp_evt;
-  logic [NUM_PORTS-1:0][NUM_SLICES-1:0] exp_rel_valid;
-  rel_req_t [NUM_PORTS-1:0][NUM_SLICES-1:0] exp_rel;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] exp_rel_rsp_valid;
-  rel_rsp_t [NUM_SLICES-1:0][NUM_PORTS-1:0] exp_rel_rsp;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] exp_commit_valid;
-  commit_t [NUM_SLICES-1:0][NUM_PORTS-1:0] exp_commit;
-  seq_t [NUM_PORTS-1:0] exp_heads;
+  logic [PORTS-1:0][SLICES-1:0] exp_evt_valid;
+  own_evt_t [PORTS-1:0][SLICES-1:0] exp_evt;
+  logic [PORTS-1:0][SLICES-1:0] exp_rel_valid;
+  rel_req_t [PORTS-1:0][SLICES-1:0] exp_rel;
+  logic [SLICES-1:0][PORTS-1:0] exp_rel_rsp_valid;
+  rel_rsp_t [SLICES-1:0][PORTS-1:0] exp_rel_rsp;
+  logic [SLICES-1:0][PORTS-1:0] exp_commit_valid;
+  commit_t [SLICES-1:0][PORTS-1:0] exp_commit;
+  seq_t [PORTS-1:0] exp_heads;
   bit sideband_armed;
   int sideband_checks;
 
   // slice queue pop enables
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] wq_pop_en;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] rq_pop_en;
+  logic [SLICES-1:0][PORTS-1:0] wq_pop_en;
+  logic [SLICES-1:0][PORTS-1:0] rq_pop_en;
 
   assign wq_pop = wq_valid & wq_pop_en;
   assign rq_pop = rq_valid & rq_pop_en;
@@ -221,17 +233,21 @@ module tb_xbar;
   function automatic int pick_slice(int port);
     case (mode)
       MODE_HOTSPOT: return 0;
-      MODE_STREAM:  return port;
-      default:      return $urandom_range(NUM_SLICES - 1);
+      MODE_STREAM:  return port % SLICES;
+      default:      return $urandom_range(SLICES - 1);
     endcase
   endfunction
 
   function automatic int pick_port(int slice);
     case (mode)
       MODE_HOTSPOT: return 0;
-      MODE_STREAM:  return slice;
-      default:      return $urandom_range(NUM_PORTS - 1);
+      MODE_STREAM:  return slice % PORTS;
+      default:      return $urandom_range(PORTS - 1);
     endcase
+  endfunction
+
+  function automatic bit paired(int index);
+    return mode != MODE_STREAM || index < STREAM_PAIRS;
   endfunction
 
   function automatic wcpl_t new_wcpl(int slice, int port);
@@ -299,8 +315,8 @@ module tb_xbar;
   endfunction
 
   function automatic bit all_empty();
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int s = 0; s < SLICES; s++) begin
+      for (int p = 0; p < PORTS; p++) begin
         if (exp_wq[s][p].size() != 0 || exp_rq[s][p].size() != 0) return 0;
         if (exp_wcpl[s][p].size() != 0 || exp_place[s][p].size() != 0) return 0;
         if (exp_pdata[s][p].size() != 0 || exp_pull[p][s].size() != 0) return 0;
@@ -310,8 +326,8 @@ module tb_xbar;
   endfunction
 
   task automatic clear_model();
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int s = 0; s < SLICES; s++) begin
+      for (int p = 0; p < PORTS; p++) begin
         exp_wq[s][p].delete();
         exp_rq[s][p].delete();
         exp_wcpl[s][p].delete();
@@ -393,8 +409,8 @@ module tb_xbar;
 
     if (rst_n && traffic_on) begin
       // credits returned by the crossbar
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int s = 0; s < SLICES; s++) begin
           if (wline_credit[p][s]) wcredit[p][s]++;
           if (rline_credit[p][s]) rcredit[p][s]++;
           if (wcredit[p][s] > XQ_DEPTH || rcredit[p][s] > XQ_DEPTH) fail("credit returned twice");
@@ -402,8 +418,8 @@ module tb_xbar;
       end
 
       // queue pops by the slices
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < SLICES; s++) begin
+        for (int p = 0; p < PORTS; p++) begin
           if (wq_pop[s][p]) begin
             if (exp_wq[s][p].size() == 0) fail("write queue holds an item never sent");
             if (wq[s][p] !== exp_wq[s][p][0])
@@ -429,7 +445,7 @@ module tb_xbar;
       end
 
       // slice sources handed over
-      for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int s = 0; s < SLICES; s++) begin
         if (slice_wcpl_valid[s] && slice_wcpl_ready[s]) begin
           exp_wcpl[s][slice_wcpl[s].port].push_back(slice_wcpl[s]);
         end
@@ -440,7 +456,7 @@ module tb_xbar;
           exp_pdata[s][slice_pdata[s].port].push_back(slice_pdata[s]);
         end
       end
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int p = 0; p < PORTS; p++) begin
         if (port_pull_valid[p] && port_pull_ready[p]) begin
           exp_pull[p][port_pull[p].slice].push_back(port_pull[p]);
         end
@@ -454,7 +470,7 @@ module tb_xbar;
       ) + $countones(
           port_pdata_valid
       );
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int p = 0; p < PORTS; p++) begin
         if (port_wcpl_valid[p]) begin
           int s;
           s = int'(port_wcpl[p].seq[SEQ_W-1-:SLICE_W]);
@@ -488,7 +504,7 @@ module tb_xbar;
       end
 
       // pulls taken by the slices
-      for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int s = 0; s < SLICES; s++) begin
         if (slice_pull_valid[s] && slice_pull_ready[s]) begin
           int p;
           p = int'(slice_pull[s].port);
@@ -504,8 +520,8 @@ module tb_xbar;
 
       // uncontended routes take one cycle: at most the item handed over in this cycle is pending
       if (mode == MODE_STREAM) begin
-        for (int s = 0; s < NUM_SLICES; s++) begin
-          for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int s = 0; s < SLICES; s++) begin
+          for (int p = 0; p < PORTS; p++) begin
             if (exp_wcpl[s][p].size() > 1 || exp_place[s][p].size() > 1 ||
                 exp_pdata[s][p].size() > 1 || exp_pull[p][s].size() > 1) begin
               fail("route latency above one cycle");
@@ -537,8 +553,8 @@ module tb_xbar;
         if (ord_rel_valid !== exp_rel_valid) fail("release request valid misrouted");
         if (slice_rel_rsp_valid !== exp_rel_rsp_valid) fail("release answer valid misrouted");
         if (slice_commit_valid !== exp_commit_valid) fail("commit valid misrouted");
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int p = 0; p < PORTS; p++) begin
+          for (int s = 0; s < SLICES; s++) begin
             if (exp_evt_valid[p][s] && ord_evt[p][s] !== exp_evt[p][s]) fail("event payload");
             if (exp_rel_valid[p][s] && ord_rel[p][s] !== exp_rel[p][s]) fail("release payload");
             if (exp_rel_rsp_valid[s][p] && slice_rel_rsp[s][p] !== exp_rel_rsp[s][p]) begin
@@ -551,9 +567,9 @@ module tb_xbar;
           end
         end
       end
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int p = 0; p < PORTS; p++) begin
         exp_heads[p] = ord_heads[p].head;
-        for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int s = 0; s < SLICES; s++) begin
           exp_evt_valid[p][s] = slice_evt_valid[s] && slice_evt[s].port == PORT_W'(p);
           exp_evt[p][s] = slice_evt[s];
           exp_rel_valid[p][s] = slice_rel_valid[s] && slice_rel[s].port == PORT_W'(p);
@@ -573,16 +589,16 @@ module tb_xbar;
       sending = (cycle < cycles);
 
       // port requests within their credits
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int p = 0; p < PORTS; p++) begin
         int s;
         bit write_on;
         s = pick_slice(p);
-        write_on = sending && chance(pct_send);
+        write_on = sending && paired(p) && chance(pct_send);
         if (mode == MODE_DRAIN) begin
           write_on = sending && p == 0 && cycle % DRAIN_PERIOD < DRAIN_FILL;
-          for (int i = 0; i < NUM_SLICES; i++) begin
-            if (wcredit[p][(cycle + i) % NUM_SLICES] > 0) begin
-              s = (cycle + i) % NUM_SLICES;
+          for (int i = 0; i < SLICES; i++) begin
+            if (wcredit[p][(cycle + i) % SLICES] > 0) begin
+              s = (cycle + i) % SLICES;
               break;
             end
           end
@@ -594,20 +610,21 @@ module tb_xbar;
           wcredit[p][s]--;
           exp_wq[s][p].push_back(item);
           wline_valid[p] <= 1'b1;
-          wline_slice[p] <= SLICE_W'(s);
+          wline_slice[p] <= SLICE_SEL_W'(s);
           wline[p]       <= item;
         end else begin
           wline_valid[p] <= 1'b0;
         end
         s = pick_slice(p);
-        if (sending && mode != MODE_DRAIN && chance(pct_send) && rcredit[p][s] > 0) begin
+        if (sending && mode != MODE_DRAIN && paired(p) && chance(pct_send) &&
+            rcredit[p][s] > 0) begin
           rline_t item;
           item = new_rline(p, s);
           item_count++;
           rcredit[p][s]--;
           exp_rq[s][p].push_back(item);
           rline_valid[p] <= 1'b1;
-          rline_slice[p] <= SLICE_W'(s);
+          rline_slice[p] <= SLICE_SEL_W'(s);
           rline[p]       <= item;
         end else begin
           rline_valid[p] <= 1'b0;
@@ -616,14 +633,14 @@ module tb_xbar;
 
       // slice pops. in drain mode a slice picks one shown head per cycle, as its admission does,
       // and pops it in the next cycle, so a queue is not picked in the cycle of its own pop
-      for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int s = 0; s < SLICES; s++) begin
         if (mode == MODE_DRAIN) begin
           wq_pop_en[s] <= '0;
           rq_pop_en[s] <= '0;
           if (cycle % DRAIN_PERIOD >= DRAIN_FILL || cycle >= cycles) begin
-            for (int i = 0; i < NUM_PORTS; i++) begin
+            for (int i = 0; i < PORTS; i++) begin
               int p;
-              p = (cycle + i) % NUM_PORTS;
+              p = (cycle + i) % PORTS;
               if (wq_valid[s][p] && !wq_pop[s][p]) begin
                 wq_pop_en[s][p] <= 1'b1;
                 break;
@@ -631,7 +648,7 @@ module tb_xbar;
             end
           end
         end else begin
-          for (int p = 0; p < NUM_PORTS; p++) begin
+          for (int p = 0; p < PORTS; p++) begin
             wq_pop_en[s][p] <= chance(pct_pop);
             rq_pop_en[s][p] <= chance(pct_pop);
           end
@@ -639,19 +656,19 @@ module tb_xbar;
       end
 
       // slice sources hold their item until it is taken
-      for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int s = 0; s < SLICES; s++) begin
         if (!slice_wcpl_valid[s] || slice_wcpl_ready[s]) begin
-          slice_wcpl_valid[s] <= sending && chance(pct_send);
+          slice_wcpl_valid[s] <= sending && paired(s) && chance(pct_send);
           slice_wcpl[s] <= new_wcpl(s, pick_port(s));
           item_count++;
         end
         if (!slice_place_valid[s] || slice_place_ready[s]) begin
-          slice_place_valid[s] <= sending && chance(pct_send);
+          slice_place_valid[s] <= sending && paired(s) && chance(pct_send);
           slice_place[s] <= new_place(s, pick_port(s));
           item_count++;
         end
         if (!slice_pdata_valid[s] || slice_pdata_ready[s]) begin
-          slice_pdata_valid[s] <= sending && chance(pct_send);
+          slice_pdata_valid[s] <= sending && paired(s) && chance(pct_send);
           slice_pdata[s] <= new_pdata(s, pick_port(s));
           item_count++;
         end
@@ -659,30 +676,35 @@ module tb_xbar;
       end
 
       // port pulls
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int p = 0; p < PORTS; p++) begin
         if (!port_pull_valid[p] || port_pull_ready[p]) begin
-          port_pull_valid[p] <= sending && chance(pct_send);
+          port_pull_valid[p] <= sending && paired(p) && chance(pct_send);
           port_pull[p] <= new_pull(p, pick_slice(p));
           item_count++;
         end
       end
 
       // sideband traffic, random every cycle
-      for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int s = 0; s < SLICES; s++) begin
         own_evt_t evt;
         rel_req_t rel;
         evt = own_evt_t'($bits(own_evt_t)'({$urandom(), $urandom()}));
         rel = rel_req_t'($bits(rel_req_t)'({$urandom(), $urandom()}));
+        evt.port = PORT_W'(int'(evt.port) % PORTS);
+        rel.port = PORT_W'(int'(rel.port) % PORTS);
         slice_evt_valid[s] <= chance(50);
         slice_evt[s] <= evt;
         slice_rel_valid[s] <= chance(30);
         slice_rel[s] <= rel;
       end
-      for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        commit_t commit;
         ord_commit_valid[p] <= chance(50);
-        ord_commit[p] <= commit_t'($bits(commit_t)'($urandom()));
+        commit = commit_t'($bits(commit_t)'($urandom()));
+        commit.slice = SLICE_W'(int'(commit.slice) % SLICES);
+        ord_commit[p] <= commit;
         ord_heads[p] <= ord_heads_t'($bits(ord_heads_t)'({$urandom(), $urandom(), $urandom()}));
-        for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int s = 0; s < SLICES; s++) begin
           ord_rel_rsp_valid[p][s] <= chance(30);
           ord_rel_rsp[p][s] <= rel_rsp_t'($bits(rel_rsp_t)'($urandom()));
         end
@@ -694,25 +716,28 @@ module tb_xbar;
       if (!all_empty()) fail("items left in flight after the drain period");
       if (delivered < 1000) fail($sformatf("only %0d items delivered", delivered));
       if (sideband_checks < 1000) fail("sideband checked too rarely");
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int s = 0; s < SLICES; s++) begin
+        for (int p = 0; p < PORTS; p++) begin
           if (wcredit[p][s] != XQ_DEPTH || rcredit[p][s] != XQ_DEPTH) fail("credit not returned");
         end
       end
       if (mode == MODE_HOTSPOT) begin
-        // four slices share port 0, four ports share slice 0: each must get about a quarter
+        // every slice sends to port 0 and every port pulls from slice 0: each source must get at
+        // least four fifths of an even share
         int total;
         total = 0;
-        for (int s = 0; s < NUM_SLICES; s++) total += delivered_from[s];
-        for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int s = 0; s < SLICES; s++) total += delivered_from[s];
+        for (int s = 0; s < SLICES; s++) begin
           $display("slice %0d delivered %0d of %0d to port 0", s, delivered_from[s], total);
-          if (delivered_from[s] * 5 < total) fail("unfair slice arbitration at a port");
+          if (delivered_from[s] * 5 * SLICES < total * 4) begin
+            fail("unfair slice arbitration at a port");
+          end
         end
         total = 0;
-        for (int p = 0; p < NUM_PORTS; p++) total += pulls_from[p];
-        for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int p = 0; p < PORTS; p++) total += pulls_from[p];
+        for (int p = 0; p < PORTS; p++) begin
           $display("port %0d pulled %0d of %0d from slice 0", p, pulls_from[p], total);
-          if (pulls_from[p] * 5 < total) fail("unfair port arbitration at a slice");
+          if (pulls_from[p] * 5 * PORTS < total * 4) fail("unfair port arbitration at a slice");
         end
       end
       if (mode == MODE_DRAIN) begin
@@ -724,9 +749,11 @@ module tb_xbar;
         // disjoint routes with no backpressure move one item per cycle on every path
         $display("port items %0d, pulls %0d, write pops %0d over %0d cycles", port_items,
                  pull_busy_cycles, wq_pop_cycles, cycles);
-        if (port_items * 100 < cycles * 3 * NUM_PORTS * 90) fail("response paths below line rate");
-        if (pull_busy_cycles * 100 < cycles * NUM_SLICES * 90) fail("pull path below line rate");
-        if (wq_pop_cycles * 100 < cycles * NUM_PORTS * 90) fail("write queues below line rate");
+        if (port_items * 100 < cycles * 3 * STREAM_PAIRS * 90) begin
+          fail("response paths below line rate");
+        end
+        if (pull_busy_cycles * 100 < cycles * STREAM_PAIRS * 90) fail("pull path below line rate");
+        if (wq_pop_cycles * 100 < cycles * STREAM_PAIRS * 90) fail("write queues below line rate");
       end
       $display("delivered %0d items, %0d sideband cycles checked", delivered, sideband_checks);
       $display("TEST PASSED");
