@@ -365,6 +365,23 @@ register full. When both queues of a register file are drained at once, the next
 cycle in which one of them waits for the read. A port's full backlog of 16 lines is drained within
 seven cycles by slices that each pop every other cycle (crossbar unit test xbar_drain).
 
+Layout size
+-----------
+
+The parameters PORTS and SLICES set the crossbar's size and default to the block's four ports and
+four slices, which the block always uses. At full size the crossbar is far past 40,000 cells
+(``make synth-xbar``), the size above which a block is laid out at a reduced size, so it is laid
+out at one port and two slices (PORTS 1, SLICES 2). The reduced crossbar keeps a write and a read
+queue for every (slice, port) pair, a queue per (source, destination) pair with a round-robin
+arbiter per destination on every route, and one register in each direction of the sideband. A
+register file is always shared by the queues of two slices, so at two slices a port has one.
+
+The slice select of a port request and the destination of an item on a route are as wide as the
+size needs, one bit at two slices or one port. The port and slice fields of the lines, responses
+and sideband items keep the package's width, and only values below PORTS or SLICES may be sent.
+Elaboration stops for PORTS outside 1 to 4 or SLICES other than 2 or 4. The crossbar unit tests run
+at the default size and at the layout size (``xbar_reduced_*``).
+
 Slice
 =====
 

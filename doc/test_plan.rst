@@ -1109,6 +1109,22 @@ Crossbar (bhm_xbar)
    * - xbar_drain
      - One port's full write backlog (four lines in each of its four queues), popped as the slices
        admit lines, drains within seven cycles.
+   * - xbar_reduced_random
+     - The checks of xbar_random at the layout size, one port and two slices.
+   * - xbar_reduced_random_slow
+     - The same with slow senders, pops and readies.
+   * - xbar_reduced_hotspot
+     - Both slices send to port 0, and each must get a fair share of it. With one port there is no
+       port arbitration at slice 0 to check.
+   * - xbar_reduced_stream
+     - Port 0 and slice 0 at line rate (90% or more). Slice 1 has no port to pair with and stays idle.
+   * - xbar_reduced_reset
+     - A reset in mid-traffic at the layout size.
+   * - xbar_reduced_backlog
+     - Nearly full queues at the layout size.
+   * - xbar_reduced_drain
+     - The port's full write backlog (four lines in each of its two queues, sharing one register
+       file) drains within seven cycles.
 
 Slice core (bhm_trk, bhm_own, bhm_snp, bhm_mem)
 -----------------------------------------------
