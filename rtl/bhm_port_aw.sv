@@ -289,7 +289,7 @@ module bhm_port_aw
 
   // a burst of the most lines must fit the ordering window, or it waits for room forever
   if (ORD_DEPTH <= BURST_LINES_MAX) begin : g_depth_check
-    $fatal(1, "ORD_DEPTH %0d holds no burst of %0d lines", ORD_DEPTH, BURST_LINES_MAX);
+    $error("the ordering window must hold a burst of the most lines");
   end
 
 `ifndef SYNTHESIS
