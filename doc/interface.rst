@@ -34,8 +34,9 @@ o_irq_fatal     out  1      fatal interrupt, level
 ==============  ===  =====  ==================================================================
 
 bhm_top has two parameters, RD_TRK (default 128) and WR_TRK (default 64), the number of read and
-write trackers per slice. Every figure of this specification is given for the defaults. The reduced
-build (16 and 8) is used for layout only.
+write trackers per slice. Every figure of this specification is given for the defaults. The smaller
+sizes at which units are laid out, 16 read and 8 write trackers among them, are used for layout
+only (microarchitecture, Storage).
 
 Root-port slaves
 ----------------

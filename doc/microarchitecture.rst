@@ -860,6 +860,13 @@ The sizes are given for the default tracker counts. The tracker, snoop, own and 
 every table by tracker from RD_TRK and WR_TRK, and the snoop result queue and the read error queue
 follow their sum.
 
+The block is laid out unit by unit, and a unit past the flow's 40,000 cells is laid out at a smaller
+size. The tracker, snoop and own units take 16 read and 8 write trackers, and the crossbar one port
+and two slices (Crossbar, Layout size). The port group's units take the sizes that bhm_pkg gives
+under the define BHM_LAYOUT_REDUCED: a 128-entry ordering window, 64 read lines and 16 bursts of
+each direction. The return buffer then holds 48 slots and the read line table is swept in 16 lanes.
+The memory master, the error unit and the register unit are laid out at full size.
+
 Latency budgets
 ===============
 

@@ -70,10 +70,25 @@ targets, with the elaboration beside the others.
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, first-set search, window decode, tracker quota, port credits and inbound snoop queue (with its answer bound), and the same properties in Verilator, `FV_JOBS` (6) checks at a time |
 | `make model` | the Murphi models under rumur (not in CI) |
 | `make synth`, `make synth-<block>` | synthesis of every distinct unit at full size and setup timing of the block linked from their netlists (`make synth-link`, `LINK_TOP=top`, `slice` or `port_group`), or synthesis and timing of one block, on ASAP7 (not in CI) |
-| `make pnr` | layout of bhm_err, bhm_mem and bhm_csr at full size, of the reduced slice and of one port group (not in CI) |
+| `make pnr` | layout of every unit on its own, at full size or at its layout size (below), each passed or failed by `syn/pnr_check.py`. make stops at the first block that fails, and `make -k pnr` runs them all. `make pnr-<block>` lays out one block of `PD_BLOCKS` (not in CI) |
 | `make gls` | gate-level reset check of one synthesized block in Icarus (`GLS_BLOCK=slice`, the reduced slice, or `port_group`): every flop starts unknown, every request valid is held low and data inputs stay unknown, and every control output must be known in each of the 200 cycles after reset. No request is sent (not in CI) |
 | `make gls-top` | top-level tests of `dv/tb/tests.txt` (`GLS_TOP_TESTS`, default `top_random_strict`) with the four memory masters, the error unit and the register unit as their synthesized netlists on the ASAP7 cell models, the other units as RTL with every RAM wrapper on the register file tile models, checked by the reference model (not in CI) |
 | `make gls-mem` | the memory master's unit tests on the same netlists and models as `make gls-top` (not in CI) |
+
+The block is far past the 40,000 cells that the requirements set for a layout, so `make pnr` lays
+it out unit by unit from the one configuration (`syn/config.mk`) and constraint file
+(`syn/bhm.sdc`). The error unit, the register unit and the memory master (40,227 cells) are laid
+out at full size (`err`, `csr`, `mem`). The other units are far past 40,000 cells at full size and
+are laid out smaller:
+the tracker, snoop and own units at 16 read and 8 write trackers (`trk_reduced`, `snp_reduced`,
+`own_reduced`), the crossbar at one port and two slices (`xbar_reduced`), and the port, ordering and
+read return units at the port group's table sizes under `BHM_LAYOUT_REDUCED` (`port_reduced`,
+`ord_reduced`, `dat_reduced`), as the microarchitecture gives under Storage. At those sizes the
+tracker (49,079 cells), the own unit (81,471), the port (73,456), the ordering unit (44,770) and the
+read return unit (49,406) are still past 40,000, because their 512-bit datapaths and per-line state
+do not shrink with the tables (`make synth-<block>`). The logic of
+bhm_slice, bhm_port_group and bhm_top outside their units is timed with the whole block by `make
+synth` and is not laid out.
 
 ## Measured results
 
