@@ -85,8 +85,7 @@ the tracker, snoop and own units at 16 read and 8 write trackers (`trk_reduced`,
 read return units at the port group's table sizes under `BHM_LAYOUT_REDUCED` (`port_reduced`,
 `ord_reduced`, `dat_reduced`), as the microarchitecture gives under Storage. At those sizes the
 tracker (49,079 cells), the own unit (81,471), the port (73,456), the ordering unit (44,770) and the
-read return unit (49,406) are still past 40,000, because their 512-bit datapaths and per-line state
-do not shrink with the tables (`make synth-<block>`). The logic of
+read return unit (49,406) are still past 40,000 (`make synth-<block>`). The logic of
 bhm_slice, bhm_port_group and bhm_top outside their units is timed with the whole block by `make
 synth` and is not laid out.
 
