@@ -9,6 +9,10 @@ module tb_ord;
   localparam int HISTORY = 64;
   localparam int SEQ_MOD = 1 << SEQ_W;
 
+  // the hold of a stream line scales with the window (150 cycles at 256 entries), so the younger
+  // lines that fit the window keep one commit a cycle through it
+  localparam int STREAM_HOLD_CYCLES = ORD_DEPTH * 150 / 256;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = !clk;
@@ -117,7 +121,7 @@ module tb_ord;
   bit    s_rel_out          [      ORD_DEPTH];
   bit    granted_now        [      ORD_DEPTH];
   int    trk_of             [      ORD_DEPTH];
-  int    slot_of_trk        [            256];
+  int    slot_of_trk        [   1 << TRK_W];
 
   // bursts waiting for their validation
   int    burst_base         [              $];
@@ -324,7 +328,8 @@ module tb_ord;
           s_evt_at[s] = cycle + 1 + pick(4);
         end else if (stream) begin
           s_evt_at[s] = cycle + 2 + j;
-          if (stream_hold > 0 && (abs_tail + j) % stream_hold == 0) s_evt_at[s] += 150;
+          if (stream_hold > 0 && (abs_tail + j) % stream_hold == 0)
+            s_evt_at[s] += STREAM_HOLD_CYCLES;
         end else if (!last_alloc_snoop) begin
           s_evt_at[s] = cycle + 1 + pick(3);
         end else if (chance(stall_pct)) begin
@@ -645,7 +650,7 @@ module tb_ord;
       trk_of[s] = trk_of[j];
       trk_of[j] = t;
     end
-    for (int t = 0; t < 256; t++) slot_of_trk[t] = -1;
+    for (int t = 0; t < (1 << TRK_W); t++) slot_of_trk[t] = -1;
     for (int s = 0; s < ORD_DEPTH; s++) slot_of_trk[trk_of[s]] = s;
     for (int h = 0; h < HISTORY; h++) begin
       head_hist[h] = 0;
