@@ -1009,6 +1009,37 @@ completions, and checks every line, allocation and response against the AXI burs
        among other reads on 16 IDs. Each read sends exactly one line per line touched, the start
        line with its whole span, and every beat of the start line returns data of its one
        delivered line.
+   * - port_reduced_random
+     - The checks of port_random at the port group's layout size, with a 128-entry ordering
+       window, 64 read table entries, and 16 write and 16 read bursts.
+   * - port_reduced_random_fatal
+     - Poisoned writes under the fatal policy at the layout size.
+   * - port_reduced_backpressure
+     - Every channel and credit throttled at the layout size.
+   * - port_reduced_many_ids
+     - 256 IDs with slow heads and completions, filling the 128-entry window.
+   * - port_reduced_ido_nospec
+     - RO and IDO mode with speculation off and the shortest timeout at the layout size.
+   * - port_reduced_head_stall
+     - A stalled ordering head with a full window of 128 writes.
+   * - port_reduced_slow_cpl
+     - Line completions 100 to 400 cycles late at the layout size.
+   * - port_reduced_stream
+     - Full-line write bursts accepted at 0.76 lines per cycle or more at the layout size.
+   * - port_reduced_latency
+     - The latencies of port_latency at the layout size.
+   * - port_reduced_narrow
+     - Narrow and unaligned bursts only, at the layout size.
+   * - port_reduced_reset
+     - A reset in mid-traffic at the layout size.
+   * - port_reduced_reset_one_cycle
+     - The one-cycle resets of port_reset_one_cycle at the layout size.
+   * - port_reduced_drain
+     - A drain request in mid-traffic at the layout size.
+   * - port_reduced_ro
+     - RO mode attributes at the layout size.
+   * - port_reduced_wrap_revisit
+     - The WRAP reads of port_wrap_revisit at the layout size.
 
 Ordering unit (bhm_ord)
 -----------------------
@@ -1046,9 +1077,37 @@ every commit against the mode rules.
      - The same with the failures 300 cycles and the validation 360 cycles after allocation, in
        mixed modes with releases.
    * - ord_ro_stream_held
-     - RO writes stream past a head held for 64 cycles.
+     - RO writes stream at 3,900 commits or more in 4,000 cycles past every 64th write, whose
+       owned report is held for 150 cycles.
    * - ord_ido_stream_held
-     - IDO writes stream past a head of another class held for 64 cycles.
+     - IDO writes of the other classes stream the same way past the held writes.
+   * - ord_reduced_strict_stream
+     - The checks of ord_strict_stream at the port group's layout size, a window of 128 entries.
+   * - ord_reduced_strict_random
+     - Strict mode with releases, failures, aborts, non-snooped writes and head stalls at the
+       layout size.
+   * - ord_reduced_ro_random
+     - The same in RO mode.
+   * - ord_reduced_ido_random
+     - The same in RO and IDO mode, with class heads.
+   * - ord_reduced_mixed_random
+     - Modes mixed over the run, longer bursts, more faults at the layout size.
+   * - ord_reduced_mixed_seed7
+     - The same with another seed.
+   * - ord_reduced_head_stall
+     - RO writes passing a stalled head at the layout size.
+   * - ord_reduced_reset_traffic
+     - A reset in mid-traffic at the layout size.
+   * - ord_reduced_ro_stream_held
+     - The stream of ord_ro_stream_held at the layout size. The hold scales with the window to 75
+       cycles, because with a hold of 150 cycles the 128-entry window fills behind a held write
+       and the stream stops until that write is owned.
+   * - ord_reduced_ido_stream_held
+     - The stream of ord_ido_stream_held at the layout size, with the same 75-cycle hold.
+   * - ord_reduced_fail_head_clean
+     - The failed leading lines of ord_fail_head_clean at the layout size.
+   * - ord_reduced_fail_head_timeout
+     - The failed leading lines of ord_fail_head_timeout at the layout size.
 
 Read return (bhm_dat)
 ---------------------
@@ -1083,6 +1142,33 @@ checks per-ID order, ordering points and data.
      - 64 IDs with slow answers and deliveries.
    * - dat_reset_traffic
      - A reset in mid-traffic and allocation in the first cycle after it.
+   * - dat_ido_lap
+     - IDO reads among writes at the ordering unit's rates (bursts of up to 64 lines, the head
+       passing up to 17 entries a cycle), with quiet periods after which every read must have
+       been delivered.
+   * - dat_reduced_idle_latency
+     - The idle latencies of dat_idle_latency at the port group's layout size, 64 table entries and
+       48 data slots.
+   * - dat_reduced_stream
+     - Read return of at least 0.9 lines per cycle at the layout size.
+   * - dat_reduced_stream_far
+     - The same with pull answers 10 cycles away.
+   * - dat_reduced_random
+     - Random traffic with pull and delivery backpressure at the layout size.
+   * - dat_reduced_order_points
+     - Ordering points of reads among many writes, with IDO, at the layout size.
+   * - dat_reduced_refetch
+     - Refetch answers followed by new ready reports at the layout size.
+   * - dat_reduced_errors
+     - Failed and local lines at the layout size.
+   * - dat_reduced_one_id
+     - One ID with long bursts at the layout size.
+   * - dat_reduced_many_ids_slow
+     - 64 IDs with slow answers and deliveries at the layout size.
+   * - dat_reduced_reset_traffic
+     - A reset in mid-traffic at the layout size.
+   * - dat_reduced_ido_lap
+     - The reads and quiet periods of dat_ido_lap at the layout size.
 
 Crossbar (bhm_xbar)
 -------------------
