@@ -102,7 +102,7 @@ synth` and is not laid out.
 | completion bound under use case 4, one fault per 100 requests | every request within the snoop timeout plus 2,000 cycles | met at the tests' seeds by `top_uc4_strict`, `top_uc4_ro`, `top_uc4_ro_ido` and `top_uc4_fatal`. At ten times length `top_uc4_strict`, `top_uc4_ro` and `top_uc4_fatal` pass at every seed run (longest 2,352 of 2,512 cycles) and `top_uc4_ro_ido` misses at 7 of 15 runs (up to 2,490 of 2,256 cycles): seeds 1 to 10 before the tracker table split and the testbench's new generators (35 of 40 pass), seeds 1 to 5 after them (18 of 20 pass). Seeds 11 to 20 not run | `make test TESTS='top_uc4_*'`, `make regress TESTS='top_uc4_strict top_uc4_ro top_uc4_ro_ido top_uc4_fatal' SEEDS=20` (stopped after seed 10) and `SEEDS=5` |
 | slice line rate, four ports writing | one line per cycle | 1.00 | `make test TESTS=slice_rate` |
 | setup slack at 575 MHz, slow corner, synthesis only, full size | no negative slack | Units alone: bhm_port +395.4 ps, bhm_ord +298.9 ps, bhm_dat +84.9 ps, bhm_xbar +36.6 ps, bhm_own +42.1 ps, bhm_snp +86.3 ps, bhm_mem +889.7 ps, bhm_err +982.1 ps, bhm_csr +607.6 ps. Missed: the tracker, -26.0 ps at 4 endpoints before the read buffer hold (Known issues). Linked from unit netlists, on netlists of earlier RTL: port group +103.4 ps, and the whole block -43.1 ps at 16 endpoints, every one inside a tracker | `make synth-<unit>`, `make synth-link` (see `syn/results.rst`) |
-| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | bhm_err passes: 0 DRC violations, setup +515.2 ps (slow) and +964.5 ps (fast), hold +41.4 ps (slow) and +37.2 ps (fast). bhm_csr passes: 0 DRC violations, setup +125.8 ps (slow) and +852.3 ps (fast), hold +38.9 ps (slow) and +31.8 ps (fast). bhm_mem not finished (an earlier run stopped in detailed routing, setup +451.7 ps and hold +0.9 ps after global routing; this round's run stopped after global placement) | `make pnr-err`, `make pnr-mem`, `make pnr-csr` |
+| layout at 575 MHz, both corners | no router DRC violation, no negative setup or hold slack | Not met. Routed on the current configuration: bhm_ord at its layout size fails setup by 42.5 ps at the slow corner, and bhm_dat at its layout size fails hold by 13.4 ps at the fast corner, both with 0 DRC violations. The other blocks were not routed on it (Known issues). The last routed layouts of bhm_err and bhm_csr passed, before the tap cell change | `make pnr-ord_reduced`, `make pnr-dat_reduced`, `make pnr-err`, `make pnr-csr` (see `syn/results.rst`, Layout) |
 | gate-level check | the synthesized netlist passes one top-level test and leaves reset from unknown state with every control output known | `top_random_strict` passes with the four memory masters, the error unit and the register unit as synthesized netlists on the ASAP7 cell models and every RAM wrapper on the register file tile models, the other units as RTL. The memory master's 12 unit tests pass on its netlists. The reduced slice's netlist leaves reset with every control output known in Icarus. All on the RTL before the read buffer hold and the registered slot release, which change no netlist of the gate-level top run | `make gls-top SIM_OPT=-O0`, `make gls-mem SIM_OPT=-O0`, `make gls` |
 | RTL line and branch coverage, cover points | at least 90 % of lines and branches, every cover point | 99.7 % of lines (3,591 of 3,602), 95.7 % of branches (5,689 of 5,942), 146 of 150 cover bins, over 175 of the 225 tests (174 pass), run in parts on the RTL before the tracker table split. The tests for the four missed bins did not run | `make coverage JOBS=2 SIM_OPT=-O0`, in parts (test plan, Coverage) |
 
@@ -227,12 +227,25 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   netlists are of RTL a little older than the design's, with the same logic as far as the unit's
   files go (listed in `syn/results.rst`), and the ordering, read return and snoop units' netlists
   are from before the FIFO's registered empty flag.
-- Layout: bhm_csr passes `syn/pnr_check.py` on the current RTL (`make pnr-csr`). bhm_err passed it
-  (`make pnr-err`) with its unit file as it is now, but the shared package changed after that run
-  and its netlist was not compared with the one laid out. `make pnr-mem` has not finished: an earlier run stopped in detailed routing with a fast-corner
-  hold margin of +0.9 ps after global routing, so the routed layout may miss hold, and this round's
-  run was stopped after global placement for lack of memory, restarted, and stopped again before
-  routing when the round ended. The reduced slice and the port group were not laid out.
+- Layout: `make pnr` fails, and no block passes `syn/pnr_check.py` on the current configuration.
+  bhm_ord at its layout size misses setup by 42.5 ps at the slow corner (TNS -217.1 ps) from the
+  window head pointer, whose fanout of over 150 reaches the commit pick through three buffer
+  stages, to `o_commit`. bhm_dat at its layout size misses hold by 13.4 ps at the fast corner (TNS
+  -1,768.5 ps) on the write data pins of its return buffer tiles, which the hold repair before
+  routing had met on estimated parasitics. Neither was run a second time. bhm_snp's detailed
+  routing was stopped by the kernel for lack of memory (12.8 GB, second pass), bhm_xbar's was
+  stopped when the round ended, bhm_own stopped in clock tree synthesis to leave memory to a
+  router, and bhm_err, bhm_csr, bhm_mem, bhm_trk and bhm_port reached global routing but were not
+  routed (figures in `syn/results.rst`, Layout). The detailed router needs 12 to 23 GB a block here,
+  so routers run one at a time. The last routed layouts of bhm_err and bhm_csr passed, but were not
+  run again after the tap cell change. bhm_trk, bhm_own, bhm_port, bhm_ord and bhm_dat are still
+  past 40,000 cells at their layout sizes. The glue of the slice, the port group and the top is not
+  laid out.
+- The port group's unit tests run at its layout size too (`port_reduced_*`, `ord_reduced_*`,
+  `dat_reduced_*`). The ordering bench holds its delayed owned reports for a time scaled with the
+  window (150 cycles at 256 entries, 75 at 128), because at 150 cycles a 128-entry window cannot
+  keep the stream rate that `ord_*_stream_held` checks. The port bench does not check the burst
+  limit directly. No crossbar test runs on the register file tiles at the crossbar's layout size.
 - The snoop unit's split into bhm_snp, bhm_snp_tmr and bhm_snp_out was proved equivalent to the
   unit it replaced with eqy at the reduced tracker counts (3,110 of 3,110 partitions, with three
   internal nets left unmatched). At full size 1,140 of 5,843 partitions were proved when the run
@@ -288,8 +301,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   synth-xbar`, with the FIFO's registered empty flag, which now drives the tracker's request
   valid from a flop). Before its payload read request took the slice's pop last, the RTL missed by 31.6
   ps at 65 register file read address pins. The worst path is still the pop to that address, most
-  of it unbuffered fan-out before placement. It and the port group (327,578 cells) are above the
-  flow's 40,000-cell size for layout. `xbar_drain` and `top_perf_write_rate` keep their figures.
+  of it unbuffered fan-out before placement. It and the port group's units are laid out at their
+  layout sizes only. `xbar_drain` and `top_perf_write_rate` keep their figures.
 - The port group change that merged the first-set searches was checked for equivalence only in
   part: `bhm_ord_pick` is equivalent (123 of 123 partitions), `bhm_ord` before the class-search
   change proved 91 of 102 partitions (the 11 open ones are the repacked tables and their readers),
@@ -375,8 +388,8 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   MODIFIED when the test ends. A missed refresh is seen only if a later access of the line reads
   memory.
 - The crossbar queues placements, pulls and pulled data per (source, destination) pair, which
-  grows it to 305,619 cells (219,598 before), and bhm_dat holds 192 return slots per port. Neither
-  unit has been laid out.
+  grows it to 305,619 cells (219,598 before), and bhm_dat holds 192 return slots per port. Both are
+  laid out only at their layout sizes.
 - The gate-level top-level test covers the memory masters, the error unit and the register unit as
   netlists, and `top_random_strict` is its only test. The other units are RTL, with their RAM
   wrappers on the tile models, because the full block does not finish synthesis here. Verilator
