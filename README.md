@@ -234,7 +234,7 @@ The figures of the protocol models (state counts and run times) are in `doc/prot
   -1,768.5 ps) on the write data pins of its return buffer tiles, which the hold repair before
   routing had met on estimated parasitics. Neither was run a second time. bhm_snp's detailed
   routing was stopped by the kernel for lack of memory (12.8 GB, second pass), bhm_xbar's was
-  stopped when the round ended, bhm_own stopped in clock tree synthesis to leave memory to a
+  stopped in pin access to leave memory to the test run, bhm_own stopped in clock tree synthesis to leave memory to a
   router, and bhm_err, bhm_csr, bhm_mem, bhm_trk and bhm_port reached global routing but were not
   routed (figures in `syn/results.rst`, Layout). The detailed router needs 12 to 23 GB a block here,
   so routers run one at a time. The last routed layouts of bhm_err and bhm_csr passed, but were not
